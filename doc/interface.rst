@@ -1,0 +1,1334 @@
+Interface
+=========
+
+Maribor-SWA aligns one query against one target window per job, using the
+Gotoh affine-gap recurrence in banded local, global or semi-global mode. The
+host places 64-byte descriptors in a ring in host memory and reads 32-byte
+completion entries from a second ring. Jobs run on groups of 1, 2, 4, 8 or 16
+cores. A job returns its score, its end and start coordinates and a CIGAR in
+BAM encoding, which is written into a buffer that the descriptor names.
+
+The subsystem is seen through an AXI4-Lite register port, an AXI4 manager port
+into host memory and one interrupt line. It has one clock and one synchronous,
+active-low reset.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Parameter
+     - Default
+     - Legal values
+     - Meaning
+   * - ``NUM_CORES``
+     - 16
+     - 2 to 16
+     - Cores on the ring
+   * - ``PES_PER_CORE``
+     - 64
+     - 16, 32, 64
+     - Processing elements per core, one query row each
+   * - ``TB_STORE_KIB``
+     - 128
+     - 32, 64, 128
+     - Traceback pointer store per core, in KiB
+
+The build values can be read from the BUILD register.
+
+Ports
+-----
+
+Directions are given from the subsystem's side. The AXI4 manager has no lock,
+QoS, region or user signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 360 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - Register write address valid
+   * - ``s_axil_awready``
+     - out
+     - 1
+     - Register write address ready
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Register write byte address
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - Register write data valid
+   * - ``s_axil_wready``
+     - out
+     - 1
+     - Register write data ready
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Register write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write strobes (ignored, every write is a full word)
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - Write response valid
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - Write response ready
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Write response, always OKAY
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - Register read address valid
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - Register read address ready
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Register read byte address
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - Read data valid
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - Read data ready
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Read response, always OKAY
+   * - ``m_axi_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Read ID
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - Read byte address
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Always 5 (32 bytes a beat)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - Constant
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - Constant
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - Read data ready
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a read burst
+   * - ``m_axi_awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``m_axi_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Write ID
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - Write byte address
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 5 (32 bytes a beat)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Constant
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Constant
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``m_axi_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - Write data
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - Byte strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a write burst
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``m_axi_bready``
+     - out
+     - 1
+     - Write response ready
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Normal operation
+----------------
+
+The host programs the ring bases and sizes, sets ``CTRL.enable`` and then
+submits work by writing descriptors into the descriptor ring and advancing
+``DQ_TAIL``. The subsystem fetches descriptors in ring order, validates and
+dispatches them in that order, and writes one completion entry per descriptor.
+Completions may come back in any order and carry the descriptor's tag and ring
+index. The host learns of new completions from ``CQ_TAIL`` or from the
+completion interrupt, and returns the entries by advancing ``CQ_HEAD``.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+The descriptor ring holds 2\ :sup:`n` entries of 64 bytes, where n is
+``DQ_SIZE_LOG2`` and lies in [1, 16]. Indices count descriptors modulo
+2\ :sup:`16`, and descriptor k is read from ``DQ_BASE + 64 * (k mod 2^n)``.
+The host owns the entries from ``DQ_HEAD`` up to ``DQ_TAIL`` once it has
+written them. The subsystem fetches every entry from ``DQ_HEAD`` up to
+``DQ_TAIL`` and may read ahead of ``DQ_HEAD`` into that range. ``DQ_HEAD``
+advances over a descriptor once its read has returned with OKAY, in ring
+order, and the host may then reuse the entry. The hardware does not check that
+``DQ_TAIL - DQ_HEAD`` (modulo 2\ :sup:`16`) is at most 2\ :sup:`n`. A larger
+distance makes it fetch ring entries again.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The completion ring holds 2\ :sup:`n` entries of 32 bytes, where n is
+``CQ_SIZE_LOG2`` and lies in [1, 15]. A ring of 2\ :sup:`16` entries is not
+supported because its full and empty states cannot be told apart with 16-bit
+indices. Completions are numbered in the order in which jobs commit, counting
+from 0 after reset, and completion e is written to
+``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
+``e - CQ_HEAD`` (modulo 2\ :sup:`16`) is less than 2\ :sup:`n`. Otherwise
+the completion writer waits for the host to advance ``CQ_HEAD``.
+
+``CQ_TAIL`` counts the published entries. An entry is published when its own
+B response was OKAY and every earlier entry is published. The host must read
+only entries below ``CQ_TAIL``. The phase bit of an entry is 1 in the first
+pass through the ring after reset and toggles at each wrap, so a host can also
+poll the ring memory.
+
+A job that cannot queue its completion keeps its cores and its watchdog keeps
+counting. The host must therefore consume completions and should size the
+completion ring no smaller than the descriptor ring.
+
+Descriptor
+----------
+
+All multi-byte fields are little endian. Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Offset
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - ``tag``
+     - Copied into the completion entry
+   * - 0x04
+     - 1:0
+     - ``mode``
+     - 0 local, 1 global, 2 semi-global, 3 invalid
+   * - 0x04
+     - 2
+     - ``score_only``
+     - 1 skips the traceback and the CIGAR
+   * - 0x04
+     - 3
+     - reserved
+     -
+   * - 0x04
+     - 6:4
+     - ``group_log2``
+     - The job runs on G = 2\ :sup:`g` cores, g at most 4
+   * - 0x04
+     - 31:7
+     - reserved
+     -
+   * - 0x08
+     - 63:0
+     - ``query_addr``
+     - Byte address of the query, first base in the low nibble
+   * - 0x10
+     - 63:0
+     - ``target_addr``
+     - Byte address of the target window, first base in the low nibble
+   * - 0x18
+     - 63:0
+     - ``cigar_addr``
+     - Byte address of the CIGAR buffer, 4-byte aligned
+   * - 0x20
+     - 15:0
+     - ``query_len``
+     - Nq, 1 to 16384
+   * - 0x20
+     - 31:16
+     - ``target_len``
+     - Nt, 1 to 32768
+   * - 0x24
+     - 15:0
+     - ``band_lo``
+     - lo, signed diagonal offset of the band's left edge
+   * - 0x24
+     - 31:16
+     - ``band_width``
+     - W, 1 to 2048
+   * - 0x28
+     - 7:0
+     - ``gap_open``
+     - o, unsigned
+   * - 0x28
+     - 15:8
+     - ``gap_extend``
+     - e, unsigned
+   * - 0x28
+     - 31:16
+     - ``cigar_cap``
+     - CIGAR buffer size in 32-bit words
+   * - 0x2C
+     - 149:0
+     - ``matrix``
+     - Substitution matrix, entry k = 5q + t at bits 6k+5:6k, counted from
+       bit 0 of byte 0x2C, each a signed 6-bit value
+   * - 0x2C
+     - 159:150
+     - reserved
+     -
+
+A descriptor is invalid, and completes with status INVALID without running,
+when any of these holds:
+
+* ``mode`` is 3.
+* Nq is 0 or above 16384, or Nt is 0 or above 32768.
+* W is 0 or above 2048.
+* ``group_log2`` is above 4.
+* ``score_only`` is 0 and ``cigar_addr[1:0]`` is not 0.
+* The mode is global and the end cell (Nq-1, Nt-1) lies outside the band,
+  that is Nt - Nq - lo is not in [0, W-1].
+* The mode is semi-global and row Nq-1 has no computed cell.
+* The mode is local and the job has no computed cell.
+
+A valid descriptor whose group is larger than ``NUM_CORES``, or larger than
+the longest run of consecutive healthy cores, completes with status NO_CORES.
+
+Sequences
+---------
+
+Query and target are packed as 4-bit codes, two bases per byte. Base j of a
+sequence at byte address a lies in byte a + j/2, in the low nibble for even j
+and the high nibble for odd j. The address may be any byte address. Codes 0 to
+4 are A, C, G, T and N, and codes 5 to 15 are read as N (code 4). The matrix
+row and column of a base are its code after this mapping.
+
+Alignment rules
+---------------
+
+Scores
+~~~~~~
+
+Scores are 20-bit two's complement values. The code -524288 (``20'h80000``)
+stands for minus infinity (written NEG_INF below). Real scores lie in
+[-524287, 524287], and sat(x) clamps x into that range, so saturation never
+produces NEG_INF. Two saturating operators are used:
+
+* a ⊖ p is NEG_INF when a is NEG_INF, and sat(a - p) otherwise.
+* a ⊕ s is NEG_INF when a is NEG_INF, and sat(a + s) otherwise.
+
+Comparisons are plain signed comparisons, so NEG_INF loses to every real
+score. The completion reports a score sign-extended to 32 bits.
+
+A gap of length L costs o + L·e, where o and e are the descriptor's unsigned
+penalties. The first position of a gap therefore costs oe = o + e (up to 510).
+
+Coordinates and band
+~~~~~~~~~~~~~~~~~~~~
+
+Row i is query position i (0 to Nq-1) and column j is target position j (0 to
+Nt-1). Row i of the band covers the columns i + lo to i + lo + W - 1. The band
+step of cell (i, j) is m = j - i - lo. A cell is computed when
+0 ≤ i < Nq, 0 ≤ j < Nt and 0 ≤ m < W.
+
+Row -1 (for j from -1 to Nt-1) and column -1 (for i from -1 to Nq-1) are
+boundary cells. They hold E = F = NEG_INF and the H values below, whatever the
+band, and they have no pointer. Every other cell that is not computed is
+masked, holding H = E = F = NEG_INF and no pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Mode
+     - H(-1, -1)
+     - H(-1, j), j ≥ 0
+     - H(i, -1), i ≥ 0
+   * - local
+     - 0
+     - 0
+     - 0
+   * - global
+     - 0
+     - sat(-(o + (j+1)·e))
+     - sat(-(o + (i+1)·e))
+   * - semi-global
+     - 0
+     - 0
+     - sat(-(o + (i+1)·e))
+
+Recurrence
+~~~~~~~~~~
+
+For a computed cell, with q the query base of row i and t the target base of
+column j::
+
+   E(i,j) = max( H(i,j-1) ⊖ oe, E(i,j-1) ⊖ e )
+   F(i,j) = max( H(i-1,j) ⊖ oe, F(i-1,j) ⊖ e )
+   D(i,j) = H(i-1,j-1) ⊕ s[q][t]
+   H(i,j) = max( D, E, F )          global and semi-global
+   H(i,j) = max( 0, D, E, F )       local
+
+E is the horizontal gap (a deletion from the query, CIGAR D) and F the
+vertical gap (an insertion, CIGAR I).
+
+Pointer and tie-break
+~~~~~~~~~~~~~~~~~~~~~
+
+Every computed cell has a 4-bit pointer. Bits 1:0 give the H source (0 ZERO,
+1 DIAG, 2 E, 3 F), bit 2 is ``e_ext`` and bit 3 is ``f_ext``.
+
+* ``e_ext`` is 1 when E(i,j-1) ⊖ e is strictly greater than H(i,j-1) ⊖ oe. On
+  a tie the gap is opened.
+* ``f_ext`` is 1 when F(i-1,j) ⊖ e is strictly greater than H(i-1,j) ⊖ oe.
+* In local mode a cell whose H is 0 has source ZERO. Otherwise the source is
+  the first of DIAG, E and F, in that order, whose value equals H.
+* In global and semi-global mode the source is the first of DIAG, E and F
+  whose value equals H. A cell whose three candidates are all NEG_INF has
+  source DIAG.
+
+Best cell
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - End cell
+   * - local
+     - The largest H over all computed cells. Ties go to the smallest i, then
+       the smallest j. A best score of 0 gives the empty result.
+   * - semi-global
+     - The largest H over the computed cells of row Nq-1. Ties go to the
+       smallest j.
+   * - global
+     - Cell (Nq-1, Nt-1).
+
+The end coordinates are exclusive: ``query_end`` = i\ :sub:`end` + 1 and
+``target_end`` = j\ :sub:`end` + 1.
+
+The empty result has score 0, all four coordinates 0 and no CIGAR words. It
+is reported with status OK even when the traceback store overflowed, because
+no walk is needed.
+
+Traceback
+~~~~~~~~~
+
+The walk starts at the end cell in state H and runs until it stops. Operations
+come out end first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - State
+     - Condition
+     - Action
+   * - H at (i, j)
+     - source ZERO
+     - Stop. The cell is not part of the alignment.
+   * - H at (i, j)
+     - source DIAG
+     - Emit M, go to H at (i-1, j-1).
+   * - H at (i, j)
+     - source E
+     - Go to E at (i, j).
+   * - H at (i, j)
+     - source F
+     - Go to F at (i, j).
+   * - E at (i, j)
+     - any
+     - Emit D. Go to E at (i, j-1) when ``e_ext`` is 1, else to H at
+       (i, j-1).
+   * - F at (i, j)
+     - any
+     - Emit I. Go to F at (i-1, j) when ``f_ext`` is 1, else to H at
+       (i-1, j).
+
+Reaching a boundary cell in state H ends the path:
+
+* At (i, -1) with i ≥ 0, global and semi-global mode emit a leading
+  insertion of i+1. Local mode emits nothing.
+* At (-1, j) with j ≥ 0, global mode emits a leading deletion of j+1.
+  Semi-global and local mode emit nothing.
+* At (-1, -1) nothing is emitted.
+
+Let (i\ :sub:`a`, j\ :sub:`a`) be the cell where the path stops (the ZERO
+cell or the boundary cell). Then ``query_start`` = i\ :sub:`a` + 1 and
+``target_start`` = j\ :sub:`a` + 1, except that a leading insertion gives
+``query_start`` = 0 and a leading deletion gives ``target_start`` = 0.
+
+Local mode adds soft clips: an S run of ``query_start`` at the front and an S
+run of Nq - ``query_end`` at the end, each left out when it is zero.
+
+CIGAR
+~~~~~
+
+Each CIGAR word is ``len << 4 | op`` with a 28-bit length and the operations
+M = 0, I = 1, D = 2 and S = 4. Adjacent equal operations are merged into one
+run. Word w counts from the end of the alignment (w = 0 is the last run) and
+is written to ``cigar_addr + 4 * (cap - 1 - w)``, where cap is the
+descriptor's ``cigar_cap``. A CIGAR of n words therefore lies in forward order
+in the n words that end at the end of the buffer, starting at
+``cigar_first = cigar_addr + 4 * (cap - n)``.
+
+When n is larger than cap, the words with w ≥ cap are discarded, the buffer
+holds the last cap runs in forward order, and the job completes with status
+CIGAR_OVERFLOW. No byte outside the buffer is ever written.
+
+A traceback job whose pointers do not fit its cores' traceback stores
+completes with status TB_OVERFLOW and the exact score and end coordinates. The
+capacity of the store depends on the pointer code and is given in the
+Traceback code section.
+
+Completion entry
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Offset
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - ``tag``
+     - The descriptor's tag
+   * - 0x04
+     - 7:0
+     - ``status``
+     - Status code
+   * - 0x04
+     - 8
+     - ``score_only``
+     - The descriptor's ``score_only`` bit
+   * - 0x04
+     - 9
+     - ``retried``
+     - Set when the first run failed and the job was queued for its retry
+   * - 0x04
+     - 14:10
+     - reserved
+     - 0
+   * - 0x04
+     - 15
+     - ``phase``
+     - 1 in the first pass through the ring, toggles at each wrap
+   * - 0x04
+     - 31:16
+     - ``cigar_words``
+     - n, the CIGAR length in words, saturating at 65535
+   * - 0x08
+     - 31:0
+     - ``score``
+     - Score, sign-extended
+   * - 0x0C
+     - 15:0
+     - ``query_start``
+     -
+   * - 0x0C
+     - 31:16
+     - ``query_end``
+     - Exclusive
+   * - 0x10
+     - 15:0
+     - ``target_start``
+     -
+   * - 0x10
+     - 31:16
+     - ``target_end``
+     - Exclusive, up to 32768
+   * - 0x14
+     - 15:0
+     - ``desc_index``
+     - The descriptor's index, in the count of ``DQ_HEAD``
+   * - 0x14
+     - 31:16
+     - reserved
+     - 0
+   * - 0x18
+     - 63:0
+     - ``cigar_first``
+     - Address of the first CIGAR word
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - The job completed
+   * - 1
+     - TB_OVERFLOW
+     - The traceback store overflowed
+   * - 2
+     - CIGAR_OVERFLOW
+     - The CIGAR is longer than the buffer
+   * - 3
+     - INVALID
+     - The descriptor is invalid
+   * - 4
+     - NO_CORES
+     - No run of healthy cores can hold the group
+   * - 5
+     - ABORTED
+     - The host aborted the job
+   * - 6
+     - WATCHDOG
+     - The watchdog expired on the last run
+   * - 7
+     - MEM_ERROR
+     - An uncorrectable memory error poisoned the last run
+   * - 8
+     - DMA_SLVERR
+     - A transfer of the last run got SLVERR
+   * - 9
+     - DMA_DECERR
+     - A transfer of the job got DECERR
+   * - 10
+     - LINK_ERROR
+     - A ring link failed during the last run
+
+.. list-table:: Result fields by outcome
+   :header-rows: 1
+   :widths: 30 14 20 12 24
+
+   * - Outcome
+     - ``score``
+     - Coordinates
+     - ``cigar_words``
+     - ``cigar_first``
+   * - OK with traceback
+     - exact
+     - all four
+     - n
+     - ``cigar_addr + 4*(cap-n)``
+   * - OK, empty local result
+     - 0
+     - all 0
+     - 0
+     - ``cigar_addr + 4*cap``
+   * - OK with ``score_only``
+     - exact
+     - ends, starts 0
+     - 0
+     - 0
+   * - TB_OVERFLOW
+     - exact
+     - ends, starts 0
+     - 0
+     - 0
+   * - CIGAR_OVERFLOW
+     - exact
+     - all four
+     - n
+     - ``cigar_addr``
+   * - INVALID, NO_CORES, ABORTED and failures
+     - 0
+     - all 0
+     - 0
+     - 0
+
+Jobs
+----
+
+Dispatch
+~~~~~~~~
+
+Descriptors are validated and dispatched strictly in ring order, and a
+descriptor at the head of dispatch blocks the ones behind it. A job of
+G = 2\ :sup:`g` cores is given the first run of G consecutive cores, in core
+index order and without wrapping past core ``NUM_CORES - 1``, whose cores are
+healthy and idle. A core is healthy when it is neither isolated nor waiting to
+be isolated. When healthy runs of length G exist but none is idle, the head
+waits. The group's first core names the job's slot in the shared buffer.
+
+Dispatch starts the watchdog, clears the slot's spill count and starts the
+fetch of the target window and query. A job runs until it commits or fails.
+An invalid descriptor, or one that completes with NO_CORES, commits at the
+head of dispatch without running.
+
+Watchdog
+~~~~~~~~
+
+Each run of a job has a cycle limit, computed at its dispatch from the
+register values of that moment:
+
+.. code-block:: text
+
+   N     = G * PES_PER_CORE
+   R     = 8 * G + 40
+   T     = max(W, 2 * N + R)
+   P     = ceil(Nq / N)
+   limit = ((P * T + Nq + Nt) << WDOG_SCALE) + (8 + P) * WDOG_LATENCY
+
+The limit is computed in 32 bits and saturates at 2\ :sup:`32` - 1. The count
+starts at dispatch and stops at commit. The watchdog expires in the cycle in
+which the count reaches the limit. The second term allows for the job's serial
+memory round trips, and ``WDOG_LATENCY`` should be set to the host memory's
+worst round trip in cycles.
+
+Commit
+~~~~~~
+
+A job commits when its result is final, every B response of its CIGAR writes
+has arrived and its completion entry has been queued to the completion writer.
+From then on its watchdog is stopped and aborts have no effect on it. The
+completion write follows, and the entry is published as described under
+Completion ring.
+
+Retry
+~~~~~
+
+A run fails on a watchdog expiry, an uncorrectable memory error read by the
+job, a SLVERR on one of its transfers or a ring link failure. The group is
+then stopped, and the job is queued once more at the head of dispatch, ahead
+of every first-time descriptor, with ``retried`` set. The retry is allocated
+like any dispatch and may use the same cores. A second failure completes the
+job with the status of that failure. A DECERR is not retried, and the job
+completes at once with DMA_DECERR. If the retry can no longer be placed on
+healthy cores, it completes with NO_CORES.
+
+Stopping a group aborts its cores, makes flits and DMA returns of the old run
+be discarded where they arrive, waits for the slot's outstanding DMA transfers
+and then frees the cores. The host buffer of a failed or aborted job may hold
+CIGAR words of the failed run, but never outside the buffer.
+
+Abort
+~~~~~
+
+A write to ``ABORT`` aborts every job with that tag that has been dispatched
+and not committed, including a job waiting for its retry. A write of 1 to
+``ABORT_ALL`` bit 0 does the same for every such job. The job's group is
+stopped as for a retry, and the job completes with status ABORTED, keeping its
+``retried`` bit. Descriptors not yet dispatched are not affected, and an abort
+that matches no job is ignored.
+
+Drain
+~~~~~
+
+While ``CTRL.drain`` is 1 no first-time descriptor is validated or dispatched.
+Retries still dispatch, and running jobs go on to commit. The drain is done
+when no job is running, waiting for its retry or waiting for its completion
+write to be published. ``STATUS.draining`` is 1 while the drain is not done,
+and the ``drain_done`` interrupt bit is set when it becomes done. Clearing
+``CTRL.drain`` resumes dispatch.
+
+Isolation
+~~~~~~~~~
+
+A core is isolated by the host through ``RAS_ISOLATE`` or by the RAS manager,
+whose request for a core is raised when that core's traceback memories
+reported their second uncorrectable error, or when its own count of corrected
+errors passes ``RAS_CORR_THRESH``. A request takes effect only when the core
+is idle, that is after its current job has committed or its group has been
+stopped. The core then shows in ``RAS_ISOLATED``, is never allocated, and its
+ring stop forwards traffic in both directions and delivers nothing locally.
+
+A single uncorrectable error never isolates a core, so a job that fails on one
+can be retried on the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
+clears each core's own count of that kind and withdraws the RAS manager's
+requests that it raised. A core is restored once neither its ``RAS_ISOLATE``
+bit nor a RAS request is set.
+
+DMA transfers
+-------------
+
+Every burst uses INCR, 32-byte beats and a start address that is a multiple
+of 32 bytes, and never crosses a 4 KiB boundary. At most 16 reads are
+outstanding, each with its own ARID, and read data may return interleaved
+across IDs. Write IDs carry no meaning. ``m_axi_arcache``, ``m_axi_awcache``,
+``m_axi_arprot`` and ``m_axi_awprot`` are constant. Write strobes cover only
+the bytes that a transfer owns, so a CIGAR write touches only its buffer and a
+completion write only its 32-byte entry. A response of EXOKAY is treated as
+OKAY. A read fails when any of its beats returns SLVERR or DECERR.
+
+The transfers of the subsystem are:
+
+* descriptor fetch, in ring order, ahead of dispatch,
+* target window and query fetch of a running job, the query as far ahead as
+  the job's query buffer allows,
+* CIGAR write-back during the walk, downward from the end of the buffer,
+* completion write-back, one entry per burst, after every B response of the
+  job's CIGAR writes.
+
+Writes of one job may overlap, and completion writes of several jobs may
+overlap. The completion interrupt for an entry is raised only after that
+entry's own B response.
+
+.. list-table:: Error responses
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Transfer
+     - SLVERR
+     - DECERR
+   * - Descriptor fetch
+     - The fetcher stops at the failed entry. ``DQ_ERROR`` records the
+       response and index, ``STATUS.dq_error`` and the ``dq_error``
+       interrupt bit are set.
+     - Same as SLVERR
+   * - Sequence fetch
+     - The run fails and is retried once. A second failure completes the job
+       with DMA_SLVERR.
+     - The job completes with DMA_DECERR, without retry.
+   * - CIGAR write
+     - Same as for a sequence fetch
+     - Same as for a sequence fetch
+   * - Completion write
+     - The entry is held and ``CQ_TAIL`` stops before it. ``CQ_ERROR``
+       records the response and index, ``STATUS.cq_error`` and the
+       ``cq_error`` interrupt bit are set. The job is not run again.
+     - Same as SLVERR
+
+Every SLVERR and DECERR is also logged by the RAS manager.
+
+Descriptor reads are handled in ring order, so ``DQ_ERROR`` names the
+earliest failed entry and ``DQ_HEAD`` stops at it. Descriptors read past it
+are discarded. Writing 1 to ``DQ_ERROR`` bit 0 clears the error and restarts
+the fetch at ``DQ_HEAD``.
+
+Completion writes continue past a failed entry while they fit the ring, and
+every entry is kept until its B response. ``CQ_ERROR`` names the earliest
+failed entry in ring order. Writing 1 to ``CQ_ERROR`` bit 0 clears the error
+and rewrites every entry whose write had failed, and no other entry. Once they
+are written, ``CQ_TAIL`` advances over them and the entries behind them whose
+B responses were OKAY.
+
+Registers
+---------
+
+The register port is AXI4-Lite with 32-bit data and a 12-bit byte address.
+Every response is OKAY. Unmapped addresses read as 0 and ignore writes.
+Write strobes are ignored. Read-only registers ignore writes, write-only
+registers read as 0, and bits outside the fields below read as 0. Every field
+resets to 0 unless the table gives another value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 9 12 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D535741
+     - "MSWA"
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - build
+     - 7:0 ``NUM_CORES``, 15:8 ``PES_PER_CORE``, 23:16 ``TB_STORE_KIB``
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 enable, 1 drain
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x1
+     - 0 idle, 1 draining, 2 dq_error, 3 cq_error
+   * - 0x018
+     - ``ABORT``
+     - WO
+     -
+     - 31:0 tag of the job to abort
+   * - 0x01C
+     - ``ABORT_ALL``
+     - WO
+     -
+     - 0 abort every job
+   * - 0x020
+     - ``DQ_BASE_LO``
+     - RW
+     - 0
+     - Descriptor ring base bits 31:6, bits 5:0 read 0
+   * - 0x024
+     - ``DQ_BASE_HI``
+     - RW
+     - 0
+     - Descriptor ring base bits 63:32
+   * - 0x028
+     - ``DQ_SIZE_LOG2``
+     - RW
+     - 0
+     - 4:0 n, 2\ :sup:`n` entries, n in [1, 16]
+   * - 0x02C
+     - ``DQ_TAIL``
+     - RW
+     - 0
+     - 15:0 host producer index
+   * - 0x030
+     - ``DQ_HEAD``
+     - RO
+     - 0
+     - 15:0 hardware consumer index
+   * - 0x034
+     - ``DQ_ERROR``
+     - RW
+     - 0
+     - 0 error (W1C), 2:1 response, 31:16 index of the failed entry
+   * - 0x040
+     - ``CQ_BASE_LO``
+     - RW
+     - 0
+     - Completion ring base bits 31:5, bits 4:0 read 0
+   * - 0x044
+     - ``CQ_BASE_HI``
+     - RW
+     - 0
+     - Completion ring base bits 63:32
+   * - 0x048
+     - ``CQ_SIZE_LOG2``
+     - RW
+     - 0
+     - 4:0 n, 2\ :sup:`n` entries, n in [1, 15]
+   * - 0x04C
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - 15:0 host consumer index
+   * - 0x050
+     - ``CQ_TAIL``
+     - RO
+     - 0
+     - 15:0 published entries
+   * - 0x054
+     - ``CQ_ERROR``
+     - RW
+     - 0
+     - 0 error (W1C), 2:1 response, 31:16 index of the failed entry
+   * - 0x060
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 4:0 enable per ``IRQ_STATUS`` bit
+   * - 0x064
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - 0 completion, 1 dq_error, 2 cq_error, 3 ras, 4 drain_done
+   * - 0x070
+     - ``WDOG_SCALE``
+     - RW
+     - 2
+     - 2:0 shift of the watchdog's size term
+   * - 0x074
+     - ``WDOG_LATENCY``
+     - RW
+     - 512
+     - 15:0 cycles per serial memory round trip
+   * - 0x080
+     - ``RAS_CORR``
+     - RW
+     - 0
+     - 31:0 corrected errors, saturating, a write clears
+   * - 0x084
+     - ``RAS_UNCORR``
+     - RW
+     - 0
+     - 31:0 uncorrectable errors, saturating, a write clears
+   * - 0x088
+     - ``RAS_CORR_THRESH``
+     - RW
+     - 0xFFFF
+     - 15:0 per-core corrected-error threshold
+   * - 0x08C
+     - ``RAS_ISOLATE``
+     - RW
+     - 0
+     - 15:0 host isolation request per core
+   * - 0x090
+     - ``RAS_ISOLATED``
+     - RO
+     - 0
+     - 15:0 cores isolated now
+   * - 0x094
+     - ``RAS_LOG_COUNT``
+     - RO
+     - 0
+     - 4:0 entries held (0 to 16), 8 overflow
+   * - 0x098
+     - ``RAS_LOG_POP``
+     - WO
+     -
+     - Any write pops the oldest entry
+   * - 0x0A0
+     - ``RAS_LOG_W0``
+     - RO
+     - 0
+     - Oldest entry: 3:0 kind, 7:4 source, 11:8 core, 31:16 info
+   * - 0x0A4
+     - ``RAS_LOG_W1``
+     - RO
+     - 0
+     - Oldest entry: 31:0 cycle stamp
+   * - 0x0C0
+     - ``PERF_CTRL``
+     - RW
+     - 0
+     - 0 freeze, 1 clear (reads 0)
+   * - 0x0C4
+     - ``PERF_CYCLES_LO``
+     - RO
+     - 0
+     - Cycles in which any job runs, bits 31:0
+   * - 0x0C8
+     - ``PERF_CYCLES_HI``
+     - RO
+     - 0
+     - Bits 63:32
+   * - 0x0CC
+     - ``PERF_CELLS_LO``
+     - RO
+     - 0
+     - Computed-cell updates, bits 31:0
+   * - 0x0D0
+     - ``PERF_CELLS_HI``
+     - RO
+     - 0
+     - Bits 63:32
+   * - 0x0D4
+     - ``PERF_ACTIVE_LO``
+     - RO
+     - 0
+     - Active PE cycles, bits 31:0
+   * - 0x0D8
+     - ``PERF_ACTIVE_HI``
+     - RO
+     - 0
+     - Bits 63:32
+   * - 0x0DC
+     - ``PERF_JOBS``
+     - RO
+     - 0
+     - Jobs committed
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.enable`` is 0 no descriptor is fetched. Descriptors already
+fetched are still dispatched, and running jobs and completion writes go on.
+The ring bases and sizes must be changed only while ``CTRL.enable`` is 0 and
+``STATUS.idle`` is 1. ``STATUS.idle`` is 1 when no job is queued, running,
+waiting for its retry or waiting for its completion write to be published.
+
+Interrupt
+~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it.
+The events are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - completion
+     - ``CQ_TAIL`` advances
+   * - 1
+     - dq_error
+     - ``DQ_ERROR`` is set
+   * - 2
+     - cq_error
+     - ``CQ_ERROR`` is set
+   * - 3
+     - ras
+     - an event enters the RAS log or is dropped for a full log
+   * - 4
+     - drain_done
+     - a drain becomes done
+
+``irq`` is a registered level, equal to the OR of ``IRQ_STATUS & IRQ_ENABLE``
+one cycle earlier.
+
+RAS log and counters
+~~~~~~~~~~~~~~~~~~~~
+
+``RAS_CORR`` counts corrected errors and ``RAS_UNCORR`` uncorrectable errors
+from every SECDED decoder. Both saturate at 2\ :sup:`32` - 1, and several
+events in one cycle are all counted. The log holds up to 16 events, oldest
+first. ``RAS_LOG_W0`` and ``RAS_LOG_W1`` show the oldest entry and read 0 when
+the log is empty. A write to ``RAS_LOG_POP`` removes it, and is ignored when
+the log is empty. An event that finds the log full is dropped and sets the
+overflow bit, which a write to ``RAS_LOG_POP`` clears. The order in which
+events of one cycle enter the log is free. The cycle stamp is a free-running
+32-bit count of cycles since reset.
+
+.. list-table:: Event kinds
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Kind
+     - Name
+     - Event
+   * - 0
+     - CORRECTED
+     - A SECDED decoder corrected a single-bit error
+   * - 1
+     - UNCORRECTED
+     - A SECDED decoder found an uncorrectable error
+   * - 2
+     - LINK_CRC
+     - A ring link received a flit with a bad CRC
+   * - 3
+     - LINK_REPLAY
+     - A ring link's replay failed
+   * - 4
+     - DMA_SLVERR
+     - An AXI response was SLVERR
+   * - 5
+     - DMA_DECERR
+     - An AXI response was DECERR
+   * - 6
+     - WATCHDOG
+     - A job's watchdog expired
+
+.. list-table:: Event sources
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Source
+     - Name
+     - Unit
+   * - 0
+     - SBUF
+     - Shared buffer
+   * - 1
+     - TB_STORE
+     - Traceback store of the core in the core field
+   * - 2
+     - TB_INDEX
+     - Block index of the core in the core field
+   * - 3
+     - RING
+     - Ring stop of the core in the core field
+   * - 4
+     - DMA
+     - DMA engine
+   * - 5
+     - SCHED
+     - Job scheduler
+
+The info field carries detail of the source, such as a RAM address or a ring
+index, and is not checked.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The four 64-bit counters and ``PERF_JOBS`` count while ``PERF_CTRL.freeze`` is
+0. Writing 1 to ``PERF_CTRL.clear`` clears all five. A read of a ``_LO``
+register latches the matching ``_HI`` value, which the next read of ``_HI``
+returns. ``PERF_CELLS`` adds every computed-cell update, so a retried job
+counts twice. ``PERF_ACTIVE`` adds, every cycle, the PEs that have done their
+first cell of their job and not yet their last. A job runs from its dispatch
+to its commit.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in the same cycle or overlapping
+     - Outcome
+   * - Hardware set and host clear of one ``IRQ_STATUS`` bit
+     - The bit stays set.
+   * - Host write to ``RAS_CORR`` or ``RAS_UNCORR`` and a counted event
+     - The count restarts from 0 and counts the events of that cycle.
+   * - Write to ``RAS_LOG_POP`` and a new event
+     - Both take effect. A pop of a full log makes room for the event.
+   * - Write to ``PERF_CTRL.clear`` and a counter increment
+     - The counter reads 0 afterwards.
+   * - Clear of ``DQ_ERROR`` and a new descriptor error
+     - Cannot meet, because the fetcher issues no read while ``DQ_ERROR``
+       is set and restarts only after every earlier read has returned.
+   * - Clear of ``CQ_ERROR`` and a failing completion B response
+     - The clear rewrites the entries that had failed before that cycle. The
+       new failure sets ``CQ_ERROR`` again, and its entry is rewritten at the
+       next clear.
+   * - ``DQ_TAIL`` write while descriptors are fetched
+     - The fetcher uses the new value from its next read decision on.
+   * - ``CQ_HEAD`` write while completions are written
+     - The writer uses the new value from its next entry on.
+   * - Abort and commit of the same job
+     - The commit wins and the abort has no effect.
+   * - Abort of a job waiting for its retry, or running it
+     - The job completes with ABORTED and ``retried`` set.
+   * - Abort of a job whose group is being stopped for a retry
+     - The retry is not run. The job completes with ABORTED and ``retried``
+       set.
+   * - Watchdog expiry and commit of the same job
+     - The commit wins.
+   * - Two failures of one run in the same cycle
+     - One retry follows. Which status a second run's double failure reports
+       is free.
+   * - ``RAS_ISOLATE`` write for a core in a job
+     - The job runs on. The core is isolated when it becomes idle.
+   * - Drain set while a job's first run fails
+     - The retry dispatches and the drain waits for it.
+   * - Two shared-buffer clients on one bank
+     - Round-robin per bank, so the order between clients is free. Writes of
+       one client are performed and acknowledged in order, and reads of one
+       client return in order.
+   * - AXI4-Lite read and write of one register in the same cycle
+     - The order is free.
+
+Reset
+-----
+
+The subsystem has one clock domain and one reset, and ``rst_n`` resets all of
+it. It is sampled on the rising edge of ``clk``. While ``rst_n`` is 0, no port
+accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, every
+``m_axi_*valid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` are 0.
+From the first cycle after ``rst_n`` is sampled high the register port may
+accept an access.
+
+Reset returns every register to its reset value and abandons every job, queued
+descriptor and outstanding transfer without a completion. Host memory is not
+touched. The AXI subordinate behind ``m_axi`` must be reset together with the
+subsystem, because responses to transfers issued before the reset have no
+owner afterwards. After reset the host programs the rings again and starts
+with ``DQ_TAIL`` and ``CQ_HEAD`` at 0.
