@@ -1,0 +1,6 @@
+rtl/common/msw_ram_sp.sv
+rtl/common/msw_ecc_enc.sv
+rtl/common/msw_ecc_dec.sv
+rtl/common/msw_crc16.sv
+rtl/common/msw_fifo.sv
+rtl/common/msw_rr_arb.sv

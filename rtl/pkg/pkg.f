@@ -1,0 +1,1 @@
+rtl/pkg/msw_pkg.sv
