@@ -1,0 +1,695 @@
+package msw_ref_pkg;
+
+  localparam int REF_NEG_INF = -524288;
+  localparam int REF_SCORE_MAX = 524287;
+  localparam int REF_SCORE_MIN = -524287;
+
+  localparam int REF_MODE_LOCAL = 0;
+  localparam int REF_MODE_GLOBAL = 1;
+  localparam int REF_MODE_SEMI = 2;
+
+  localparam int REF_SRC_ZERO = 0;
+  localparam int REF_SRC_DIAG = 1;
+  localparam int REF_SRC_E = 2;
+  localparam int REF_SRC_F = 3;
+
+  localparam int REF_OP_M = 0;
+  localparam int REF_OP_I = 1;
+  localparam int REF_OP_D = 2;
+  localparam int REF_OP_S = 4;
+
+  typedef struct {
+    int mode;
+    int gap_open, gap_extend;
+    int matrix[25];
+    int band_lo, band_width;
+    byte unsigned query[$];
+    byte unsigned target[$];
+  } ref_job_t;
+
+  typedef struct {
+    int rows, width;
+    int h[], e[], f[];
+    byte unsigned ptr[];
+    bit computed[];
+  } ref_dp_t;
+
+  typedef struct {
+    int score;
+    int query_start, query_end, target_start, target_end;
+    bit empty;
+    int end_row, end_col;
+    int unsigned cigar[$];
+  } ref_result_t;
+
+  // one row of the band, index m
+  typedef struct {
+    int h[], e[], f[];
+    byte unsigned ptr[];
+    bit computed[];
+  } ref_row_t;
+
+  typedef enum int {
+    WALK_H,
+    WALK_E,
+    WALK_F
+  } ref_walk_state_e;
+
+  // running best cell
+  typedef struct {
+    bit found;
+    int score;
+    int row,   col;
+  } ref_best_t;
+
+  // score arithmetic
+
+  function automatic int ref_sat(input longint value);
+    if (value > REF_SCORE_MAX) return REF_SCORE_MAX;
+    if (value < REF_SCORE_MIN) return REF_SCORE_MIN;
+    return int'(value);
+  endfunction
+
+  function automatic int ref_sub(input int a, input int penalty);
+    if (a == REF_NEG_INF) return REF_NEG_INF;
+    return ref_sat(longint'(a) - longint'(penalty));
+  endfunction
+
+  function automatic int ref_add(input int a, input int subst);
+    if (a == REF_NEG_INF) return REF_NEG_INF;
+    return ref_sat(longint'(a) + longint'(subst));
+  endfunction
+
+  function automatic int ref_max(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int ref_min(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // geometry
+
+  function automatic int ref_base(input byte unsigned code);
+    return (code > 4) ? 4 : int'(code);
+  endfunction
+
+  function automatic int ref_subst(input ref_job_t job, input int i, input int j);
+    return job.matrix[ref_base(job.query[i])*5+ref_base(job.target[j])];
+  endfunction
+
+  function automatic bit ref_computed(input ref_job_t job, input int i, input int j);
+    int m;
+    m = j - i - job.band_lo;
+    return i >= 0 && i < job.query.size() && j >= 0 && j < job.target.size() &&
+        m >= 0 && m < job.band_width;
+  endfunction
+
+  function automatic int ref_boundary_h(input ref_job_t job, input int i, input int j);
+    longint gap_cost;
+    if (i == -1 && j == -1) return 0;
+    if (i == -1 && j >= 0 && j < job.target.size()) begin
+      if (job.mode != REF_MODE_GLOBAL) return 0;
+      gap_cost = longint'(job.gap_open) + longint'(j + 1) * longint'(job.gap_extend);
+      return ref_sat(-gap_cost);
+    end
+    if (j == -1 && i >= 0 && i < job.query.size()) begin
+      if (job.mode == REF_MODE_LOCAL) return 0;
+      gap_cost = longint'(job.gap_open) + longint'(i + 1) * longint'(job.gap_extend);
+      return ref_sat(-gap_cost);
+    end
+    return REF_NEG_INF;
+  endfunction
+
+  function automatic bit ref_row_has_cells(input ref_job_t job, input int i);
+    int first_col;
+    int last_col;
+    first_col = ref_max(0, i + job.band_lo);
+    last_col  = ref_min(job.target.size() - 1, i + job.band_lo + job.band_width - 1);
+    return job.band_width > 0 && first_col <= last_col;
+  endfunction
+
+  function automatic longint ref_computed_cells(input ref_job_t job);
+    longint count;
+    int first_col;
+    int last_col;
+    count = 0;
+    for (int i = 0; i < job.query.size(); i++) begin
+      first_col = ref_max(0, i + job.band_lo);
+      last_col  = ref_min(job.target.size() - 1, i + job.band_lo + job.band_width - 1);
+      if (first_col <= last_col) count += last_col - first_col + 1;
+    end
+    return count;
+  endfunction
+
+  // descriptor checks
+
+  function automatic bit ref_job_invalid(input ref_job_t job, input int group_log2);
+    int rows;
+    int cols;
+    int first_row;
+    int last_row;
+    rows = job.query.size();
+    cols = job.target.size();
+    if (job.mode < 0 || job.mode > 2) return 1;
+    if (rows < 1 || rows > 16384) return 1;
+    if (cols < 1 || cols > 32768) return 1;
+    if (job.band_width < 1 || job.band_width > 2048) return 1;
+    if (group_log2 < 0 || group_log2 > 4) return 1;
+    if (job.mode == REF_MODE_GLOBAL && !ref_computed(job, rows - 1, cols - 1)) return 1;
+    if (job.mode == REF_MODE_SEMI && !ref_row_has_cells(job, rows - 1)) return 1;
+    first_row = ref_max(0, 1 - job.band_lo - job.band_width);
+    last_row  = ref_min(rows - 1, cols - 1 - job.band_lo);
+    if (job.mode == REF_MODE_LOCAL && first_row > last_row) return 1;
+    return 0;
+  endfunction
+
+  // A descriptor that is well formed but whose group exceeds the build is
+  // treated as not valid here, because it completes with NO_CORES.
+  function automatic bit ref_valid(input ref_job_t job, input int num_cores, input int group_log2);
+    if (ref_job_invalid(job, group_log2)) return 0;
+    return (1 << group_log2) <= num_cores;
+  endfunction
+
+  // one computed cell
+
+  function automatic void ref_cell(input ref_job_t job, input int i, input int j, input int h_left,
+                                   input int e_left, input int h_up, input int f_up,
+                                   input int h_diag, output int h, output int e, output int f,
+                                   output byte unsigned ptr);
+    int open_extend;
+    int e_open;
+    int e_ext_value;
+    int f_open;
+    int f_ext_value;
+    int d;
+    bit e_ext;
+    bit f_ext;
+    int source;
+
+    open_extend = job.gap_open + job.gap_extend;
+    e_open = ref_sub(h_left, open_extend);
+    e_ext_value = ref_sub(e_left, job.gap_extend);
+    e_ext = e_ext_value > e_open;
+    e = e_ext ? e_ext_value : e_open;
+
+    f_open = ref_sub(h_up, open_extend);
+    f_ext_value = ref_sub(f_up, job.gap_extend);
+    f_ext = f_ext_value > f_open;
+    f = f_ext ? f_ext_value : f_open;
+
+    d = ref_add(h_diag, ref_subst(job, i, j));
+    h = ref_max(d, ref_max(e, f));
+    if (job.mode == REF_MODE_LOCAL) h = ref_max(h, 0);
+
+    if (job.mode == REF_MODE_LOCAL && h == 0) source = REF_SRC_ZERO;
+    else if (d == h) source = REF_SRC_DIAG;
+    else if (e == h) source = REF_SRC_E;
+    else source = REF_SRC_F;
+    ptr = byte'(source | (int'(e_ext) << 2) | (int'(f_ext) << 3));
+  endfunction
+
+  // row i from row i-1, both indexed by band step
+  function automatic void ref_row(input ref_job_t job, input int i, input ref_row_t above,
+                                  output ref_row_t row);
+    int width;
+    int j;
+    int h_left;
+    int e_left;
+    int h_up;
+    int f_up;
+    int h_diag;
+
+    width = job.band_width;
+    row.h = new[width];
+    row.e = new[width];
+    row.f = new[width];
+    row.ptr = new[width];
+    row.computed = new[width];
+
+    for (int m = 0; m < width; m++) begin
+      j = i + job.band_lo + m;
+      row.h[m] = REF_NEG_INF;
+      row.e[m] = REF_NEG_INF;
+      row.f[m] = REF_NEG_INF;
+      row.ptr[m] = 0;
+      row.computed[m] = 0;
+      if (j < 0 || j >= job.target.size()) continue;
+
+      if (j == 0) begin
+        h_left = ref_boundary_h(job, i, -1);
+        e_left = REF_NEG_INF;
+      end else if (m == 0) begin
+        h_left = REF_NEG_INF;
+        e_left = REF_NEG_INF;
+      end else begin
+        h_left = row.h[m-1];
+        e_left = row.e[m-1];
+      end
+
+      if (i == 0) begin
+        h_up = ref_boundary_h(job, -1, j);
+        f_up = REF_NEG_INF;
+      end else if (m + 1 >= width) begin
+        h_up = REF_NEG_INF;
+        f_up = REF_NEG_INF;
+      end else begin
+        h_up = above.h[m+1];
+        f_up = above.f[m+1];
+      end
+
+      if (i == 0 || j == 0) h_diag = ref_boundary_h(job, i - 1, j - 1);
+      else h_diag = above.h[m];
+
+      ref_cell(job, i, j, h_left, e_left, h_up, f_up, h_diag, row.h[m], row.e[m], row.f[m],
+               row.ptr[m]);
+      row.computed[m] = 1;
+    end
+  endfunction
+
+  // best cell with the mode's tie-break, cells offered in row-major order
+  function automatic void ref_best_offer(input ref_job_t job, input int i, input int j, input int h,
+                                         inout ref_best_t best);
+    if (job.mode == REF_MODE_GLOBAL) begin
+      if (i != job.query.size() - 1 || j != job.target.size() - 1) return;
+    end else if (job.mode == REF_MODE_SEMI) begin
+      if (i != job.query.size() - 1) return;
+    end
+    if (!best.found || h > best.score) begin
+      best.found = 1;
+      best.score = h;
+      best.row   = i;
+      best.col   = j;
+    end
+  endfunction
+
+  // The best cell is kept in end_row and end_col even for an empty local
+  // result, so that unit benches can compare the tracked cell.
+  function automatic void ref_result_from_best(input ref_job_t job, input ref_best_t best,
+                                               output ref_result_t res);
+    res.cigar.delete();
+    res.query_start = 0;
+    res.target_start = 0;
+    res.end_row = best.found ? best.row : -1;
+    res.end_col = best.found ? best.col : -1;
+    if (!best.found || (job.mode == REF_MODE_LOCAL && best.score == 0)) begin
+      res.empty = 1;
+      res.score = 0;
+      res.query_end = 0;
+      res.target_end = 0;
+    end else begin
+      res.empty = 0;
+      res.score = best.score;
+      res.query_end = best.row + 1;
+      res.target_end = best.col + 1;
+    end
+  endfunction
+
+  function automatic void ref_fill(input ref_job_t job, output ref_dp_t dp);
+    ref_row_t above;
+    ref_row_t row;
+    int width;
+    int base;
+
+    width = job.band_width;
+    dp.rows = job.query.size();
+    dp.width = width;
+    dp.h = new[dp.rows * width];
+    dp.e = new[dp.rows * width];
+    dp.f = new[dp.rows * width];
+    dp.ptr = new[dp.rows * width];
+    dp.computed = new[dp.rows * width];
+
+    for (int i = 0; i < dp.rows; i++) begin
+      ref_row(job, i, above, row);
+      base = i * width;
+      for (int m = 0; m < width; m++) begin
+        dp.h[base+m] = row.h[m];
+        dp.e[base+m] = row.e[m];
+        dp.f[base+m] = row.f[m];
+        dp.ptr[base+m] = row.ptr[m];
+        dp.computed[base+m] = row.computed[m];
+      end
+      above = row;
+    end
+  endfunction
+
+  function automatic void ref_best(input ref_job_t job, input ref_dp_t dp, output ref_result_t res);
+    ref_best_t best;
+    int index;
+    best.found = 0;
+    best.score = 0;
+    best.row   = -1;
+    best.col   = -1;
+    for (int i = 0; i < dp.rows; i++) begin
+      for (int m = 0; m < dp.width; m++) begin
+        index = i * dp.width + m;
+        if (dp.computed[index]) ref_best_offer(job, i, i + job.band_lo + m, dp.h[index], best);
+      end
+    end
+    ref_result_from_best(job, best, res);
+  endfunction
+
+  // score and end cell without the matrix, for long score-only jobs
+  function automatic void ref_score(input ref_job_t job, output ref_result_t res);
+    ref_row_t  above;
+    ref_row_t  row;
+    ref_best_t best;
+    best.found = 0;
+    best.score = 0;
+    best.row   = -1;
+    best.col   = -1;
+    for (int i = 0; i < job.query.size(); i++) begin
+      ref_row(job, i, above, row);
+      for (int m = 0; m < job.band_width; m++) begin
+        if (row.computed[m]) ref_best_offer(job, i, i + job.band_lo + m, row.h[m], best);
+      end
+      above = row;
+    end
+    ref_result_from_best(job, best, res);
+  endfunction
+
+  function automatic byte unsigned ref_ptr_at(input ref_job_t job, input ref_dp_t dp, input int i,
+                                              input int j);
+    int m;
+    m = j - i - job.band_lo;
+    if (!ref_computed(job, i, j)) begin
+      $error("msw_ref_pkg: walk reached masked cell (%0d,%0d)", i, j);
+      return 0;
+    end
+    return dp.ptr[i*dp.width+m];
+  endfunction
+
+  function automatic int unsigned ref_cigar_word(input int length, input int op);
+    return (int'(length) << 4) | op;
+  endfunction
+
+  // runs are collected end first and reversed at the end
+  function automatic void ref_push_op(inout int unsigned runs[$], input int op);
+    int unsigned last;
+    if (runs.size() > 0) begin
+      last = runs[$];
+      if ((last & 32'hF) == op) begin
+        runs[$] = last + 32'h10;
+        return;
+      end
+    end
+    runs.push_back(ref_cigar_word(1, op));
+  endfunction
+
+  function automatic void ref_push_run(inout int unsigned runs[$], input int length, input int op);
+    for (int k = 0; k < length; k++) ref_push_op(runs, op);
+  endfunction
+
+  function automatic void ref_walk(input ref_job_t job, input ref_dp_t dp, inout ref_result_t res);
+    ref_walk_state_e state;
+    int unsigned runs[$];
+    byte unsigned ptr;
+    int i;
+    int j;
+    int query_start;
+    int target_start;
+    int rows;
+
+    res.cigar.delete();
+    if (res.empty) return;
+    rows = job.query.size();
+    i = res.end_row;
+    j = res.end_col;
+    state = WALK_H;
+
+    forever begin
+      if (state == WALK_H && (i < 0 || j < 0)) begin
+        query_start  = i + 1;
+        target_start = j + 1;
+        if (i >= 0 && job.mode != REF_MODE_LOCAL) begin
+          ref_push_run(runs, i + 1, REF_OP_I);
+          query_start = 0;
+        end
+        if (j >= 0 && job.mode == REF_MODE_GLOBAL) begin
+          ref_push_run(runs, j + 1, REF_OP_D);
+          target_start = 0;
+        end
+        break;
+      end
+
+      ptr = ref_ptr_at(job, dp, i, j);
+      if (state == WALK_H) begin
+        case (int'(ptr & 3))
+          REF_SRC_ZERO: begin
+            query_start  = i + 1;
+            target_start = j + 1;
+            break;
+          end
+          REF_SRC_DIAG: begin
+            ref_push_op(runs, REF_OP_M);
+            i--;
+            j--;
+          end
+          REF_SRC_E: state = WALK_E;
+          default:   state = WALK_F;
+        endcase
+      end else if (state == WALK_E) begin
+        ref_push_op(runs, REF_OP_D);
+        state = ptr[2] ? WALK_E : WALK_H;
+        j--;
+      end else begin
+        ref_push_op(runs, REF_OP_I);
+        state = ptr[3] ? WALK_F : WALK_H;
+        i--;
+      end
+    end
+
+    res.query_start  = query_start;
+    res.target_start = target_start;
+    if (job.mode == REF_MODE_LOCAL && query_start > 0)
+      res.cigar.push_back(ref_cigar_word(query_start, REF_OP_S));
+    for (int k = runs.size() - 1; k >= 0; k--) res.cigar.push_back(runs[k]);
+    if (job.mode == REF_MODE_LOCAL && rows - res.query_end > 0)
+      res.cigar.push_back(ref_cigar_word(rows - res.query_end, REF_OP_S));
+  endfunction
+
+  function automatic void ref_align(input ref_job_t job, output ref_result_t res);
+    ref_dp_t dp;
+    ref_fill(job, dp);
+    ref_best(job, dp, res);
+    ref_walk(job, dp, res);
+  endfunction
+
+  // rescoring
+
+  function automatic bit ref_rescore(input ref_job_t job, input ref_result_t res,
+                                     output string why);
+    int rows;
+    int cols;
+    int i;
+    int j;
+    int h;
+    int op;
+    int length;
+    int previous_op;
+    int first;
+    int last;
+    int open_extend;
+
+    why = "";
+    rows = job.query.size();
+    cols = job.target.size();
+    open_extend = job.gap_open + job.gap_extend;
+
+    if (res.empty) begin
+      if (res.score != 0 || res.cigar.size() != 0 || res.query_start != 0 ||
+          res.query_end != 0 || res.target_start != 0 || res.target_end != 0) begin
+        why = "empty result with a score, coordinates or operations";
+        return 0;
+      end
+      return 1;
+    end
+
+    if (res.cigar.size() == 0) begin
+      why = "no operations";
+      return 0;
+    end
+    if (res.query_start < 0 || res.query_start >= res.query_end || res.query_end > rows ||
+        res.target_start < 0 || res.target_end > cols || res.target_start > res.target_end) begin
+      why = $sformatf(
+          "coordinates out of range q %0d..%0d t %0d..%0d",
+          res.query_start,
+          res.query_end,
+          res.target_start,
+          res.target_end
+      );
+      return 0;
+    end
+    if (job.mode != REF_MODE_LOCAL && (res.query_start != 0 || res.query_end != rows)) begin
+      why = "query not aligned end to end";
+      return 0;
+    end
+    if (job.mode == REF_MODE_GLOBAL && (res.target_start != 0 || res.target_end != cols)) begin
+      why = "target not aligned end to end";
+      return 0;
+    end
+
+    // soft clips
+    first = 0;
+    last  = res.cigar.size() - 1;
+    if ((res.cigar[first] & 32'hF) == REF_OP_S) begin
+      if (job.mode != REF_MODE_LOCAL || (res.cigar[first] >> 4) != res.query_start) begin
+        why = "leading soft clip does not match the query start";
+        return 0;
+      end
+      first++;
+    end else if (job.mode == REF_MODE_LOCAL && res.query_start != 0) begin
+      why = "missing leading soft clip";
+      return 0;
+    end
+    if (last >= first && (res.cigar[last] & 32'hF) == REF_OP_S) begin
+      if (job.mode != REF_MODE_LOCAL || (res.cigar[last] >> 4) != rows - res.query_end) begin
+        why = "trailing soft clip does not match the query end";
+        return 0;
+      end
+      last--;
+    end else if (job.mode == REF_MODE_LOCAL && res.query_end != rows) begin
+      why = "missing trailing soft clip";
+      return 0;
+    end
+    if (last < first) begin
+      why = "only soft clips";
+      return 0;
+    end
+
+    // path from the cell before the start
+    i = res.query_start - 1;
+    j = res.target_start - 1;
+    h = 0;
+    previous_op = -1;
+    for (int k = first; k <= last; k++) begin
+      op = res.cigar[k] & 4'hF;
+      length = res.cigar[k] >> 4;
+      if (length == 0) begin
+        why = $sformatf("word %0d has length 0", k);
+        return 0;
+      end
+      if (op == previous_op) begin
+        why = $sformatf("word %0d repeats the previous operation", k);
+        return 0;
+      end
+      previous_op = op;
+      for (int step = 0; step < length; step++) begin
+        case (op)
+          REF_OP_M: begin
+            i++;
+            j++;
+            if (!ref_computed(job, i, j)) begin
+              why = $sformatf("match at (%0d,%0d) outside the band or window", i, j);
+              return 0;
+            end
+            h = ref_add(h, ref_subst(job, i, j));
+          end
+          REF_OP_I: begin
+            i++;
+            if (!ref_computed(job, i, j) && !(j == -1 && i < rows)) begin
+              why = $sformatf("insertion at (%0d,%0d) outside the band or window", i, j);
+              return 0;
+            end
+            h = ref_sub(h, (step == 0) ? open_extend : job.gap_extend);
+          end
+          REF_OP_D: begin
+            j++;
+            if (!ref_computed(job, i, j) && !(i == -1 && j < cols)) begin
+              why = $sformatf("deletion at (%0d,%0d) outside the band or window", i, j);
+              return 0;
+            end
+            h = ref_sub(h, (step == 0) ? open_extend : job.gap_extend);
+          end
+          default: begin
+            why = $sformatf("word %0d has operation %0d", k, op);
+            return 0;
+          end
+        endcase
+      end
+    end
+
+    if (i != res.query_end - 1 || j != res.target_end - 1) begin
+      why = $sformatf(
+          "path ends at (%0d,%0d), result says (%0d,%0d)",
+          i,
+          j,
+          res.query_end - 1,
+          res.target_end - 1
+      );
+      return 0;
+    end
+    if (h != res.score) begin
+      why = $sformatf("rescored %0d, result says %0d", h, res.score);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // random pairs
+
+  function automatic void ref_random_pair(
+      input int query_len, input int target_len, input int sub_permille, input int indel_permille,
+      output byte unsigned query[$], output byte unsigned target[$]);
+    int position;
+    int draw;
+    byte unsigned base;
+
+    query.delete();
+    target.delete();
+    for (int k = 0; k < target_len; k++) target.push_back(byte'($urandom_range(0, 3)));
+
+    position = 0;
+    while (query.size() < query_len) begin
+      draw = $urandom_range(0, 999);
+      if (draw < indel_permille / 2) begin
+        query.push_back(byte'($urandom_range(0, 3)));
+      end else if (draw < indel_permille) begin
+        position++;
+      end else begin
+        base = (position < target_len) ? target[position] : byte'($urandom_range(0, 3));
+        if ($urandom_range(0, 999) < sub_permille) base = byte'((base + $urandom_range(1, 3)) % 4);
+        query.push_back(base);
+        position++;
+      end
+    end
+  endfunction
+
+  // formatting
+
+  function automatic string ref_cigar_string(input int unsigned cigar[$]);
+    string text;
+    string letter;
+    text = "";
+    foreach (cigar[k]) begin
+      case (cigar[k] & 32'hF)
+        REF_OP_M: letter = "M";
+        REF_OP_I: letter = "I";
+        REF_OP_D: letter = "D";
+        REF_OP_S: letter = "S";
+        default:  letter = "?";
+      endcase
+      text = {text, $sformatf("%0d%s", cigar[k] >> 4, letter)};
+    end
+    return text;
+  endfunction
+
+  function automatic string ref_result_string(input ref_result_t res);
+    return $sformatf(
+        "score %0d q %0d..%0d t %0d..%0d end (%0d,%0d)%s %s",
+        res.score,
+        res.query_start,
+        res.query_end,
+        res.target_start,
+        res.target_end,
+        res.end_row,
+        res.end_col,
+        res.empty ? " empty" : "",
+        ref_cigar_string(
+            res.cigar
+        )
+    );
+  endfunction
+
+endpackage
