@@ -1,0 +1,507 @@
+Architecture
+============
+
+The subsystem is a ring of ``NUM_CORES`` alignment cores around a shared
+buffer, fed by one DMA engine and controlled by one job scheduler. Each core
+is a linear systolic array of ``PES_PER_CORE`` processing elements (PEs) that
+computes one anti-diagonal of its rows per cycle. A job runs on a group of G
+consecutive cores, which together hold N = G × ``PES_PER_CORE`` query rows per
+pass. The last core's bottom row goes back to the first core through a spill
+row in the shared buffer, so a group covers any query length in
+P = ceil(Nq / N) passes. Pointers are compressed into a per-core traceback
+store, and a walker on each core reads them backward and hands the path from
+core to core over the counter-clockwise ring.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 15 10 57
+
+   * - Unit
+     - Module
+     - Instances
+     - Interfaces
+   * - Host interface
+     - ``msw_host_if``
+     - 1
+     - ``msw_axil_if.subordinate``, ``host_cfg_t`` out, the status structs
+       of the scheduler, DMA and RAS manager in, per-core performance pulses,
+       ``irq``
+   * - Job scheduler
+     - ``msw_sched``
+     - 1
+     - ``msw_desc_if.sink``, ``msw_dma_job_if.sched``, one
+       ``msw_job_if.sched`` per core, slot clear, isolation requests, a
+       watchdog event
+   * - DMA engine
+     - ``msw_dma``
+     - 1
+     - ``msw_axi_if.manager``, ``msw_desc_if.source``,
+       ``msw_dma_job_if.dma``, one ``msw_fill_if.dma`` per core, one shared
+       buffer read and write client
+   * - Shared buffer
+     - ``msw_sbuf``
+     - 1
+     - One read and one write server per core and for the DMA, spill commit
+       counts per slot
+   * - RAS manager
+     - ``msw_ras``
+     - 1
+     - ``ras_evt_t`` from every unit, ``ras_sts_t`` out
+   * - Core
+     - ``msw_core``
+     - ``NUM_CORES``
+     - ``msw_job_if.core``, ``msw_fill_if.core``, one shared buffer read and
+       write client, spill commit count, CW and CCW flits in and out
+   * - Pass and band controller
+     - ``msw_pass_ctrl``
+     - per core
+     - Step sequencing, masks, row streams, spill, best cell, walk start
+   * - Wavefront lane array
+     - ``msw_lane_array``
+     - per core
+     - ``PES_PER_CORE`` instances of ``msw_pe``, pointer word out
+   * - Traceback store
+     - ``msw_tb_store``
+     - per core
+     - ``msw_ptr_if.sink``, overflow flag, read port for the walker
+   * - Traceback walker
+     - ``msw_tb_walk``
+     - per core
+     - CCW flit streams, staging writes, staged and drained counts
+   * - Ring stop
+     - ``msw_ring_stop``
+     - per core
+     - CW and CCW links, ``msw_flit_stream_if`` injection and delivery
+
+Inside ``msw_core`` the pass controller and the walker share the core's write
+client through a mux that serves the pass controller first. The core merges
+the events of its units into one ``msw_job_if`` event stream. The ring links
+between cores are the nets ``ring_cw[c]`` (driven by core c, read by core
+c+1) and ``ring_ccw[c]`` (driven by core c, read by core c-1) in ``msw_top``.
+
+Every unit leaves reset idle, and none of its ports accepts a transfer while
+it is in reset. Common blocks (``msw_ram_sp``, ``msw_fifo``, ``msw_rr_arb``,
+``msw_ecc_enc``, ``msw_ecc_dec``, ``msw_crc16``) are shared by all units.
+
+Wavefront schedule
+------------------
+
+In pass p, PE k of the group's core c holds query row
+i = p·N + c·``PES_PER_CORE`` + k. Let r = c·``PES_PER_CORE`` + k be the row's
+position in the group. PE r processes band step m of pass p at step
+
+.. code-block:: text
+
+   s = p * T + 2 * r + m,        T = max(W, 2 * N + R)
+
+Every core has one step counter and one registered advance enable shared by
+all of its PEs. A PE moves from its last cell of pass p to its first cell of
+pass p+1 without a gap, and it is idle in the steps of a pass that fall
+outside its band. The pass controller skips the leading steps in which no PE
+of the core has a cell inside the target window.
+
+Cell (i, m) needs H at (i-1, m) on the diagonal, H and F at (i-1, m+1) above
+and H and E at (i, m-1) on the left. Inside a core the first two come from
+PE k-1 two steps and one step earlier, and the left values are the PE's own
+registers. PE 0 of a core takes them from an input stream, which is the
+previous core's last row over the clockwise ring for a core other than the
+group's first. The first core reads the spill row of the previous pass, or
+generates the boundary row -1 in pass 0. The boundary row stream covers band
+steps 0 to W (columns lo-1 to lo+W-1 of row -1). Each PE loads the column -1
+boundary value of its row at pass load.
+
+Target bases travel with the row. A PE uses, at band step m, the base that
+its upstream neighbour used at band step m+1. The one base that the row above
+never held (column i+lo+W-1) is loaded into the PE as its edge base at pass
+load, together with its query base and profile.
+
+Loop latency and R
+~~~~~~~~~~~~~~~~~~
+
+``T ≥ 2N`` keeps the pass wrap free of deadlock, because the first PE of pass
+p+1 needs only values that the group produced at earlier steps. Because one
+enable drives every PE of a core, a first PE that waits at the wrap also stops
+the core's last PE, and the loop then gains only G steps per trip. R covers
+the loop latency so that the wrap never waits in steady state:
+
+.. code-block:: text
+
+   R ≥ (G - 1) * (Lh - 1) + (Ls - 1) + margin
+
+Lh is the number of cycles from a core's last PE producing a cell to the next
+core's first PE using it, and Ls is the same through the spill row. Both are
+bounded by the design (``HOP_LATENCY_MAX`` and ``SPILL_LATENCY_MAX`` in
+``msw_pkg``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Bound
+     - Value
+     - Rests on
+   * - Lh
+     - at most 9 cycles
+     - Row packing, one ring hop with registered outputs, delivery and
+       unpacking
+   * - Ls
+     - at most 32 cycles
+     - Spill write, bank write and acknowledgement, commit count broadcast,
+       spill read and return
+
+.. list-table:: R per group size
+   :header-rows: 1
+   :widths: 16 16 22 22 24
+
+   * - G
+     - N at 64 PEs
+     - (G-1)·8 + 31
+     - R = 8G + 40
+     - T at W = 2048, 64 PEs
+   * - 1
+     - 64
+     - 31
+     - 48
+     - 2048
+   * - 2
+     - 128
+     - 39
+     - 56
+     - 2048
+   * - 4
+     - 256
+     - 55
+     - 72
+     - 2048
+   * - 8
+     - 512
+     - 87
+     - 104
+     - 2048
+   * - 16
+     - 1024
+     - 151
+     - 168
+     - 2216
+
+Every R leaves 17 cycles of margin over the bound. A replay on a ring link
+delays the loop by at most 18 cycles, which the margin does not absorb, and
+the replay budget below covers it.
+
+The scheduler computes T and P at dispatch and sends them in the job context.
+T fits in 12 bits and P in 11 bits. A traceback job holds at most 65,536
+steps per core (2,048 blocks of 32 steps).
+
+Processing element
+------------------
+
+The PE computes the recurrence of the interface specification for one cell a
+step. D is formed one step ahead from the PE's query profile, which is the
+matrix row of its query base (five signed 6-bit entries), loaded at pass load
+into shadow registers and swapped at the PE's own turnover step. The H-to-E
+loop closes in one cycle. The comparisons of a step are made in parallel and
+feed a one-hot select, so the loop holds one subtract, one compare and one
+select level. At the slow corner a 20-bit add takes about 0.8 ns of the
+2.78 ns cycle.
+
+Each PE emits its 4-bit pointer and keeps its best cell with the mode's
+tie-break. At the end of a job the lane array reduces its PEs in a pipelined
+tree. The group then reduces its cores over the clockwise ring, core by core,
+ending at the last core, and the reduction carries the OR of the cores'
+traceback overflow flags. The last core reports the result to the scheduler
+and starts the walk.
+
+Pass and band controller
+------------------------
+
+The controller derives every PE's mask from the step counter with comparisons
+and counters. It loads the next pass's query bases, edge bases and column -1
+values while the current pass runs, generates the pass-0 boundary row and the
+target stream on the first core, reads the spill row on the first core and
+writes it on the last core, and packs the last PE's outputs two cells per flit
+for the ring. The advance enable is computed one cycle ahead from FIFO levels
+and leaves a flop, so a stall never reaches a PE through a combinational
+handshake. The core advances when PE 0's input for the step is present, the
+outgoing row has space and the next pass's profile is loaded before any PE
+turns over. The traceback store takes one pointer word every cycle and never
+stalls the core.
+
+Traceback
+---------
+
+The pointer word of a step (``PES_PER_CORE`` × 4 bits and a mask) is encoded
+in blocks of 32 steps, each decodable alone. The block index holds one 32-bit
+entry per block (the block's start address) in a RAM of 2,048 entries. When
+the next block would not fit in the store or the index is full, the core stops
+writing and sets its overflow flag, and scoring continues. The code and its
+measured ratios are given in the Traceback code section.
+
+The walker starts at the end cell when the walk start arrives, runs the affine
+state machine and reads the store strictly backward (step s-1 for a left or up
+move, s-2 for a diagonal move). It sustains one move per cycle, diagonal moves
+included, because the decoder delivers two steps per cycle and the next block
+is fetched while the current one is walked, including the jump to the previous
+pass. When the path leaves a core's top row, the walker sends a handoff
+counter-clockwise to the previous core of the group, or from the first core to
+the last core for the previous pass. The handoff carries the position, the
+state, the open CIGAR run, the staging write position and the progress. In a
+one-core group the handoff stays inside the core.
+
+CIGAR staging
+~~~~~~~~~~~~~
+
+CIGAR words are staged in a ring at the end of the group's region of the
+shared buffer and drained by the DMA while the walk runs. The walker counts
+the words it has written and had acknowledged (staged), and the DMA counts the
+words it has read from the ring (drained). The walker writes only while
+staged minus drained is below the ring's capacity and waits for space
+otherwise, so a CIGAR of any length passes through. A walker waits for its own
+staging writes to be acknowledged before it sends a handoff, so the DMA takes
+the largest staged count of the group's cores as the group's staged count. The
+DMA writes word w to the host buffer at ``cigar_addr + 4*(cap-1-w)`` and
+discards words with w ≥ cap, and the job then completes with CIGAR_OVERFLOW.
+
+Shared buffer
+-------------
+
+The buffer has eight banks of 2,048 words of 256 bits, addressed by a 14-bit
+word address with the bank in bits 2:0. Each bank is built from eight
+2048×39 macros, one per 32-bit lane with a SECDED code. Each core has one read
+and one write port, and the DMA has one of each. Arbitration is round-robin
+per bank with one access per bank per cycle, and the crossbars are pipelined.
+A read is accepted only when its return space is reserved, and the reads of
+one client return in order. A write enables whole lanes, so no write needs a
+read-modify-write. The writes of one client are performed in order, even when
+the head write waits on a busy bank, and each is acknowledged when its bank
+performs it. A client hands data to another client only after its own writes
+are acknowledged. A corrected error is counted and the data returned
+corrected. An uncorrectable error marks the lane poisoned, and the job that
+reads it fails.
+
+Slots and regions
+~~~~~~~~~~~~~~~~~
+
+The buffer is split into one slot per core of S = 16384 >> clog2(``NUM_CORES``)
+words (1,024 words, or 32 KiB, at 16 cores). Core c's slot starts at word
+c·S. A job of G cores whose first core is f owns words f·S to (f+G)·S - 1,
+its region, and the slot number is f.
+
+.. list-table:: Region layout
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Area
+     - First word
+     - Words
+     - Content
+   * - Target window
+     - 0
+     - 512
+     - Nibble j of the region is target base j
+   * - Spill row
+     - 512
+     - 256
+     - Cell n at lane n mod 8 of word 512 + (n / 8) mod 256
+   * - Query slices
+     - 768
+     - 2 × 16
+     - Slice k at word 768 + 16·(k mod 2), base k·N + r at nibble r
+   * - CIGAR staging
+     - 800
+     - G·S - 800
+     - CIGAR word w at lane w mod 8 of word 800 + (w / 8) mod (G·S - 800)
+
+The DMA reports the target window ready, and each query slice written, only
+after its writes are acknowledged. It writes slice k only once every core of
+the group has taken slices 0 to k-2.
+
+Spill row
+~~~~~~~~~
+
+The last core writes one 32-bit spill cell per column of its bottom row, and
+the first core reads it back in the next pass.
+
+.. list-table:: Spill cell
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Content
+   * - 19:0
+     - H
+     - H of the cell
+   * - 22:20
+     - base
+     - Target base of the column
+   * - 31:23
+     - d
+     - H - F when F is real and H - F ≤ 510, otherwise 511
+
+The reader rebuilds F = H - d for d below 511. The code 511 means that F
+cannot win any later comparison, and the reader forces F to NEG_INF. Because
+oe is at most 510, F is exact wherever it can still beat the open value, and
+the top code also covers F at NEG_INF and H at the saturation floor.
+
+The buffer counts, per slot, the spill cells written, which are the enabled
+lanes of writes flagged as spill in the writing client's order. The count is
+cleared when the scheduler dispatches a job to the slot and is broadcast to
+every core. The first core reads only cells below the count. Because one
+client's writes are performed and acknowledged in order, the count advances
+only over an unbroken run of written cells and never covers a cell that is
+still waiting on a busy bank.
+
+Memories
+--------
+
+Arrays over 4,096 bits are placed on ``fakeram7_2048x39`` macros through
+``msw_ram_sp``. Each 39-bit column holds one 32-bit lane with its seven check
+bits. Smaller arrays, such as replay buffers and FIFOs, are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Memory
+     - Organisation
+     - Macros per instance
+     - Default build
+   * - Shared buffer
+     - 8 banks × 2048 × 256 bits
+     - 64
+     - 64
+   * - Traceback store
+     - 2048 × (``TB_STORE_KIB`` / 8 × 32) bits
+     - ``TB_STORE_KIB`` / 8
+     - 16 per core, 256
+   * - Block index
+     - 2048 × 32 bits
+     - 1
+     - 1 per core, 16
+
+The default build therefore holds 336 macros. The traceback store is 512 data
+bits wide at 128 KiB, 256 at 64 KiB and 128 at 32 KiB.
+
+Ring
+----
+
+Each ring stop has a clockwise and a counter-clockwise link to each
+neighbour, carrying one flit per cycle in each direction, idle flits included.
+Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and base) and
+the best-cell reduction (``FLIT_REDUCE``). Counter-clockwise links carry the
+walk start (``FLIT_WALK_START``) and the handoffs (``FLIT_HANDOFF``). A stop
+delivers a flit whose destination is its own core and forwards the rest. A
+flit whose slot or epoch does not match the receiver's job is dropped on
+receipt. The stop of an isolated core forwards in both directions and
+delivers nothing. The link protocol (sequence numbers, acknowledgements,
+credits, replay and the dateline) is given in the Ring protocol section.
+
+.. list-table:: Flit, in ``flit_t`` order from the most significant bit
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``data``
+     - 1
+     - 1 for a data flit, 0 for an idle flit
+   * - ``ftype``
+     - 3
+     - ``FLIT_ROW``, ``FLIT_REDUCE``, ``FLIT_WALK_START``, ``FLIT_HANDOFF``
+   * - ``vc``
+     - 1
+     - Virtual channel, 1 after the dateline link
+   * - ``dest``
+     - 4
+     - Destination core
+   * - ``slot``
+     - 4
+     - Job slot
+   * - ``epoch``
+     - 2
+     - Job epoch
+   * - ``seq``, ``ack``, ``nak``, ``credit0``, ``credit1``
+     - 5, 5, 1, 5, 5
+     - Link fields of the Ring protocol section
+   * - ``payload``
+     - 128
+     - Message of the flit type
+   * - ``crc``
+     - 16
+     - CRC-16-CCITT (polynomial 0x1021, initial 0xFFFF, no reflection, no
+       final XOR) over all other bits of the flit, most significant first
+
+The dateline links are the CW link out of core ``NUM_CORES - 1`` and the CCW
+link out of core 0.
+
+Budgets
+-------
+
+.. list-table:: Performance targets
+   :header-rows: 1
+   :widths: 28 40 16 16
+
+   * - Target
+     - How it is met
+     - Measured by
+     - Result
+   * - 16-core score-only job, 8,192-base query, 2,048-column band, active-PE
+       ratio at least 90%
+     - T = 2N + R = 2,216 at G = 16, so a PE is busy 2,048 of every 2,216
+       steps (92.4%). The whole-job ratio cannot pass 88.9%, because the
+       longest dependency chain is 2Nq + W cells.
+     - top-level test, performance counters
+     - not measured yet
+   * - 16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle
+       memory latency, lane utilization at least 65%
+     - 4.56 M in-window cells allow 6,840 cycles. Descriptors take about 230
+       cycles, two waves of dispatch reads end at about 650 to 860, compute
+       takes about 4,900 to 5,060 after the leading masked steps are skipped,
+       the walk about 320 and two serial write-response waits about 410, for
+       about 6,500 to 6,900 cycles.
+     - top-level test
+     - not measured yet
+   * - One CRC error per 10,000 ring flits costs at most 3%
+     - About 12 data flits of the 16-core job are hit, and each replay
+       delays the loop by at most 18 cycles (about 1.2%). Corrupted idle
+       flits cost nothing.
+     - top-level test with and without forced corruption
+     - not measured yet
+   * - Compressed store at most 50% of raw pointer bits
+     - Code chosen by measurement on pairs with 5% substitutions and 1%
+       indels
+     - ``make tbcode``
+     - not measured yet
+
+.. list-table:: Design figures
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Bound
+     - Measured
+   * - Hop latency Lh
+     - 9 cycles
+     - not measured yet
+   * - Spill latency Ls
+     - 32 cycles
+     - not measured yet
+   * - Replay cost, bad flit to resent flit arriving
+     - 18 cycles
+     - not measured yet
+   * - Acknowledgement round trip
+     - below 32 cycles
+     - not measured yet
+   * - Walker rate on diagonal runs and pass jumps
+     - 1 move per cycle
+     - not measured yet
+   * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
+     - 0 ns or more
+     - not measured yet
+   * - 16-PE lane array worst setup slack, slow corner, 360 MHz
+     - 0 ns or more
+     - not measured yet
