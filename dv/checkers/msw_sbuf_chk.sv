@@ -1,0 +1,73 @@
+module msw_sbuf_chk #(
+    parameter int CLIENTS = 17,
+    parameter int RETURN_DEPTH = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [CLIENTS-1:0] rd_req_valid,
+    input logic [CLIENTS-1:0] rd_req_ready,
+    input logic [CLIENTS-1:0] rd_rsp_valid,
+    input logic [CLIENTS-1:0] rd_rsp_ready,
+    input logic [CLIENTS-1:0] wr_req_valid,
+    input logic [CLIENTS-1:0] wr_req_ready,
+    input logic [CLIENTS-1:0] wr_ack,
+    input logic [CLIENTS-1:0] rsp_push,
+    input logic [CLIENTS-1:0] rsp_space
+);
+
+  logic reset_seen;
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : gen_client
+    int reads_open;
+    int writes_open;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reads_open  <= 0;
+        writes_open <= 0;
+      end else begin
+        reads_open <= reads_open + int'(rd_req_valid[c] && rd_req_ready[c])
+                                 - int'(rd_rsp_valid[c] && rd_rsp_ready[c]);
+        writes_open <= writes_open + int'(wr_req_valid[c] && wr_req_ready[c]) - int'(wr_ack[c]);
+      end
+    end
+
+    closed_in_reset :
+    assert property (@(posedge clk) (!rst_n && reset_seen)
+        |-> !rd_req_ready[c] && !wr_req_ready[c] && !rd_rsp_valid[c] && !wr_ack[c])
+    else $error("%m: client %0d port open in reset", c);
+
+    return_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_push[c] |-> rsp_space[c])
+    else $error("%m: client %0d return queue overrun", c);
+
+    return_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!rd_rsp_valid[c] || reads_open > 0) && reads_open <= RETURN_DEPTH)
+    else $error("%m: client %0d return without a read", c);
+
+    ack_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_ack[c] |-> writes_open > 0)
+    else $error("%m: client %0d ack without a write", c);
+  end
+
+endmodule
+
+bind msw_sbuf msw_sbuf_chk #(
+    .CLIENTS(NUM_CORES + 1),
+    .RETURN_DEPTH(RETURN_DEPTH)
+) u_sbuf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rd_req_valid(rd_req_valid),
+    .rd_req_ready(rd_req_ready),
+    .rd_rsp_valid(rd_rsp_valid),
+    .rd_rsp_ready(rd_rsp_ready),
+    .wr_req_valid(wr_req_valid),
+    .wr_req_ready(wr_req_ready),
+    .wr_ack      (wr_ack),
+    .rsp_push    (rsp_push),
+    .rsp_space   (rsp_space)
+);

@@ -1,0 +1,10 @@
+rtl/pkg/msw_pkg.sv
+rtl/if/msw_sbuf_rd_if.sv
+rtl/if/msw_sbuf_wr_if.sv
+-f rtl/common/common.f
+dv/models/fakeram7_2048x39.sv
+-f rtl/sbuf/sbuf.f
+dv/checkers/msw_handshake_chk.sv
+dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_sbuf_chk.sv
+dv/sbuf/tb_sbuf.sv

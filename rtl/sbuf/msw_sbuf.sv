@@ -1,0 +1,353 @@
+module msw_sbuf
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    msw_sbuf_rd_if.server core_rd[NUM_CORES],
+    msw_sbuf_wr_if.server core_wr[NUM_CORES],
+    msw_sbuf_rd_if.server dma_rd,
+    msw_sbuf_wr_if.server dma_wr,
+
+    input logic  slot_clear_valid,
+    input slot_t slot_clear,
+
+    output spill_count_t spill_commit[NUM_CORES],
+    output ras_evt_t     ras
+);
+
+  localparam int CLIENTS = NUM_CORES + 1;
+  localparam int CLIENT_W = $clog2(CLIENTS);
+  localparam int DMA_CLIENT = NUM_CORES;
+  localparam int BANK_W = $clog2(SBUF_BANKS);
+  localparam int SLOT_SHIFT = SBUF_ADDR_W - $clog2(NUM_CORES);
+  localparam int QUEUE_DEPTH = 2;
+  localparam int RETURN_DEPTH = 4;
+  localparam int CREDIT_W = $clog2(RETURN_DEPTH + 1);
+  localparam int WR_PAYLOAD_W = SBUF_ADDR_W + SBUF_WORD_W + SBUF_LANES + 1;
+  localparam int RSP_PAYLOAD_W = SBUF_WORD_W + SBUF_LANES;
+
+  // client ports as flat arrays
+  logic        [CLIENTS-1:0] rd_req_valid;
+  logic        [CLIENTS-1:0] rd_req_ready;
+  sbuf_addr_t  [CLIENTS-1:0] rd_req_addr;
+  logic        [CLIENTS-1:0] rd_rsp_valid;
+  logic        [CLIENTS-1:0] rd_rsp_ready;
+  sbuf_data_t  [CLIENTS-1:0] rd_rsp_data;
+  sbuf_lanes_t [CLIENTS-1:0] rd_rsp_poison;
+  logic        [CLIENTS-1:0] wr_req_valid;
+  logic        [CLIENTS-1:0] wr_req_ready;
+  sbuf_addr_t  [CLIENTS-1:0] wr_req_addr;
+  sbuf_data_t  [CLIENTS-1:0] wr_req_data;
+  sbuf_lanes_t [CLIENTS-1:0] wr_req_lanes;
+  logic        [CLIENTS-1:0] wr_req_spill;
+  logic        [CLIENTS-1:0] wr_ack;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_port
+    assign rd_req_valid[c] = core_rd[c].req_valid;
+    assign rd_req_addr[c] = core_rd[c].req_addr;
+    assign core_rd[c].req_ready = rd_req_ready[c];
+    assign core_rd[c].rsp_valid = rd_rsp_valid[c];
+    assign core_rd[c].rsp_data = rd_rsp_data[c];
+    assign core_rd[c].rsp_poison = rd_rsp_poison[c];
+    assign rd_rsp_ready[c] = core_rd[c].rsp_ready;
+
+    assign wr_req_valid[c] = core_wr[c].req_valid;
+    assign wr_req_addr[c] = core_wr[c].req_addr;
+    assign wr_req_data[c] = core_wr[c].req_data;
+    assign wr_req_lanes[c] = core_wr[c].req_lanes;
+    assign wr_req_spill[c] = core_wr[c].req_spill;
+    assign core_wr[c].req_ready = wr_req_ready[c];
+    assign core_wr[c].ack = wr_ack[c];
+  end
+
+  assign rd_req_valid[DMA_CLIENT] = dma_rd.req_valid;
+  assign rd_req_addr[DMA_CLIENT] = dma_rd.req_addr;
+  assign dma_rd.req_ready = rd_req_ready[DMA_CLIENT];
+  assign dma_rd.rsp_valid = rd_rsp_valid[DMA_CLIENT];
+  assign dma_rd.rsp_data = rd_rsp_data[DMA_CLIENT];
+  assign dma_rd.rsp_poison = rd_rsp_poison[DMA_CLIENT];
+  assign rd_rsp_ready[DMA_CLIENT] = dma_rd.rsp_ready;
+
+  assign wr_req_valid[DMA_CLIENT] = dma_wr.req_valid;
+  assign wr_req_addr[DMA_CLIENT] = dma_wr.req_addr;
+  assign wr_req_data[DMA_CLIENT] = dma_wr.req_data;
+  assign wr_req_lanes[DMA_CLIENT] = dma_wr.req_lanes;
+  assign wr_req_spill[DMA_CLIENT] = dma_wr.req_spill;
+  assign dma_wr.req_ready = wr_req_ready[DMA_CLIENT];
+  assign dma_wr.ack = wr_ack[DMA_CLIENT];
+
+  // request queues
+  logic        [CLIENTS-1:0] rd_head_valid;
+  logic        [CLIENTS-1:0] rd_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0] rd_head_addr;
+  logic        [CLIENTS-1:0] rd_queue_ready;
+  logic        [CLIENTS-1:0] wr_head_valid;
+  logic        [CLIENTS-1:0] wr_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0] wr_head_addr;
+  sbuf_data_t  [CLIENTS-1:0] wr_head_data;
+  sbuf_lanes_t [CLIENTS-1:0] wr_head_lanes;
+  logic        [CLIENTS-1:0] wr_head_spill;
+  logic        [CLIENTS-1:0] rsp_push;
+  logic        [CLIENTS-1:0] rsp_space;
+  sbuf_data_t  [CLIENTS-1:0] rsp_push_data;
+  sbuf_lanes_t [CLIENTS-1:0] rsp_push_poison;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : gen_client
+    logic [CREDIT_W-1:0] reserved;
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] rd_level;
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] wr_level;
+    logic [$clog2(RETURN_DEPTH+1)-1:0] rsp_level;
+    logic [RSP_PAYLOAD_W-1:0] rsp_out;
+
+    // a read is taken only with its return entry reserved
+    assign rd_req_ready[c] = rd_queue_ready[c] && (reserved != CREDIT_W'(RETURN_DEPTH));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reserved <= '0;
+      end else begin
+        reserved <= reserved + CREDIT_W'(rd_req_valid[c] && rd_req_ready[c])
+                             - CREDIT_W'(rd_rsp_valid[c] && rd_rsp_ready[c]);
+      end
+    end
+
+    msw_fifo #(
+        .WIDTH(SBUF_ADDR_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_rd_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rd_req_valid[c] && rd_req_ready[c]),
+        .in_ready (rd_queue_ready[c]),
+        .in_data  (rd_req_addr[c]),
+        .out_valid(rd_head_valid[c]),
+        .out_ready(rd_head_pop[c]),
+        .out_data (rd_head_addr[c]),
+        .level    (rd_level)
+    );
+
+    msw_fifo #(
+        .WIDTH(WR_PAYLOAD_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_wr_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (wr_req_valid[c]),
+        .in_ready (wr_req_ready[c]),
+        .in_data  ({wr_req_addr[c], wr_req_data[c], wr_req_lanes[c], wr_req_spill[c]}),
+        .out_valid(wr_head_valid[c]),
+        .out_ready(wr_head_pop[c]),
+        .out_data ({wr_head_addr[c], wr_head_data[c], wr_head_lanes[c], wr_head_spill[c]}),
+        .level    (wr_level)
+    );
+
+    msw_fifo #(
+        .WIDTH(RSP_PAYLOAD_W),
+        .DEPTH(RETURN_DEPTH)
+    ) u_rsp_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rsp_push[c]),
+        .in_ready (rsp_space[c]),
+        .in_data  ({rsp_push_poison[c], rsp_push_data[c]}),
+        .out_valid(rd_rsp_valid[c]),
+        .out_ready(rd_rsp_ready[c]),
+        .out_data (rsp_out),
+        .level    (rsp_level)
+    );
+
+    assign rd_rsp_data[c]   = rsp_out[SBUF_WORD_W-1:0];
+    assign rd_rsp_poison[c] = rsp_out[RSP_PAYLOAD_W-1:SBUF_WORD_W];
+  end
+
+  // banks
+  logic        [SBUF_BANKS-1:0][ CLIENTS-1:0] bank_rd_grant;
+  logic        [SBUF_BANKS-1:0][ CLIENTS-1:0] bank_wr_grant;
+  logic        [SBUF_BANKS-1:0]               done_valid;
+  logic        [SBUF_BANKS-1:0][CLIENT_W-1:0] done_client;
+  logic        [SBUF_BANKS-1:0]               done_spill;
+  sbuf_addr_t  [SBUF_BANKS-1:0]               done_addr;
+  logic        [SBUF_BANKS-1:0][         3:0] done_cells;
+  logic        [SBUF_BANKS-1:0]               bank_rsp_valid;
+  logic        [SBUF_BANKS-1:0][CLIENT_W-1:0] bank_rsp_client;
+  sbuf_data_t  [SBUF_BANKS-1:0]               bank_rsp_data;
+  sbuf_lanes_t [SBUF_BANKS-1:0]               bank_rsp_poison;
+  logic        [SBUF_BANKS-1:0]               evt_valid;
+  logic        [SBUF_BANKS-1:0]               evt_uncorrectable;
+  sbuf_addr_t  [SBUF_BANKS-1:0]               evt_addr;
+
+  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_bank
+    logic [CLIENTS-1:0] rd_request;
+    logic [CLIENTS-1:0] wr_request;
+
+    always_comb begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        rd_request[c] = rd_head_valid[c] && (rd_head_addr[c][BANK_W-1:0] == BANK_W'(b));
+        wr_request[c] = wr_head_valid[c] && (wr_head_addr[c][BANK_W-1:0] == BANK_W'(b));
+      end
+    end
+
+    msw_sbuf_bank #(
+        .CLIENTS(CLIENTS)
+    ) u_bank (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .rd_request       (rd_request),
+        .rd_addr          (rd_head_addr),
+        .rd_grant         (bank_rd_grant[b]),
+        .wr_request       (wr_request),
+        .wr_addr          (wr_head_addr),
+        .wr_data          (wr_head_data),
+        .wr_lanes         (wr_head_lanes),
+        .wr_spill         (wr_head_spill),
+        .wr_grant         (bank_wr_grant[b]),
+        .done_valid       (done_valid[b]),
+        .done_client      (done_client[b]),
+        .done_spill       (done_spill[b]),
+        .done_addr        (done_addr[b]),
+        .done_cells       (done_cells[b]),
+        .rsp_valid        (bank_rsp_valid[b]),
+        .rsp_client       (bank_rsp_client[b]),
+        .rsp_data         (bank_rsp_data[b]),
+        .rsp_poison       (bank_rsp_poison[b]),
+        .evt_valid        (evt_valid[b]),
+        .evt_uncorrectable(evt_uncorrectable[b]),
+        .evt_addr         (evt_addr[b])
+    );
+  end
+
+  // queue pops and return crossbar
+  always_comb begin
+    rd_head_pop = '0;
+    wr_head_pop = '0;
+    for (int b = 0; b < SBUF_BANKS; b++) begin
+      rd_head_pop |= bank_rd_grant[b];
+      wr_head_pop |= bank_wr_grant[b];
+    end
+  end
+
+  // a client has at most one read per cycle in the banks, so its returns never collide
+  always_comb begin
+    rsp_push = '0;
+    rsp_push_data = '0;
+    rsp_push_poison = '0;
+    for (int b = 0; b < SBUF_BANKS; b++) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (bank_rsp_valid[b] && (bank_rsp_client[b] == CLIENT_W'(c))) begin
+          rsp_push[c] = 1'b1;
+          rsp_push_data[c] |= bank_rsp_data[b];
+          rsp_push_poison[c] |= bank_rsp_poison[b];
+        end
+      end
+    end
+  end
+
+  // write acks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ack <= '0;
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int b = 0; b < SBUF_BANKS; b++) begin
+          hit |= done_valid[b] && (done_client[b] == CLIENT_W'(c));
+        end
+        wr_ack[c] <= hit;
+      end
+    end
+  end
+
+  // spill commit counters
+  for (genvar s = 0; s < NUM_CORES; s++) begin : gen_slot
+    logic [6:0] cells;
+
+    always_comb begin
+      cells = '0;
+      for (int b = 0; b < SBUF_BANKS; b++) begin
+        if (done_valid[b] && done_spill[b] && (done_addr[b][SBUF_ADDR_W-1:SLOT_SHIFT] == s)) begin
+          cells += 7'(done_cells[b]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        spill_commit[s] <= '0;
+      end else if (slot_clear_valid && (slot_clear == SLOT_W'(s))) begin
+        spill_commit[s] <= '0;
+      end else begin
+        spill_commit[s] <= spill_commit[s] + SPILL_COUNT_W'(cells);
+      end
+    end
+  end
+
+  // ecc events, one held per bank and sent one per cycle
+  logic       [SBUF_BANKS-1:0] evt_pending;
+  logic       [SBUF_BANKS-1:0] evt_pending_uncorrectable;
+  sbuf_addr_t [SBUF_BANKS-1:0] evt_pending_addr;
+  logic       [SBUF_BANKS-1:0] evt_grant;
+  logic       [    BANK_W-1:0] evt_index;
+
+  msw_rr_arb #(
+      .N(SBUF_BANKS)
+  ) u_evt_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(evt_pending),
+      .advance(1'b1),
+      .grant  (evt_grant)
+  );
+
+  always_comb begin
+    evt_index = '0;
+    for (int b = 0; b < SBUF_BANKS; b++) begin
+      if (evt_grant[b]) evt_index |= BANK_W'(b);
+    end
+  end
+
+  // a second event in a bank before the first is sent keeps the worse of the two
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_pending <= '0;
+    end else begin
+      for (int b = 0; b < SBUF_BANKS; b++) begin
+        if (evt_valid[b]) begin
+          evt_pending[b] <= 1'b1;
+        end else if (evt_grant[b]) begin
+          evt_pending[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SBUF_BANKS; b++) begin
+      if (evt_valid[b]) begin
+        if (!evt_pending[b] || evt_grant[b]) begin
+          evt_pending_uncorrectable[b] <= evt_uncorrectable[b];
+          evt_pending_addr[b] <= evt_addr[b];
+        end else if (evt_uncorrectable[b] && !evt_pending_uncorrectable[b]) begin
+          evt_pending_uncorrectable[b] <= 1'b1;
+          evt_pending_addr[b] <= evt_addr[b];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ras <= '0;
+    end else begin
+      ras.valid  <= |evt_pending;
+      ras.kind   <= evt_pending_uncorrectable[evt_index] ? RAS_UNCORRECTED : RAS_CORRECTED;
+      ras.source <= RAS_SRC_SBUF;
+      ras.core   <= CORE_ID_W'(evt_pending_addr[evt_index] >> SLOT_SHIFT);
+      ras.info   <= 16'(evt_pending_addr[evt_index]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sbuf/msw_sbuf_bank.sv
+rtl/sbuf/msw_sbuf.sv
