@@ -1,0 +1,199 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it, with operations meeting on the same state, full queues, errors and resets
+in mid-operation, and by recomputing its budgets. Every finding below comes
+with the case that fails, and the plan was fixed before the RTL was written.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Column -1 was masked to NEG_INF. A local query CA against target AG
+       with lo = -2 then scores 0 instead of 2 (1S1M), and no global
+       alignment can start with an insertion.
+     - high
+     - Row -1 and column -1 are boundary cells with the mode's H and E = F =
+       NEG_INF, whatever the band. Column -1 values are loaded with the query
+       base at pass load.
+     - Directed cases in every mode whose optimum starts below row 0 in
+       column 0 or with a leading insertion or deletion
+   * - 2
+     - The first core could read a spill cell before the last core's write
+       landed. In a 2-core group with W = 256 it computes pass 1 from the
+       previous job's row. DMA fills of query slices and CIGAR staging read
+       by the DMA had the same race.
+     - high
+     - The spill row has a per-slot commit count advanced by the bank write.
+       Every write is acknowledged, and a client hands data on only after its
+       writes are acknowledged.
+     - Spill wrap with the last core's writes held back by bank contention,
+       query slices under random memory latency, a multi-core walk with a
+       delayed last staging write
+   * - 3
+     - With T = 2N and one enable per core, a first PE waiting at the wrap
+       also stops the last PE, and the loop gains only G steps per trip. The
+       16-core job reaches about 13% with 8-cycle hops, a 1-core job with a
+       128-column band about 8%.
+     - high
+     - T = max(W, 2N + R), with R per group size covering
+       (G-1)(Lh-1) + (Ls-1) plus a margin, and Lh and Ls bounded by the
+       design.
+     - 16-core score-only target, 1-core W = 128 and 2-core W = 256 jobs
+       against their expected cycle counts
+   * - 4
+     - Go-back-N either requested a replay on every flit after a loss, so the
+       sender rewound again and again, or requested once and hung when that
+       request was corrupted.
+     - high
+     - One replay request per gap, a loss detected from the sequence gap in
+       the next good flit, a replay timer at the sender, and
+       acknowledgements and credits taken from every good flit.
+     - Murphi models of the link, ring-stop bench with consecutive CRC
+       errors on the flits carrying a replay request and a credit return
+   * - 5
+     - The CRC cost was budgeted per link, but every replay on any of the
+       group's 15 links delays the whole loop, and corrupted idle flits also
+       forced replays. The 16-core job lost about 4.5%.
+     - high
+     - Corrupted idle flits cost nothing, a replay costs at most 18 cycles
+       and the acknowledgement round trip stays under 32 cycles.
+     - 16-core job with one forced error per 10,000 wire flits on every
+       link, against the same job without
+   * - 6
+     - A walker at one step every two cycles, a decoder of one step per cycle
+       and pass jumps without prefetch put the 16 one-core jobs at 60% to
+       64%.
+     - high
+     - One move per cycle including diagonal moves, two decoded steps per
+       cycle, prefetch of the next block including pass jumps, and local
+       handoff in one-core groups.
+     - Walker bench measuring moves per cycle, 16 one-core job target
+   * - 7
+     - The 65% estimate left out the second wave of dispatch reads (32 reads
+       against 16 IDs), one of two serial write-response waits, and bursts
+       of 16 beats splitting windows.
+     - medium
+     - Bursts run up to the 4 KiB boundary, the query is fetched as far
+       ahead as the slot allows, leading masked steps are skipped, and the
+       budget carries every term.
+     - 16 one-core job target
+   * - 8
+     - An error response on a completion write had no outcome. The host
+       never saw the job and got no interrupt, or read a stale entry.
+     - high
+     - The completion writer holds the entry, sets the completion queue
+       error with the ring index and raises the interrupt. The write is
+       retried on the host's clear, never the job.
+     - SLVERR and DECERR on completion writes
+   * - 9
+     - Isolating a core on its first uncorrectable error leaves a 16-core job
+       with no healthy run for its retry, so one transient upset loses the
+       job and a core.
+     - high
+     - A core is isolated on its second uncorrectable error or when its
+       corrected count passes the threshold. The retry may use the same
+       cores.
+     - Double-bit flip in one core's store during a 16-core traceback job,
+       retried to a good result
+   * - 10
+     - A watchdog expiry or abort after the completion write was issued ran
+       the job again, rewriting the CIGAR into a buffer the host may have
+       reused and writing a second completion.
+     - high
+     - The job commits before its completion write, and the watchdog and
+       aborts leave a committed job alone. Second-review case 2 moved the
+       commit point.
+     - Abort by tag and watchdog expiry racing the commit under held B
+       responses
+   * - 11
+     - The watchdog limit had no fixed term, so a small job under 200-cycle
+       memory latency expired with a scale set for large jobs, twice.
+     - medium
+     - The limit adds the job's serial memory round trips times
+       ``WDOG_LATENCY``.
+     - Small jobs under random latency complete, and a memory that never
+       answers expires
+   * - 12
+     - The spill clamp rebuilt F numerically. With H at the saturation floor
+       and F at NEG_INF, the rebuilt F tied with the open value and could
+       flip the next pass's F extend bit.
+     - medium
+     - The top clamp code means that F cannot win, and the reader forces the
+       open choice.
+     - Global job at the saturation floor across a pass wrap
+
+Second review
+-------------
+
+A second review of the fixed plan found the cases below. Their rules are part
+of the interface specification and the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 27 8 27 22 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Outcome
+   * - 1
+     - A bank that is busy holds one spill write while the same client's next
+       write to another bank lands. A count of performed writes then covers
+       the unwritten cell, and the first core reads a stale value.
+     - high
+     - The writes of one client are performed and acknowledged in order, so
+       the commit count advances only over an unbroken run of cells.
+     - Shared buffer bench holding one bank busy while a client writes to
+       two banks
+     - open
+   * - 2
+     - Jobs that had finished waited for the completion writer while their
+       watchdogs ran on, and expired, so good results were retried.
+     - high
+     - A job commits when its result is final, its CIGAR B responses are in
+       and its completion entry is queued. The watchdog stops there.
+     - Top-level test with completion writes held back by the memory model
+     - open
+   * - 3
+     - A legal CIGAR longer than the staging area filled it, and the walk
+       deadlocked because the DMA drained only at the end.
+     - high
+     - Staging is a ring with staged and drained counts, drained during the
+       walk, and the walker waits for space. Handoffs carry the write
+       position. Words past the host buffer's capacity are discarded and the
+       job completes with CIGAR_OVERFLOW.
+     - Walk longer than the staging ring, with a host buffer that is large
+       enough and one that is too small
+     - open
+   * - 4
+     - A job that failed during a drain was never retried, because drain
+       blocked every dispatch, and the drain never finished.
+     - high
+     - Drain blocks first-time dispatches only. A pending retry still
+       dispatches, and the drain is done only when no job is running,
+       waiting for its retry or waiting for its completion write.
+     - Drain with a pending retry
+     - open
+   * - 5
+     - Serial completion writes cost throughput, and overlapped writes left
+       no rule for a failed entry among good ones.
+     - medium
+     - Completion writes overlap and each entry is kept until its B
+       response. ``CQ_TAIL`` advances only over OKAY entries in ring order
+       and stops at the first failed one. Clearing ``CQ_ERROR`` rewrites only
+       the failed entries.
+     - Completion ring with a failed entry among good ones
+     - open
