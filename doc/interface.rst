@@ -87,7 +87,7 @@ QoS, region or user signals.
    * - ``s_axil_wstrb``
      - in
      - 4
-     - Write strobes (ignored, every write is a full word)
+     - Write byte strobes
    * - ``s_axil_bvalid``
      - out
      - 1
@@ -927,9 +927,15 @@ Registers
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address.
 Every response is OKAY. Unmapped addresses read as 0 and ignore writes.
-Write strobes are ignored. Read-only registers ignore writes, write-only
-registers read as 0, and bits outside the fields below read as 0. Every field
-resets to 0 unless the table gives another value.
+Read-only registers ignore writes, write-only registers read as 0, and bits
+outside the fields below read as 0. Every field resets to 0 unless the table
+gives another value.
+
+Write strobes are honoured per byte. A byte whose strobe is 0 keeps its value
+in a RW register and is taken as 0 in a W1C, write-only or self-clearing
+field, so a write with no strobe set has no effect. A write to ``RAS_CORR``,
+``RAS_UNCORR`` or ``RAS_LOG_POP`` acts when any strobe is set, whatever the
+data.
 
 .. list-table::
    :header-rows: 1
@@ -1174,7 +1180,8 @@ The events are:
      - ``CQ_ERROR`` is set
    * - 3
      - ras
-     - an event enters the RAS log or is dropped for a full log
+     - an event is offered to the RAS log, whether it is stored or dropped
+       because the log is full
    * - 4
      - drain_done
      - a drain becomes done
@@ -1190,10 +1197,14 @@ from every SECDED decoder. Both saturate at 2\ :sup:`32` - 1, and several
 events in one cycle are all counted. The log holds up to 16 events, oldest
 first. ``RAS_LOG_W0`` and ``RAS_LOG_W1`` show the oldest entry and read 0 when
 the log is empty. A write to ``RAS_LOG_POP`` removes it, and is ignored when
-the log is empty. An event that finds the log full is dropped and sets the
-overflow bit, which a write to ``RAS_LOG_POP`` clears. The order in which
-events of one cycle enter the log is free. The cycle stamp is a free-running
-32-bit count of cycles since reset.
+the log is empty. The log takes one event per cycle, and each source (the
+shared buffer, the DMA, the scheduler, and every core's store and ring stop)
+holds one event while it waits. An event that finds the log full, or its
+source still holding an earlier event, is dropped from the log and sets the
+overflow bit, which a write to ``RAS_LOG_POP`` clears. Dropped events are
+still counted. The order in which waiting events enter the log is free. The
+cycle stamp is a free-running 32-bit count of cycles since reset, taken when
+the event enters the log.
 
 .. list-table:: Event kinds
    :header-rows: 1
@@ -1278,7 +1289,8 @@ Concurrent requests
    * - Host write to ``RAS_CORR`` or ``RAS_UNCORR`` and a counted event
      - The count restarts from 0 and counts the events of that cycle.
    * - Write to ``RAS_LOG_POP`` and a new event
-     - Both take effect. A pop of a full log makes room for the event.
+     - Both take effect. Whether a pop of a full log makes room for an event
+       of the same cycle is free.
    * - Write to ``PERF_CTRL.clear`` and a counter increment
      - The counter reads 0 afterwards.
    * - Clear of ``DQ_ERROR`` and a new descriptor error
