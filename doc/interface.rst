@@ -778,8 +778,8 @@ head of dispatch without running.
 Watchdog
 ~~~~~~~~
 
-Each run of a job has a cycle limit, computed at its dispatch from the
-register values of that moment:
+Each job has a cycle limit, computed when its descriptor is validated from
+the register values of that moment and used for both runs:
 
 .. code-block:: text
 
@@ -790,7 +790,7 @@ register values of that moment:
    limit = ((P * T + Nq + Nt) << WDOG_SCALE) + (8 + P) * WDOG_LATENCY
 
 The limit is computed in 32 bits and saturates at 2\ :sup:`32` - 1. The count
-starts at dispatch and stops at commit. The watchdog expires in the cycle in
+starts again at each dispatch and stops at commit. The watchdog expires in the cycle in
 which the count reaches the limit. The second term allows for the job's serial
 memory round trips, and ``WDOG_LATENCY`` should be set to the host memory's
 worst round trip in cycles.
