@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# tools/synth.sh TOP "NAME=VALUE .." FILE_LIST OUTPUT_DIR
+set -euo pipefail
+
+top=$1
+params=$2
+file_list=$3
+out=$4
+
+lib_dir=${FLOW_HOME:?FLOW_HOME must point at the flow scripts}/platforms/asap7/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_2048x39.lib"
+)
+
+args=(--top "$top" --sdc syn/msw.sdc --same-polarity --threads "$(nproc)")
+for p in $params; do args+=(-G "$p"); done
+for l in "${libs[@]}"; do args+=(--lib "$l"); done
+for cell in '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'; do args+=(--dont-use "$cell"); done
+
+mkdir -p "$out"
+echo "synthesis of $top ($params) into $out"
+if ! gatesyn "${args[@]}" --stat "$out/cells.txt" --stages "$out/stages" -o "$out/netlist.v" \
+  -f "$file_list" > "$out/synth.log" 2>&1; then
+  tail -30 "$out/synth.log"
+  exit 1
+fi
+grep -i -E "slack|period|area|Warning" "$out/synth.log" | head -20 || true
