@@ -392,8 +392,9 @@ All multi-byte fields are little endian. Reserved bits are ignored.
    * - 0x2C
      - 149:0
      - ``matrix``
-     - Substitution matrix, entry k = 5q + t at bits 6k+5:6k, counted from
-       bit 0 of byte 0x2C, each a signed 6-bit value
+     - Substitution matrix s[q][t] (q the query base, t the target base),
+       entry k = 5q + t at bits 6k+5:6k, counted from bit 0 of byte 0x2C,
+       each a signed 6-bit value
    * - 0x2C
      - 159:150
      - reserved
@@ -413,7 +414,8 @@ when any of these holds:
 * The mode is local and the job has no computed cell.
 
 A valid descriptor whose group is larger than ``NUM_CORES``, or larger than
-the longest run of consecutive healthy cores, completes with status NO_CORES.
+the longest run of consecutive healthy cores (without wrapping), completes
+with status NO_CORES.
 
 Sequences
 ---------
@@ -790,8 +792,8 @@ the register values of that moment and used for both runs:
    limit = ((P * T + Nq + Nt) << WDOG_SCALE) + (8 + P) * WDOG_LATENCY
 
 The limit is computed in 32 bits and saturates at 2\ :sup:`32` - 1. The count
-starts again at each dispatch and stops at commit. The watchdog expires in the cycle in
-which the count reaches the limit. The second term allows for the job's serial
+starts again at each dispatch and stops at commit. The watchdog expires in the
+cycle in which the count reaches the limit. The second term allows for the job's serial
 memory round trips, and ``WDOG_LATENCY`` should be set to the host memory's
 worst round trip in cycles.
 
@@ -834,7 +836,7 @@ that matches no job is ignored.
 Drain
 ~~~~~
 
-While ``CTRL.drain`` is 1 no first-time descriptor is validated or dispatched.
+While ``CTRL.drain`` is 1 no first-time descriptor is dispatched or completed.
 Retries still dispatch, and running jobs go on to commit. The drain is done
 when no job is running, waiting for its retry or waiting for its completion
 write to be published. ``STATUS.draining`` is 1 while the drain is not done,
