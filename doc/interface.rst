@@ -283,7 +283,7 @@ The descriptor ring holds 2\ :sup:`n` entries of 64 bytes, where n is
 ``DQ_SIZE_LOG2`` and lies in [1, 16]. Indices count descriptors modulo
 2\ :sup:`16`, and descriptor k is read from ``DQ_BASE + 64 * (k mod 2^n)``.
 The host owns the entries from ``DQ_HEAD`` up to ``DQ_TAIL`` once it has
-written them. The subsystem fetches every entry from ``DQ_HEAD`` up to
+written them. The subsystem fetches the entries from ``DQ_HEAD`` up to
 ``DQ_TAIL`` and may read ahead of ``DQ_HEAD`` into that range. ``DQ_HEAD``
 advances over a descriptor once its read has returned with OKAY, in ring
 order, and the host may then reuse the entry. The hardware does not check that
@@ -302,11 +302,11 @@ from 0 after reset, and completion e is written to
 ``e - CQ_HEAD`` (modulo 2\ :sup:`16`) is less than 2\ :sup:`n`. Otherwise
 the completion writer waits for the host to advance ``CQ_HEAD``.
 
-``CQ_TAIL`` counts the published entries. An entry is published when its own
-B response was OKAY and every earlier entry is published. The host must read
+``CQ_TAIL`` counts the published entries. An entry is published when its
+B response was OKAY and all earlier entries are published. The host must read
 only entries below ``CQ_TAIL``. The phase bit of an entry is 1 in the first
-pass through the ring after reset and toggles at each wrap, so a host can also
-poll the ring memory.
+pass through the ring after reset and toggles at each wrap. A host can
+therefore also poll the ring memory.
 
 A job that cannot queue its completion keeps its cores and its watchdog keeps
 counting. The host must therefore consume completions and should size the
@@ -434,13 +434,13 @@ Scores
 
 Scores are 20-bit two's complement values. The code -524288 (``20'h80000``)
 stands for minus infinity (written NEG_INF below). Real scores lie in
-[-524287, 524287], and sat(x) clamps x into that range, so saturation never
-produces NEG_INF. Two saturating operators are used:
+[-524287, 524287], and sat(x) clamps x into that range. Saturation does not
+produce NEG_INF. Two saturating operators are used:
 
 * a ⊖ p is NEG_INF when a is NEG_INF, and sat(a - p) otherwise.
 * a ⊕ s is NEG_INF when a is NEG_INF, and sat(a + s) otherwise.
 
-Comparisons are plain signed comparisons, so NEG_INF loses to every real
+Comparisons are plain signed comparisons, in which NEG_INF loses to any real
 score. The completion reports a score sign-extended to 32 bits.
 
 A gap of length L costs o + L·e, where o and e are the descriptor's unsigned
@@ -456,7 +456,7 @@ step of cell (i, j) is m = j - i - lo. A cell is computed when
 
 Row -1 (for j from -1 to Nt-1) and column -1 (for i from -1 to Nq-1) are
 boundary cells. They hold E = F = NEG_INF and the H values below, whatever the
-band, and they have no pointer. Every other cell that is not computed is
+band, and they have no pointer. Any other cell that is not computed is
 masked, holding H = E = F = NEG_INF and no pointer.
 
 .. list-table::
@@ -498,7 +498,7 @@ vertical gap (an insertion, CIGAR I).
 Pointer and tie-break
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every computed cell has a 4-bit pointer. Bits 1:0 give the H source (0 ZERO,
+A computed cell has a 4-bit pointer. Bits 1:0 give the H source (0 ZERO,
 1 DIAG, 2 E, 3 F), bit 2 is ``e_ext`` and bit 3 is ``f_ext``.
 
 * ``e_ext`` is 1 when E(i,j-1) ⊖ e is strictly greater than H(i,j-1) ⊖ oe. On
@@ -800,8 +800,8 @@ worst round trip in cycles.
 Commit
 ~~~~~~
 
-A job commits when its result is final, every B response of its CIGAR writes
-has arrived and its completion entry has been queued to the completion writer.
+A job commits when its result is final, all B responses of its CIGAR writes
+have arrived and its completion entry has been queued to the completion writer.
 From then on its watchdog is stopped and aborts have no effect on it. The
 completion write follows, and the entry is published as described under
 Completion ring.
@@ -812,7 +812,7 @@ Retry
 A run fails on a watchdog expiry, an uncorrectable memory error read by the
 job, a SLVERR on one of its transfers or a ring link failure. The group is
 then stopped, and the job is queued once more at the head of dispatch, ahead
-of every first-time descriptor, with ``retried`` set. The retry is allocated
+of all first-time descriptors, with ``retried`` set. The retry is allocated
 like any dispatch and may use the same cores. A second failure completes the
 job with the status of that failure. A DECERR is not retried, and the job
 completes at once with DMA_DECERR. If the retry can no longer be placed on
@@ -828,7 +828,7 @@ Abort
 
 A write to ``ABORT`` aborts every job with that tag that has been dispatched
 and not committed, including a job waiting for its retry. A write of 1 to
-``ABORT_ALL`` bit 0 does the same for every such job. The job's group is
+``ABORT_ALL`` bit 0 does the same for all such jobs. The job's group is
 stopped as for a retry, and the job completes with status ABORTED, keeping its
 ``retried`` bit. Descriptors not yet dispatched are not affected, and an abort
 that matches no job is ignored.
@@ -848,27 +848,27 @@ Isolation
 
 A core is isolated by the host through ``RAS_ISOLATE`` or by the RAS manager,
 whose request for a core is raised when that core's traceback memories
-reported their second uncorrectable error, or when its own count of corrected
+reported their second uncorrectable error, or when its count of corrected
 errors passes ``RAS_CORR_THRESH``. A request takes effect only when the core
 is idle, that is after its current job has committed or its group has been
-stopped. The core then shows in ``RAS_ISOLATED``, is never allocated, and its
+stopped. The core then shows in ``RAS_ISOLATED``, is not allocated, and its
 ring stop forwards traffic in both directions and delivers nothing locally.
 
-A single uncorrectable error never isolates a core, so a job that fails on one
-can be retried on the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
-clears each core's own count of that kind and withdraws the RAS manager's
+A single uncorrectable error does not isolate a core. A job that fails on one
+can therefore be retried on the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
+clears the per-core counts of that kind and withdraws the RAS manager's
 requests that it raised. A core is restored once neither its ``RAS_ISOLATE``
 bit nor a RAS request is set.
 
 DMA transfers
 -------------
 
-Every burst uses INCR, 32-byte beats and a start address that is a multiple
+Bursts use INCR, 32-byte beats and a start address that is a multiple
 of 32 bytes, and never crosses a 4 KiB boundary. At most 16 reads are
-outstanding, each with its own ARID, and read data may return interleaved
+outstanding, each with a distinct ARID, and read data may return interleaved
 across IDs. Write IDs carry no meaning. ``m_axi_arcache``, ``m_axi_awcache``,
 ``m_axi_arprot`` and ``m_axi_awprot`` are constant. Write strobes cover only
-the bytes that a transfer owns, so a CIGAR write touches only its buffer and a
+the bytes that a transfer owns. A CIGAR write touches only its buffer and a
 completion write only its 32-byte entry. A response of EXOKAY is treated as
 OKAY. A read fails when any of its beats returns SLVERR or DECERR.
 
@@ -878,12 +878,12 @@ The transfers of the subsystem are:
 * target window and query fetch of a running job, the query as far ahead as
   the job's query buffer allows,
 * CIGAR write-back during the walk, downward from the end of the buffer,
-* completion write-back, one entry per burst, after every B response of the
+* completion write-back, one entry per burst, after all B responses of the
   job's CIGAR writes.
 
 Writes of one job may overlap, and completion writes of several jobs may
 overlap. The completion interrupt for an entry is raised only after that
-entry's own B response.
+entry's B response.
 
 .. list-table:: Error responses
    :header-rows: 1
@@ -910,17 +910,17 @@ entry's own B response.
        ``cq_error`` interrupt bit are set. The job is not run again.
      - Same as SLVERR
 
-Every SLVERR and DECERR is also logged by the RAS manager.
+The RAS manager also logs each SLVERR and DECERR.
 
-Descriptor reads are handled in ring order, so ``DQ_ERROR`` names the
+Descriptor reads are handled in ring order, and ``DQ_ERROR`` names the
 earliest failed entry and ``DQ_HEAD`` stops at it. Descriptors read past it
 are discarded. Writing 1 to ``DQ_ERROR`` bit 0 clears the error and restarts
 the fetch at ``DQ_HEAD``.
 
 Completion writes continue past a failed entry while they fit the ring, and
-every entry is kept until its B response. ``CQ_ERROR`` names the earliest
+each entry is kept until its B response. ``CQ_ERROR`` names the earliest
 failed entry in ring order. Writing 1 to ``CQ_ERROR`` bit 0 clears the error
-and rewrites every entry whose write had failed, and no other entry. Once they
+and rewrites the entries whose write had failed, and no others. Once they
 are written, ``CQ_TAIL`` advances over them and the entries behind them whose
 B responses were OKAY.
 
@@ -928,9 +928,9 @@ Registers
 ---------
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address.
-Every response is OKAY. Unmapped addresses read as 0 and ignore writes.
+All responses are OKAY. Unmapped addresses read as 0 and ignore writes.
 Read-only registers ignore writes, write-only registers read as 0, and bits
-outside the fields below read as 0. Every field resets to 0 unless the table
+outside the fields below read as 0. A field resets to 0 unless the table
 gives another value.
 
 Write strobes are honoured per byte. A byte whose strobe is 0 keeps its value
@@ -982,7 +982,7 @@ data.
      - ``ABORT_ALL``
      - WO
      -
-     - 0 abort every job
+     - 0 abort all jobs
    * - 0x020
      - ``DQ_BASE_LO``
      - RW
@@ -1200,7 +1200,7 @@ events in one cycle are all counted. The log holds up to 16 events, oldest
 first. ``RAS_LOG_W0`` and ``RAS_LOG_W1`` show the oldest entry and read 0 when
 the log is empty. A write to ``RAS_LOG_POP`` removes it, and is ignored when
 the log is empty. The log takes one event per cycle, and each source (the
-shared buffer, the DMA, the scheduler, and every core's store and ring stop)
+shared buffer, the DMA, the scheduler, and the store and ring stop of each core)
 holds one event while it waits. An event that finds the log full, or its
 source still holding an earlier event, is dropped from the log and sets the
 overflow bit, which a write to ``RAS_LOG_POP`` clears. Dropped events are
@@ -1272,8 +1272,8 @@ Performance counters
 The four 64-bit counters and ``PERF_JOBS`` count while ``PERF_CTRL.freeze`` is
 0. Writing 1 to ``PERF_CTRL.clear`` clears all five. A read of a ``_LO``
 register latches the matching ``_HI`` value, which the next read of ``_HI``
-returns. ``PERF_CELLS`` adds every computed-cell update, so a retried job
-counts twice. ``PERF_ACTIVE`` adds, every cycle, the PEs that have done their
+returns. ``PERF_CELLS`` adds each computed-cell update, and a retried job
+counts twice. ``PERF_ACTIVE`` adds, in each cycle, the PEs that have done their
 first cell of their job and not yet their last. A job runs from its dispatch
 to its commit.
 
@@ -1297,7 +1297,7 @@ Concurrent requests
      - The counter reads 0 afterwards.
    * - Clear of ``DQ_ERROR`` and a new descriptor error
      - Cannot meet, because the fetcher issues no read while ``DQ_ERROR``
-       is set and restarts only after every earlier read has returned.
+       is set and restarts only after all earlier reads have returned.
    * - Clear of ``CQ_ERROR`` and a failing completion B response
      - The clear rewrites the entries that had failed before that cycle. The
        new failure sets ``CQ_ERROR`` again, and its entry is rewritten at the
@@ -1335,13 +1335,13 @@ Reset
 The subsystem has one clock domain and one reset, and ``rst_n`` resets all of
 it. It is sampled on the rising edge of ``clk``. While ``rst_n`` is 0, no port
 accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, every
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, all
 ``m_axi_*valid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` are 0.
 From the first cycle after ``rst_n`` is sampled high the register port may
 accept an access.
 
-Reset returns every register to its reset value and abandons every job, queued
-descriptor and outstanding transfer without a completion. Host memory is not
+Reset returns the registers to their reset values and abandons all jobs,
+queued descriptors and outstanding transfers without a completion. Host memory is not
 touched. The AXI subordinate behind ``m_axi`` must be reset together with the
 subsystem, because responses to transfers issued before the reset have no
 owner afterwards. After reset the host programs the rings again and starts
