@@ -7,7 +7,7 @@ is a linear systolic array of ``PES_PER_CORE`` processing elements (PEs) that
 computes one anti-diagonal of its rows per cycle. A job runs on a group of G
 consecutive cores, which together hold N = G × ``PES_PER_CORE`` query rows per
 pass. The last core's bottom row goes back to the first core through a spill
-row in the shared buffer, so a group covers any query length in
+row in the shared buffer, and a group covers any query length in
 P = ceil(Nq / N) passes. Pointers are compressed into a per-core traceback
 store, and a walker on each core reads them backward and hands the path from
 core to core over the counter-clockwise ring.
@@ -49,7 +49,7 @@ Units
    * - RAS manager
      - ``msw_ras``
      - 1
-     - ``ras_evt_t`` from every unit, ``ras_sts_t`` out
+     - ``ras_evt_t`` from the other units, ``ras_sts_t`` out
    * - Core
      - ``msw_core``
      - ``NUM_CORES``
@@ -82,7 +82,7 @@ the events of its units into one ``msw_job_if`` event stream. The ring links
 between cores are the nets ``ring_cw[c]`` (driven by core c, read by core
 c+1) and ``ring_ccw[c]`` (driven by core c, read by core c-1) in ``msw_top``.
 
-Every unit leaves reset idle, and none of its ports accepts a transfer while
+Each unit leaves reset idle, and none of its ports accepts a transfer while
 it is in reset. Common blocks (``msw_ram_sp``, ``msw_fifo``, ``msw_rr_arb``,
 ``msw_ecc_enc``, ``msw_ecc_dec``, ``msw_crc16``) are shared by all units.
 
@@ -97,7 +97,7 @@ position in the group. PE r processes band step m of pass p at step
 
    s = p * T + 2 * r + m,        T = max(W, 2 * N + R)
 
-Every core has one step counter and one registered advance enable shared by
+A core has one step counter and one registered advance enable shared by
 all of its PEs. A PE moves from its last cell of pass p to its first cell of
 pass p+1 without a gap, and it is idle in the steps of a pass that fall
 outside its band. The pass controller skips the leading steps in which no PE
@@ -105,8 +105,8 @@ of the core has a cell inside the target window.
 
 Cell (i, m) needs H at (i-1, m) on the diagonal, H and F at (i-1, m+1) above
 and H and E at (i, m-1) on the left. Inside a core the first two come from
-PE k-1 two steps and one step earlier, and the left values are the PE's own
-registers. PE 0 of a core takes them from an input stream, which is the
+PE k-1 two steps and one step earlier, and the left values are held in the
+PE. PE 0 of a core takes them from an input stream, which is the
 previous core's last row over the clockwise ring for a core other than the
 group's first. The first core reads the spill row of the previous pass, or
 generates the boundary row -1 in pass 0. The boundary row stream covers band
@@ -123,9 +123,9 @@ Loop latency and R
 
 ``T ≥ 2N`` keeps the pass wrap free of deadlock, because the first PE of pass
 p+1 needs only values that the group produced at earlier steps. Because one
-enable drives every PE of a core, a first PE that waits at the wrap also stops
+enable drives all PEs of a core, a first PE that waits at the wrap also stops
 the core's last PE, and the loop then gains only G steps per trip. R covers
-the loop latency so that the wrap never waits in steady state:
+the loop latency so that the wrap does not wait in steady state:
 
 .. code-block:: text
 
@@ -187,7 +187,7 @@ bounded by the design (``HOP_LATENCY_MAX`` and ``SPILL_LATENCY_MAX`` in
      - 168
      - 2216
 
-Every R leaves 17 cycles of margin over the bound. A replay on a ring link
+Each R leaves 17 cycles of margin over the bound. A replay on a ring link
 delays the loop by at most 18 cycles, which the margin does not absorb, and
 the replay budget below covers it.
 
@@ -201,7 +201,7 @@ Processing element
 The PE computes the recurrence of the interface specification for one cell a
 step. D is formed one step ahead from the PE's query profile, which is the
 matrix row of its query base (five signed 6-bit entries), loaded at pass load
-into shadow registers and swapped at the PE's own turnover step. The H-to-E
+into shadow registers and swapped at the PE's turnover step. The H-to-E
 loop closes in one cycle. The comparisons of a step are made in parallel and
 feed a one-hot select, so the loop holds one subtract, one compare and one
 select level. At the slow corner a 20-bit add takes about 0.8 ns of the
@@ -217,17 +217,17 @@ and starts the walk.
 Pass and band controller
 ------------------------
 
-The controller derives every PE's mask from the step counter with comparisons
+The controller derives the mask of each PE from the step counter with comparisons
 and counters. It loads the next pass's query bases, edge bases and column -1
 values while the current pass runs, generates the pass-0 boundary row and the
 target stream on the first core, reads the spill row on the first core and
 writes it on the last core, and packs the last PE's outputs two cells per flit
 for the ring. The advance enable is computed one cycle ahead from FIFO levels
-and leaves a flop, so a stall never reaches a PE through a combinational
-handshake. The core advances when PE 0's input for the step is present, the
+and leaves a flop. A stall therefore does not reach a PE through a
+combinational handshake. The core advances when PE 0's input for the step is present, the
 outgoing row has space and the next pass's profile is loaded before any PE
-turns over. The traceback store takes one pointer word every cycle and never
-stalls the core.
+turns over. The traceback store takes one pointer word each cycle and does
+not stall the core.
 
 Traceback
 ---------
@@ -258,9 +258,9 @@ shared buffer and drained by the DMA while the walk runs. The walker counts
 the words it has written and had acknowledged (staged), and the DMA counts the
 words it has read from the ring (drained). The walker writes only while
 staged minus drained is below the ring's capacity and waits for space
-otherwise, so a CIGAR of any length passes through. A walker waits for its own
-staging writes to be acknowledged before it sends a handoff, so the DMA takes
-the largest staged count of the group's cores as the group's staged count. The
+otherwise. A CIGAR of any length therefore passes through. A walker waits for
+its staging writes to be acknowledged before it sends a handoff, which lets
+the DMA take the largest staged count of the group's cores as the group's staged count. The
 DMA writes word w to the host buffer at ``cigar_addr + 4*(cap-1-w)`` and
 discards words with w ≥ cap, and the job then completes with CIGAR_OVERFLOW.
 
@@ -276,8 +276,8 @@ A read is accepted only when its return space is reserved, and the reads of
 one client return in order. A write enables whole lanes, so no write needs a
 read-modify-write. The writes of one client are performed in order, even when
 the head write waits on a busy bank, and each is acknowledged when its bank
-performs it. A client hands data to another client only after its own writes
-are acknowledged. A corrected error is counted and the data returned
+performs it. A client hands data to another client only after its writes are
+acknowledged. A corrected error is counted and the data returned
 corrected. An uncorrectable error marks the lane poisoned, and the job that
 reads it fails.
 
@@ -315,7 +315,7 @@ its region, and the slot number is f.
      - CIGAR word w at lane w mod 8 of word 800 + (w / 8) mod (G·S - 800)
 
 The DMA reports the target window ready, and each query slice written, only
-after its writes are acknowledged. It writes slice k only once every core of
+after its writes are acknowledged. It writes slice k only once all cores of
 the group has taken slices 0 to k-2.
 
 Spill row
@@ -351,7 +351,7 @@ lanes of writes flagged as spill in the writing client's order. The count is
 cleared when the scheduler dispatches a job to the slot and is broadcast to
 every core. The first core reads only cells below the count. Because one
 client's writes are performed and acknowledged in order, the count advances
-only over an unbroken run of written cells and never covers a cell that is
+only over an unbroken run of written cells and does not cover a cell that is
 still waiting on a busy bank.
 
 Memories
@@ -393,7 +393,7 @@ neighbour, carrying one flit per cycle in each direction, idle flits included.
 Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and base) and
 the best-cell reduction (``FLIT_REDUCE``). Counter-clockwise links carry the
 walk start (``FLIT_WALK_START``) and the handoffs (``FLIT_HANDOFF``). A stop
-delivers a flit whose destination is its own core and forwards the rest. A
+delivers a flit whose destination is its core and forwards the rest. A
 flit whose slot or epoch does not match the receiver's job is dropped on
 receipt. The stop of an isolated core forwards in both directions and
 delivers nothing. The link protocol (sequence numbers, acknowledgements,
@@ -451,7 +451,7 @@ Budgets
      - Result
    * - 16-core score-only job, 8,192-base query, 2,048-column band, active-PE
        ratio at least 90%
-     - T = 2N + R = 2,216 at G = 16, so a PE is busy 2,048 of every 2,216
+     - T = 2N + R = 2,216 at G = 16, and a PE is busy 2,048 of each 2,216
        steps (92.4%). The whole-job ratio cannot pass 88.9%, because the
        longest dependency chain is 2Nq + W cells.
      - top-level test, performance counters

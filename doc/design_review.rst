@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through
 it, with operations meeting on the same state, full queues, errors and resets
-in mid-operation, and by recomputing its budgets. Every finding below comes
+in mid-operation, and by recomputing its budgets. Each finding below comes
 with the case that fails, and the plan was fixed before the RTL was written.
 
 Review of the plan
@@ -26,7 +26,7 @@ Review of the plan
      - Row -1 and column -1 are boundary cells with the mode's H and E = F =
        NEG_INF, whatever the band. Column -1 values are loaded with the query
        base at pass load.
-     - Directed cases in every mode whose optimum starts below row 0 in
+     - Directed cases in each mode whose optimum starts below row 0 in
        column 0 or with a leading insertion or deletion
    * - 2
      - The first core could read a spill cell before the last core's write
@@ -35,7 +35,7 @@ Review of the plan
        by the DMA had the same race.
      - high
      - The spill row has a per-slot commit count advanced by the bank write.
-       Every write is acknowledged, and a client hands data on only after its
+       Each write is acknowledged, and a client hands data on only after its
        writes are acknowledged.
      - Spill wrap with the last core's writes held back by bank contention,
        query slices under random memory latency, a multi-core walk with a
@@ -52,23 +52,23 @@ Review of the plan
      - 16-core score-only target, 1-core W = 128 and 2-core W = 256 jobs
        against their expected cycle counts
    * - 4
-     - Go-back-N either requested a replay on every flit after a loss, so the
+     - Go-back-N either requested a replay on each flit after a loss, and the
        sender rewound again and again, or requested once and hung when that
        request was corrupted.
      - high
      - One replay request per gap, a loss detected from the sequence gap in
        the next good flit, a replay timer at the sender, and
-       acknowledgements and credits taken from every good flit.
+       acknowledgements and credits taken from each good flit.
      - Murphi models of the link, ring-stop bench with consecutive CRC
        errors on the flits carrying a replay request and a credit return
    * - 5
-     - The CRC cost was budgeted per link, but every replay on any of the
+     - The CRC cost was budgeted per link, but each replay on any of the
        group's 15 links delays the whole loop, and corrupted idle flits also
        forced replays. The 16-core job lost about 4.5%.
      - high
      - Corrupted idle flits cost nothing, a replay costs at most 18 cycles
        and the acknowledgement round trip stays under 32 cycles.
-     - 16-core job with one forced error per 10,000 wire flits on every
+     - 16-core job with one forced error per 10,000 wire flits on each
        link, against the same job without
    * - 6
      - A walker at one step every two cycles, a decoder of one step per cycle
@@ -86,19 +86,19 @@ Review of the plan
      - medium
      - Bursts run up to the 4 KiB boundary, the query is fetched as far
        ahead as the slot allows, leading masked steps are skipped, and the
-       budget carries every term.
+       budget carries all terms.
      - 16 one-core job target
    * - 8
      - An error response on a completion write had no outcome. The host
-       never saw the job and got no interrupt, or read a stale entry.
+       did not see the job and got no interrupt, or read a stale entry.
      - high
      - The completion writer holds the entry, sets the completion queue
        error with the ring index and raises the interrupt. The write is
-       retried on the host's clear, never the job.
+       retried on the host's clear, not the job.
      - SLVERR and DECERR on completion writes
    * - 9
      - Isolating a core on its first uncorrectable error leaves a 16-core job
-       with no healthy run for its retry, so one transient upset loses the
+       with no healthy run for its retry. One transient upset then loses the
        job and a core.
      - high
      - A core is isolated on its second uncorrectable error or when its
@@ -117,13 +117,13 @@ Review of the plan
      - Abort by tag and watchdog expiry racing the commit under held B
        responses
    * - 11
-     - The watchdog limit had no fixed term, so a small job under 200-cycle
+     - The watchdog limit had no fixed term. A small job under 200-cycle
        memory latency expired with a scale set for large jobs, twice.
      - medium
      - The limit adds the job's serial memory round trips times
        ``WDOG_LATENCY``.
-     - Small jobs under random latency complete, and a memory that never
-       answers expires
+     - Small jobs under random latency complete, and a memory that does not
+       answer expires
    * - 12
      - The spill clamp rebuilt F numerically. With H at the saturation floor
        and F at NEG_INF, the rebuilt F tied with the open value and could
@@ -161,7 +161,7 @@ of the interface specification and the architecture.
      - open
    * - 2
      - Jobs that had finished waited for the completion writer while their
-       watchdogs ran on, and expired, so good results were retried.
+       watchdogs ran on and expired, and good results were retried.
      - high
      - A job commits when its result is final, its CIGAR B responses are in
        and its completion entry is queued. The watchdog stops there.
@@ -179,8 +179,8 @@ of the interface specification and the architecture.
        enough and one that is too small
      - open
    * - 4
-     - A job that failed during a drain was never retried, because drain
-       blocked every dispatch, and the drain never finished.
+     - A job that failed during a drain was not retried, because drain
+       blocked all dispatches, and the drain did not finish.
      - high
      - Drain blocks first-time dispatches only. A pending retry still
        dispatches, and the drain is done only when no job is running,
