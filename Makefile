@@ -1,0 +1,130 @@
+SHELL := /bin/bash
+
+include tools/tools.mk
+
+BUILD_DIR := build
+TEST_DIR := $(BUILD_DIR)/test
+LINT_DIR := $(BUILD_DIR)/lint
+
+# shipped builds as NUM_CORES PES_PER_CORE TB_STORE_KIB
+BUILD_DEFAULT := NUM_CORES=16 PES_PER_CORE=64 TB_STORE_KIB=128
+BUILD_SMALL := NUM_CORES=2 PES_PER_CORE=16 TB_STORE_KIB=32
+BUILDS := default small
+
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$n)
+
+# tests from every bench
+TESTS :=
+KNOWN_ISSUES :=
+include $(sort $(wildcard dv/*/tests.mk))
+
+# unit tops, linted while the top level is missing
+LINT_TOP.common := msw_ram_sp msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
+LINT_TOP.pe := msw_pe
+LINT_TOP.lane := msw_lane_array
+LINT_TOP.pass := msw_pass_ctrl
+LINT_TOP.tb_store := msw_tb_store
+LINT_TOP.tb_walk := msw_tb_walk
+LINT_TOP.ring := msw_ring_stop
+LINT_TOP.core := msw_core
+LINT_TOP.sbuf := msw_sbuf
+LINT_TOP.dma := msw_dma
+LINT_TOP.sched := msw_sched
+LINT_TOP.ras := msw_ras
+LINT_TOP.host := msw_host_if
+LINT_TOP.top := msw_top
+
+BASE_LISTS := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f
+PRESENT_UNITS := $(filter-out pkg if,$(patsubst rtl/%/,%,$(dir $(wildcard rtl/*/*.f))))
+LINT_UNITS := $(if $(wildcard rtl/top/top.f),top,$(PRESENT_UNITS))
+LINT_MODEL := dv/models/fakeram7_2048x39.sv
+LINT_RULES := lint/verilator.vlt
+lint_rules = $(LINT_RULES) $(if $(filter top,$(1)),,lint/unit.vlt)
+
+.PHONY: all help test lint elab mutants model synth synth-unit clean
+.PHONY: FORCE
+
+all: lint test elab
+
+help:
+	@echo "targets: lint test elab mutants model synth synth-unit UNIT=<top> clean"
+	@echo "one test: make build/test/<name>/result"
+
+# file list of one unit with its dependencies, flattened
+$(LINT_DIR)/%.f: FORCE
+	@mkdir -p $(@D)
+	@scripts/filelist.sh $(BASE_LISTS) $(wildcard rtl/$*/$*.f) > $@
+
+# lint
+lint_params = $(if $(filter top,$(1)),$(BUILD_$(2)),)
+lint_builds = $(if $(filter top,$(1)),$(BUILDS),default)
+
+lint: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
+	@echo "lint units: $(LINT_UNITS) (from the rtl/<unit>/<unit>.f lists present)"
+	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(LINT_TOP.$(u)),$(foreach b,$(call lint_builds,$(u)), \
+	  echo "lint $(t) ($(b) build)"; \
+	  verilator --lint-only -Wall $(call lint_rules,$(u)) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) \
+	    --top-module $(t) $(foreach p,$(call lint_params,$(u),$(b)),-G$(p)) || failed=1; \
+	  slang --quiet $(if $(filter top,$(u)),,--allow-toplevel-iface-ports) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) --top $(t) \
+	    $(foreach p,$(call lint_params,$(u),$(b)),-G $(p)) || failed=1; ))) \
+	[ $$failed = 0 ] && echo "lint passed" || { echo "lint failed"; exit 1; }
+
+# elaboration checks
+elab: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
+	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(LINT_TOP.$(u)),$(foreach b,$(call lint_builds,$(u)), \
+	  echo "elab $(t) ($(b) build)"; \
+	  $(call elab_cmd,$(t),$(call lint_params,$(u),$(b)),$(LINT_DIR)/$(u).f) > $(LINT_DIR)/elab_$(t)_$(b).log 2>&1 \
+	    || { cat $(LINT_DIR)/elab_$(t)_$(b).log; failed=1; }; \
+	  grep -E "^(Warning|ERROR)" $(LINT_DIR)/elab_$(t)_$(b).log || true; ))) \
+	[ $$failed = 0 ] && echo "elab passed" || { echo "elab failed"; exit 1; }
+
+# tests, each in its own folder; a folder links the source trees so that list paths resolve
+TEST_RESULTS := $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result)
+
+test:
+	@rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
+	@scripts/test_summary.sh $(TEST_DIR) "$(TESTS)" "$(KNOWN_ISSUES)"
+
+$(TEST_DIR)/%/result: FORCE
+	@mkdir -p $(@D)
+	@for d in rtl dv sw; do [ -e $$d ] && ln -sfn ../../../$$d $(@D)/$$d; done; true
+	@echo "run $*"
+	@cd $(@D) && { $(call sim_cmd,$($*.files),$($*.top),$(or $($*.seed),1),$($*.args)) > sim.log 2>&1; \
+	  echo $$? > exit_code; }
+	@touch $@
+
+# mutants of the units whose tests pass
+mutants:
+	@scripts/mutants.sh mutants/table.tsv mutants/units.txt mutants/waivers.txt
+
+# Murphi models, outside CI
+MODEL_TIMEOUT ?= 300
+model:
+	@command -v rumur >/dev/null || sudo apt-get install -y rumur || apt-get install -y rumur
+	@set -e; mkdir -p $(BUILD_DIR)/model; for m in $(wildcard model/*.m); do \
+	  n=$$(basename $$m .m); echo "model $$n"; \
+	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
+	  timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$$n > $(BUILD_DIR)/model/$$n.log 2>&1 \
+	    || { tail -20 $(BUILD_DIR)/model/$$n.log; echo "model $$n failed"; exit 1; }; \
+	  tail -3 $(BUILD_DIR)/model/$$n.log; done
+
+# synthesis at the slow corner, outside CI
+SYNTH_DIR := $(BUILD_DIR)/synth
+UNIT ?= msw_top
+UNIT_PARAMS ?=
+
+synth: $(LINT_DIR)/top.f
+	$(call synth_cmd,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(SYNTH_DIR)/msw_top)
+
+synth-unit: $(LINT_DIR)/all.f
+	$(call synth_cmd,$(UNIT),$(UNIT_PARAMS),$(LINT_DIR)/all.f,$(SYNTH_DIR)/$(UNIT))
+
+$(LINT_DIR)/all.f: FORCE
+	@mkdir -p $(@D)
+	@scripts/filelist.sh $(BASE_LISTS) $(filter-out rtl/top/top.f $(BASE_LISTS),$(wildcard rtl/*/*.f)) \
+	  $(wildcard rtl/top/top.f) > $@
+
+clean:
+	rm -rf $(BUILD_DIR)
