@@ -44,7 +44,7 @@ module msw_ram_sp #(
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
     logic [ROW_W-1:0] row_q;
-    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+    logic [(1<<ROW_W)-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [LANES-1:0][LANE_COLS*MACRO_WIDTH-1:0] wdata_padded;
 
     // address split
@@ -84,6 +84,11 @@ module msw_ram_sp #(
             .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
+    end
+
+    // spare entries keep the row select inside the array
+    for (genvar r = ROWS; r < (1 << ROW_W); r++) begin : gen_spare_row
+      assign row_rdata[r] = '0;
     end
 
     // drop the padding of each lane
