@@ -631,7 +631,7 @@ Completion entry
    * - 0x04
      - 9
      - ``retried``
-     - Set when the first run failed and the job was queued for its retry
+     - Set when the job was dispatched a second time
    * - 0x04
      - 14:10
      - reserved
@@ -812,11 +812,11 @@ Retry
 A run fails on a watchdog expiry, an uncorrectable memory error read by the
 job, a SLVERR on one of its transfers or a ring link failure. The group is
 then stopped, and the job is queued once more at the head of dispatch, ahead
-of all first-time descriptors, with ``retried`` set. The retry is allocated
-like any dispatch and may use the same cores. A second failure completes the
-job with the status of that failure. A DECERR is not retried, and the job
-completes at once with DMA_DECERR. If the retry can no longer be placed on
-healthy cores, it completes with NO_CORES.
+of all first-time descriptors. The retry is allocated like any dispatch, may
+use the same cores and sets ``retried``. A second failure completes the job
+with the status of that failure. A DECERR is not retried, and the job
+completes at once with DMA_DECERR. If no run of healthy cores can hold the
+retry any more, the job completes with the status of its first failure.
 
 Stopping a group aborts its cores, makes flits and DMA returns of the old run
 be discarded where they arrive, waits for the slot's outstanding DMA transfers
@@ -829,8 +829,8 @@ Abort
 A write to ``ABORT`` aborts every job with that tag that has been dispatched
 and not committed, including a job waiting for its retry. A write of 1 to
 ``ABORT_ALL`` bit 0 does the same for all such jobs. The job's group is
-stopped as for a retry, and the job completes with status ABORTED, keeping its
-``retried`` bit. Descriptors not yet dispatched are not affected, and an abort
+stopped as for a retry, and the job completes with status ABORTED. Its
+``retried`` bit shows whether the retry had been dispatched. Descriptors not yet dispatched are not affected, and an abort
 that matches no job is ignored.
 
 Drain
@@ -1152,8 +1152,8 @@ data.
 Control and status
 ~~~~~~~~~~~~~~~~~~
 
-While ``CTRL.enable`` is 0 no descriptor is fetched. Descriptors already
-fetched are still dispatched, and running jobs and completion writes go on.
+While ``CTRL.enable`` is 0 no descriptor is fetched and no first-time
+descriptor is dispatched. Retries, running jobs and completion writes go on.
 The ring bases and sizes must be changed only while ``CTRL.enable`` is 0 and
 ``STATUS.idle`` is 1. ``STATUS.idle`` is 1 when no job is queued, running,
 waiting for its retry or waiting for its completion write to be published.
@@ -1308,11 +1308,12 @@ Concurrent requests
      - The writer uses the new value from its next entry on.
    * - Abort and commit of the same job
      - The commit wins and the abort has no effect.
-   * - Abort of a job waiting for its retry, or running it
+   * - Abort of a job running its retry
      - The job completes with ABORTED and ``retried`` set.
-   * - Abort of a job whose group is being stopped for a retry
+   * - Abort of a job waiting for its retry, or whose group is being stopped
+       for one
      - The retry is not run. The job completes with ABORTED and ``retried``
-       set.
+       clear.
    * - Watchdog expiry and commit of the same job
      - The commit wins.
    * - Two failures of one run in the same cycle
