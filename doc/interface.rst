@@ -281,9 +281,10 @@ Descriptor ring
 
 The descriptor ring holds 2\ :sup:`n` entries of 64 bytes, where n is
 ``DQ_SIZE_LOG2`` and lies in [1, 16]. Indices count descriptors modulo
-2\ :sup:`16`, and descriptor k is read from ``DQ_BASE + 64 * (k mod 2^n)``.
-The host owns the entries from ``DQ_HEAD`` up to ``DQ_TAIL`` once it has
-written them. The subsystem fetches the entries from ``DQ_HEAD`` up to
+2\ :sup:`16`. Descriptor k has the ring position k mod 2\ :sup:`n` and is read
+from ``DQ_BASE + 64 * (k mod 2^n)``. The entries from ``DQ_HEAD`` up to
+``DQ_TAIL`` belong to the subsystem, and the host must not change them. The
+subsystem fetches the entries from ``DQ_HEAD`` up to
 ``DQ_TAIL`` and may read ahead of ``DQ_HEAD`` into that range. ``DQ_HEAD``
 advances over a descriptor once its read has returned with OKAY, in ring
 order, and the host may then reuse the entry. The hardware does not check that
@@ -297,8 +298,8 @@ The completion ring holds 2\ :sup:`n` entries of 32 bytes, where n is
 ``CQ_SIZE_LOG2`` and lies in [1, 15]. A ring of 2\ :sup:`16` entries is not
 supported because its full and empty states cannot be told apart with 16-bit
 indices. Completions are numbered in the order in which jobs commit, counting
-from 0 after reset, and completion e is written to
-``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
+from 0 after reset. Completion e has the ring position e mod 2\ :sup:`n` and
+is written to ``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
 ``e - CQ_HEAD`` (modulo 2\ :sup:`16`) is less than 2\ :sup:`n`. Otherwise
 the completion writer waits for the host to advance ``CQ_HEAD``.
 
@@ -667,7 +668,7 @@ Completion entry
    * - 0x14
      - 15:0
      - ``desc_index``
-     - The descriptor's index, in the count of ``DQ_HEAD``
+     - The descriptor's position in the ring (its index modulo 2\ :sup:`n`)
    * - 0x14
      - 31:16
      - reserved
@@ -1012,7 +1013,7 @@ data.
      - ``DQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 index of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
    * - 0x040
      - ``CQ_BASE_LO``
      - RW
@@ -1042,7 +1043,7 @@ data.
      - ``CQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 index of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
    * - 0x060
      - ``IRQ_ENABLE``
      - RW
