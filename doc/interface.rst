@@ -273,7 +273,7 @@ submits work by writing descriptors into the descriptor ring and advancing
 ``DQ_TAIL``. The subsystem fetches descriptors in ring order, validates and
 dispatches them in that order, and writes one completion entry per descriptor.
 Completions may come back in any order and carry the descriptor's tag and ring
-index. The host learns of new completions from ``CQ_TAIL`` or from the
+position. The host learns of new completions from ``CQ_TAIL`` or from the
 completion interrupt, and returns the entries by advancing ``CQ_HEAD``.
 
 Descriptor ring
