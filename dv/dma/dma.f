@@ -1,0 +1,11 @@
+rtl/pkg/msw_pkg.sv
+-f rtl/if/if.f
+-f rtl/common/common.f
+dv/models/fakeram7_2048x39.sv
+-f rtl/sbuf/sbuf.f
+-f rtl/dma/dma.f
+dv/checkers/msw_handshake_chk.sv
+dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_sbuf_chk.sv
+dv/checkers/msw_dma_chk.sv
+dv/dma/tb_dma.sv

@@ -1,0 +1,770 @@
+module tb_dma;
+  import msw_pkg::*;
+
+  localparam int NUM_CORES = 16;
+  localparam int PES_PER_CORE = 16;
+  localparam int SLOT_WORDS = SBUF_WORDS / NUM_CORES;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  msw_axi_if axi ();
+  msw_desc_if desc ();
+  msw_dma_job_if job ();
+  msw_fill_if fill[NUM_CORES] ();
+  msw_sbuf_rd_if dma_rd ();
+  msw_sbuf_wr_if dma_wr ();
+  msw_sbuf_rd_if core_rd[NUM_CORES] ();
+  msw_sbuf_wr_if core_wr[NUM_CORES] ();
+
+  host_cfg_t cfg;
+  dma_sts_t sts;
+  ras_evt_t dma_ras;
+  ras_evt_t sbuf_ras;
+  logic slot_clear_valid = 1'b0;
+  slot_t slot_clear = '0;
+  spill_count_t spill_commit[NUM_CORES];
+
+  msw_dma #(
+      .NUM_CORES   (NUM_CORES),
+      .PES_PER_CORE(PES_PER_CORE)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .axi    (axi),
+      .cfg    (cfg),
+      .sts    (sts),
+      .desc   (desc),
+      .job    (job),
+      .fill   (fill),
+      .sbuf_rd(dma_rd),
+      .sbuf_wr(dma_wr),
+      .ras    (dma_ras)
+  );
+
+  msw_sbuf #(
+      .NUM_CORES(NUM_CORES)
+  ) u_sbuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_rd         (core_rd),
+      .core_wr         (core_wr),
+      .dma_rd          (dma_rd),
+      .dma_wr          (dma_wr),
+      .slot_clear_valid(slot_clear_valid),
+      .slot_clear      (slot_clear),
+      .spill_commit    (spill_commit),
+      .ras             (sbuf_ras)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  string test_name;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string reason);
+    errors++;
+    $error("%s", reason);
+  endtask
+
+  // host memory with latency, back-pressure, interleaved returns and error responses
+  byte unsigned memory[longint];
+  logic [1:0] read_error[longint];
+  logic [1:0] write_error[longint];
+  int write_count[longint];
+  int latency_max = 40;
+  int ready_permille = 700;
+
+  function automatic longint beat_of(longint address);
+    return address & ~longint'(31);
+  endfunction
+
+  always @(negedge clk) begin
+    axi.arready <= rst_n && ($urandom_range(999) < ready_permille);
+    axi.awready <= rst_n && ($urandom_range(999) < ready_permille);
+    axi.wready  <= rst_n && ($urandom_range(999) < ready_permille);
+  end
+
+  // open bursts by id, ids are unique while open
+  bit burst_open[16];
+  longint burst_addr[16];
+  int burst_beats[16];
+  int burst_sent[16];
+  int burst_due[16];
+
+  always @(posedge clk) begin
+    if (rst_n && axi.arvalid && axi.arready) begin
+      if (axi.arburst != 2'b01 || axi.arsize != 3'd5) fail("read burst type");
+      if ((axi.araddr & 64'hFFF) + (64'(axi.arlen) + 1) * 32 > 4096) fail("read crosses 4 KiB");
+      if (axi.araddr[4:0] != 0) fail("read not beat aligned");
+      if (burst_open[axi.arid]) fail($sformatf("read id %0d reused while open", axi.arid));
+      burst_open[axi.arid]  = 1'b1;
+      burst_addr[axi.arid]  = longint'(axi.araddr);
+      burst_beats[axi.arid] = int'(axi.arlen) + 1;
+      burst_sent[axi.arid]  = 0;
+      burst_due[axi.arid]   = cycle + $urandom_range(latency_max);
+    end
+  end
+
+  // one beat at a time, from a random burst that is due
+  initial begin
+    axi.rvalid = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (axi.rvalid && !axi.rready) continue;
+      axi.rvalid = 1'b0;
+      if ($urandom_range(3) != 0) begin
+        int candidates[$];
+        candidates.delete();
+        for (int id = 0; id < 16; id++) begin
+          if (burst_open[id] && burst_due[id] <= cycle) candidates.push_back(id);
+        end
+        if (candidates.size() != 0) begin
+          int id;
+          longint address;
+          id = candidates[$urandom_range(candidates.size()-1)];
+          address = burst_addr[id] + 32 * burst_sent[id];
+          for (int b = 0; b < 32; b++) begin
+            axi.rdata[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 8'h00;
+          end
+          axi.rresp = read_error.exists(address) ? read_error[address] : AXI_RESP_OKAY;
+          axi.rid   = 4'(id);
+          burst_sent[id]++;
+          axi.rlast  = (burst_sent[id] == burst_beats[id]);
+          axi.rvalid = 1'b1;
+          if (burst_sent[id] == burst_beats[id]) burst_open[id] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // writes: address and data may arrive in either order
+  longint aw_queue[$];
+  logic [3:0] aw_ids[$];
+  logic [255:0] w_data[$];
+  logic [31:0] w_strb[$];
+  logic [3:0] b_ids[$];
+  logic [1:0] b_codes[$];
+  int b_due[$];
+  byte unsigned written_bytes[longint];
+
+  always @(posedge clk) begin
+    if (rst_n && axi.awvalid && axi.awready) begin
+      if (axi.awlen != 0 || axi.awsize != 3'd5 || axi.awaddr[4:0] != 0) fail("write burst shape");
+      aw_queue.push_back(longint'(axi.awaddr));
+      aw_ids.push_back(axi.awid);
+    end
+    if (rst_n && axi.wvalid && axi.wready) begin
+      if (!axi.wlast) fail("wlast");
+      w_data.push_back(axi.wdata);
+      w_strb.push_back(axi.wstrb);
+    end
+    while (aw_queue.size() != 0 && w_data.size() != 0) begin
+      longint address;
+      logic [255:0] data;
+      logic [31:0] strobe;
+      logic [1:0] code;
+      address = aw_queue.pop_front();
+      data = w_data.pop_front();
+      strobe = w_strb.pop_front();
+      code = write_error.exists(address) ? write_error[address] : AXI_RESP_OKAY;
+      if (!write_count.exists(address)) write_count[address] = 0;
+      write_count[address]++;
+      if (code == AXI_RESP_OKAY) begin
+        for (int b = 0; b < 32; b++) begin
+          if (strobe[b]) begin
+            memory[address+b] = data[b*8+:8];
+            written_bytes[address+b] = 1;
+          end
+        end
+      end
+      b_ids.push_back(aw_ids.pop_front());
+      b_codes.push_back(code);
+      b_due.push_back(cycle + $urandom_range(latency_max));
+    end
+  end
+
+  // responses leave in random order across ids and in order within one
+  initial begin
+    axi.bvalid = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (axi.bvalid && !axi.bready) continue;
+      axi.bvalid = 1'b0;
+      if (b_ids.size() != 0 && $urandom_range(2) != 0) begin
+        int k;
+        k = $urandom_range(b_ids.size() - 1);
+        for (int m = 0; m < k; m++) begin
+          if (b_ids[m] == b_ids[k]) begin
+            k = m;
+            break;
+          end
+        end
+        if (b_due[k] <= cycle) begin
+          axi.bid = b_ids[k];
+          axi.bresp = b_codes[k];
+          axi.bvalid = 1'b1;
+          b_ids.delete(k);
+          b_codes.delete(k);
+          b_due.delete(k);
+        end
+      end
+    end
+  end
+
+  // core side of the buffer and the fill interfaces
+  logic        [NUM_CORES-1:0]       rd_valid = '0;
+  sbuf_addr_t  [NUM_CORES-1:0]       rd_addr = '0;
+  logic        [NUM_CORES-1:0]       wr_valid = '0;
+  sbuf_addr_t  [NUM_CORES-1:0]       wr_addr = '0;
+  sbuf_data_t  [NUM_CORES-1:0]       wr_data = '0;
+  sbuf_lanes_t [NUM_CORES-1:0]       wr_lanes = '0;
+  logic        [NUM_CORES-1:0][15:0] query_taken = '0;
+  logic        [NUM_CORES-1:0][15:0] cigar_staged = '0;
+  logic        [NUM_CORES-1:0]       rd_ready;
+  logic        [NUM_CORES-1:0]       rsp_valid;
+  sbuf_data_t  [NUM_CORES-1:0]       rsp_data;
+  logic        [NUM_CORES-1:0]       wr_ready;
+  logic        [NUM_CORES-1:0]       wr_ack;
+  logic        [NUM_CORES-1:0]       target_ready;
+  logic        [NUM_CORES-1:0][15:0] query_ready;
+  logic        [NUM_CORES-1:0][15:0] cigar_drained;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    assign core_rd[c].req_valid = rd_valid[c];
+    assign core_rd[c].req_addr = rd_addr[c];
+    assign core_rd[c].rsp_ready = 1'b1;
+    assign rd_ready[c] = core_rd[c].req_ready;
+    assign rsp_valid[c] = core_rd[c].rsp_valid;
+    assign rsp_data[c] = core_rd[c].rsp_data;
+    assign core_wr[c].req_valid = wr_valid[c];
+    assign core_wr[c].req_addr = wr_addr[c];
+    assign core_wr[c].req_data = wr_data[c];
+    assign core_wr[c].req_lanes = wr_lanes[c];
+    assign core_wr[c].req_spill = 1'b0;
+    assign wr_ready[c] = core_wr[c].req_ready;
+    assign wr_ack[c] = core_wr[c].ack;
+    assign fill[c].query_taken = query_taken[c];
+    assign fill[c].cigar_staged = cigar_staged[c];
+    assign target_ready[c] = fill[c].target_ready;
+    assign query_ready[c] = fill[c].query_ready;
+    assign cigar_drained[c] = fill[c].cigar_drained;
+  end
+
+  task automatic buffer_read(int c, sbuf_addr_t address, output sbuf_data_t data);
+    @(negedge clk);
+    rd_valid[c] = 1'b1;
+    rd_addr[c]  = address;
+    forever begin
+      bit taken;
+      taken = rd_ready[c];
+      @(posedge clk);
+      if (taken) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    rd_valid[c] = 1'b0;
+    while (!rsp_valid[c]) @(negedge clk);
+    data = rsp_data[c];
+  endtask
+
+  task automatic buffer_write(int c, sbuf_addr_t address, sbuf_data_t data, sbuf_lanes_t lanes);
+    @(negedge clk);
+    wr_valid[c] = 1'b1;
+    wr_addr[c]  = address;
+    wr_data[c]  = data;
+    wr_lanes[c] = lanes;
+    forever begin
+      bit taken;
+      taken = wr_ready[c];
+      @(posedge clk);
+      if (taken) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    wr_valid[c] = 1'b0;
+    while (!wr_ack[c]) @(posedge clk);
+  endtask
+
+  // scheduler side
+  semaphore dispatch_lock = new(1);
+  semaphore flush_lock = new(1);
+  initial begin
+    job.fetch_valid = 1'b0;
+    job.flush_valid = 1'b0;
+    job.stop_valid = 1'b0;
+    job.cpl_valid = 1'b0;
+    desc.ready = 1'b0;
+    cfg = '0;
+  end
+
+  task automatic dispatch(int slot, int epoch, int group_log2, longint query_addr, int query_len,
+                          longint target_addr, int target_len, longint cigar_addr, int cigar_cap,
+                          bit score_only);
+    dispatch_lock.get();
+    @(negedge clk);
+    job.fetch_valid = 1'b1;
+    job.fetch_slot = slot_t'(slot);
+    job.fetch_epoch = epoch_t'(epoch);
+    job.fetch_group_log2 = 3'(group_log2);
+    job.fetch_query_addr = query_addr;
+    job.fetch_query_len = qlen_t'(query_len);
+    job.fetch_target_addr = target_addr;
+    job.fetch_target_len = tlen_t'(target_len);
+    job.fetch_cigar_addr = cigar_addr;
+    job.fetch_cigar_cap = 16'(cigar_cap);
+    job.fetch_score_only = score_only;
+    @(posedge clk);
+    while (!job.fetch_ready) @(posedge clk);
+    @(negedge clk);
+    job.fetch_valid = 1'b0;
+    for (int c = slot; c < slot + (1 << group_log2); c++) begin
+      query_taken[c]  = '0;
+      cigar_staged[c] = '0;
+    end
+    dispatch_lock.put();
+  endtask
+
+  int fail_count = 0;
+  slot_t last_fail_slot;
+  logic [1:0] last_fail_resp;
+  int ras_count = 0;
+  ras_kind_e last_ras_kind;
+
+  always @(posedge clk) begin
+    if (rst_n && job.fail_valid) begin
+      fail_count++;
+      last_fail_slot = job.fail_slot;
+      last_fail_resp = job.fail_resp;
+    end
+    if (rst_n && dma_ras.valid) begin
+      ras_count++;
+      last_ras_kind = dma_ras.kind;
+      if (dma_ras.source != RAS_SRC_DMA) fail("event source");
+    end
+    if (rst_n && sbuf_ras.valid) fail("buffer event");
+  end
+
+  task automatic wait_cycles_for(string what, int limit, ref bit flag);
+    int waited;
+    waited = 0;
+    while (!flag) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail({"timeout waiting for ", what});
+        break;
+      end
+    end
+  endtask
+
+  // random packed sequence of 4-bit codes at a byte address
+  task automatic place_sequence(longint address, int length, ref byte unsigned bases[$]);
+    bases.delete();
+    for (int j = 0; j < length; j++) bases.push_back(byte'($urandom_range(15)));
+    for (int j = 0; j < (length + 1) / 2; j++) begin
+      memory[address+j] = {
+        (2 * j + 1 < length) ? bases[2*j+1][3:0] : 4'($urandom), bases[2*j][3:0]
+      };
+    end
+  endtask
+
+  task automatic check_region(int core, sbuf_addr_t first_word, byte unsigned bases[$],
+                              int first_base, int count, string what);
+    sbuf_data_t word;
+    for (int w = 0; w < (count + 63) / 64; w++) begin
+      buffer_read(core, first_word + sbuf_addr_t'(w), word);
+      for (int j = 0; j < 64 && 64 * w + j < count; j++) begin
+        if (word[4*j+:4] != bases[first_base+64*w+j][3:0]) begin
+          fail($sformatf(
+               "%s base %0d: %h, expected %h",
+               what,
+               64 * w + j,
+               word[4*j+:4],
+               bases[first_base+64*w+j]
+               ));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // target window and query slices of one job
+  task automatic run_fetch(int slot, int group_log2, longint query_addr, int query_len,
+                           longint target_addr, int target_len);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    int slice_bases;
+    int slices;
+    sbuf_addr_t region;
+    bit ready;
+    place_sequence(query_addr, query_len, query);
+    place_sequence(target_addr, target_len, target);
+    slice_bases = PES_PER_CORE << group_log2;
+    slices = (query_len + slice_bases - 1) / slice_bases;
+    region = sbuf_addr_t'(slot * SLOT_WORDS);
+    dispatch(slot, 1, group_log2, query_addr, query_len, target_addr, target_len, 64'h0, 0, 1'b1);
+
+    ready = 1'b0;
+    fork
+      begin
+        int waited;
+        waited = 0;
+        while (!target_ready[slot] && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
+        ready = target_ready[slot];
+      end
+    join
+    if (!ready) begin
+      fail($sformatf("slot %0d: target never ready", slot));
+      return;
+    end
+    for (int c = slot; c < slot + (1 << group_log2); c++) begin
+      if (!target_ready[c]) fail("target ready missing on a group core");
+    end
+    check_region(slot, region + REGION_TARGET, target, 0, target_len, "target");
+
+    for (int k = 0; k < slices; k++) begin
+      int waited;
+      int count;
+      waited = 0;
+      while (int'(query_ready[slot]) < k + 1 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (int'(query_ready[slot]) < k + 1) begin
+        fail($sformatf("slot %0d: slice %0d never ready", slot, k));
+        return;
+      end
+      if (int'(query_ready[slot]) > k + 2) fail("slice written ahead of the cores");
+      repeat ($urandom_range(30)) @(negedge clk);
+      count = (query_len - k * slice_bases < slice_bases) ? query_len - k * slice_bases
+                                                           : slice_bases;
+      check_region(slot + (1 << group_log2) - 1,
+                   region + sbuf_addr_t'(REGION_QUERY + REGION_QUERY_SLICE_WORDS * (k % 2)), query,
+                   k * slice_bases, count, $sformatf("slice %0d", k));
+      for (int c = slot; c < slot + (1 << group_log2); c++) query_taken[c] = 16'(k + 1);
+    end
+  endtask
+
+  task automatic test_fetch();
+    fork
+      run_fetch(0, 0, 64'h1_0000_0013, 300, 64'h2_0000_0FE7, 1024);
+      run_fetch(4, 2, 64'h3_0000_0020, 1000, 64'h4_0000_0ABD, 5000);
+      run_fetch(9, 0, 64'h5_0000_0001, 17, 64'h6_0000_0005, 1);
+      run_fetch(12, 1, 64'h7_0000_07FF, 129, 64'h8_0000_1FE1, 32768);
+    join
+  endtask
+
+  // read error on a target burst, then the stop
+  task automatic test_fetch_error();
+    byte unsigned bases[$];
+    place_sequence(64'h2_0000_1000, 4000, bases);
+    read_error[64'h2_0000_1400] = AXI_RESP_DECERR;
+    dispatch(3, 2, 0, 64'h1_0000_0000, 64, 64'h2_0000_1000, 4000, 64'h0, 0, 1'b1);
+    repeat (2000) @(negedge clk);
+    if (fail_count != 1 || last_fail_slot != 3 || last_fail_resp != AXI_RESP_DECERR) begin
+      fail($sformatf(
+           "fail report: count %0d slot %0d resp %0d", fail_count, last_fail_slot, last_fail_resp));
+    end
+    if (ras_count != 1 || last_ras_kind != RAS_DMA_DECERR) fail("decode error event");
+    if (target_ready[3]) fail("target ready after an error");
+    stop_slot(3);
+  endtask
+
+  task automatic stop_slot(int slot);
+    int waited;
+    @(negedge clk);
+    job.stop_valid = 1'b1;
+    job.stop_slot = slot_t'(slot);
+    waited = 0;
+    forever begin
+      bit done;
+      done = job.stop_done;
+      @(posedge clk);
+      if (done) break;
+      waited++;
+      if (waited > 5000) begin
+        fail("stop never done");
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    job.stop_valid = 1'b0;
+  endtask
+
+  // descriptor ring
+  task automatic test_desc();
+    logic [511:0] entries[$];
+    longint base;
+    int size_log2;
+    int total;
+    base = 64'h9_0000_0F00;
+    size_log2 = 3;
+    total = 13;
+    cfg.dq_base = base;
+    cfg.dq_size_log2 = 5'(size_log2);
+    cfg.enable = 1'b1;
+
+    for (int n = 0; n < total; n++) begin
+      logic [511:0] entry;
+      for (int k = 0; k < 16; k++) entry[k*32+:32] = $urandom;
+      entries.push_back(entry);
+    end
+
+    // the host writes entries as the ring frees, and entry 10 fails once
+    fork
+      begin
+        int written;
+        written = 0;
+        while (written < total) begin
+          if (written - int'(sts.dq_head) < (1 << size_log2)) begin
+            longint address;
+            address = base + 64 * (written % (1 << size_log2));
+            for (int b = 0; b < 64; b++) memory[address+b] = entries[written][b*8+:8];
+            if (written == 10) read_error[address+32] = AXI_RESP_SLVERR;
+            written++;
+            @(negedge clk);
+            cfg.dq_tail = 16'(written);
+          end
+          repeat ($urandom_range(20)) @(negedge clk);
+        end
+      end
+      begin
+        int received;
+        int waited;
+        received = 0;
+        waited   = 0;
+        while (received < total && waited < 40000) begin
+          @(posedge clk);
+          waited++;
+          if (desc.valid && desc.ready) begin
+            if (desc.desc != entries[received]) fail($sformatf("descriptor %0d differs", received));
+            if (desc.index != 16'(received % (1 << size_log2))) fail("descriptor index");
+            received++;
+          end
+          @(negedge clk);
+          desc.ready = ($urandom_range(2) != 0);
+          if (sts.dq_error) begin
+            if (received != 10 || sts.dq_error_index != 16'(10 % (1 << size_log2))
+                || sts.dq_error_resp != AXI_RESP_SLVERR) begin
+              fail($sformatf("dq error at %0d index %0d", received, sts.dq_error_index));
+            end
+            read_error.delete(base + 64 * (10 % (1 << size_log2)) + 32);
+            repeat (10) @(negedge clk);
+            cfg.dq_error_clear = 1'b1;
+            @(negedge clk);
+            cfg.dq_error_clear = 1'b0;
+          end
+        end
+        desc.ready = 1'b0;
+        if (received != total) fail($sformatf("received %0d descriptors", received));
+      end
+    join
+    if (ras_count != 1 || last_ras_kind != RAS_DMA_SLVERR) fail("descriptor error event");
+  endtask
+
+  // staged CIGAR drained into the host buffer
+  task automatic run_cigar(int slot, int group_log2, longint cigar_addr, int cap, int words,
+                           int epoch);
+    int unsigned cigar[$];
+    int ring_words;
+    sbuf_addr_t region;
+    int waited;
+    bit answered;
+    longint expected_first;
+    region = sbuf_addr_t'(slot * SLOT_WORDS);
+    ring_words = (SLOT_WORDS << group_log2) - REGION_CIGAR;
+    for (int w = 0; w < words; w++) cigar.push_back($urandom);
+    dispatch(slot, epoch, group_log2, 64'h0, 1, 64'h0, 1, cigar_addr, cap, 1'b0);
+
+    // the walker stages words only into ring space already drained
+    for (int w = 0; w < words; w += 8) begin
+      sbuf_data_t  data;
+      sbuf_lanes_t lanes;
+      waited = 0;
+      while (w / 8 - int'(cigar_drained[slot]) / 8 >= ring_words) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 20000) begin
+          fail("ring never drained");
+          return;
+        end
+      end
+      lanes = '0;
+      for (int lane = 0; lane < 8; lane++) begin
+        data[lane*32+:32] = (w + lane < words) ? cigar[w+lane] : 32'hDEAD_BEEF;
+        lanes[lane] = (w + lane < words);
+      end
+      buffer_write(slot, region + sbuf_addr_t'(REGION_CIGAR + (w / 8) % ring_words), data, lanes);
+      cigar_staged[slot+$urandom_range((1<<group_log2)-1)] = 16'((w + 8 < words) ? w + 8 : words);
+    end
+
+    flush_lock.get();
+    @(negedge clk);
+    job.flush_valid = 1'b1;
+    job.flush_slot  = slot_t'(slot);
+    job.flush_epoch = epoch_t'(epoch);
+    job.flush_words = 16'(words);
+    @(negedge clk);
+    job.flush_valid = 1'b0;
+    flush_lock.put();
+
+    answered = 1'b0;
+    waited   = 0;
+    while (!answered && waited < 20000) begin
+      @(posedge clk);
+      if (job.flushed_valid && job.flushed_slot == slot_t'(slot)) begin
+        answered = 1'b1;
+        expected_first = (words == 0) ? cigar_addr + 4 * cap
+                       : (words > cap) ? cigar_addr : cigar_addr + 4 * (cap - words);
+        if (job.flushed_first != expected_first) begin
+          fail($sformatf("flushed first %h, expected %h", job.flushed_first, expected_first));
+        end
+        if (job.flushed_resp != AXI_RESP_OKAY) fail("flushed response");
+      end
+      waited++;
+    end
+    if (!answered) begin
+      fail("flush never answered");
+      return;
+    end
+    if (cigar_drained[slot] != 16'(words)) fail("drained count");
+
+    for (int w = 0; w < words && w < cap; w++) begin
+      longint address;
+      int unsigned value;
+      address = cigar_addr + 4 * (cap - 1 - w);
+      for (int b = 0; b < 4; b++)
+      value[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 0;
+      if (value != cigar[w]) begin
+        fail($sformatf("cigar word %0d: %h, expected %h", w, value, cigar[w]));
+        break;
+      end
+    end
+    foreach (written_bytes[address]) begin
+      if (address >= cigar_addr - 256 && address < cigar_addr + 4 * cap + 256) begin
+        if (address < cigar_addr || address >= cigar_addr + 4 * cap) begin
+          fail($sformatf("write outside the buffer at %h", address));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_cigar();
+    fork
+      run_cigar(1, 0, 64'hA_0000_0FF4, 3000, 2500, 1);
+      run_cigar(6, 1, 64'hB_0000_0104, 100, 300, 2);
+      run_cigar(14, 0, 64'hC_0000_0010, 64, 0, 3);
+      run_cigar(15, 0, 64'hD_0000_1FFC, 21, 21, 0);
+    join
+  endtask
+
+  // completion ring with one failed write
+  task automatic test_cpl();
+    longint base;
+    int size_log2;
+    int total;
+    int published;
+    cpl_t entries[$];
+    base = 64'hE_0000_0FC0;
+    size_log2 = 3;
+    total = 14;
+    cfg.cq_base = base;
+    cfg.cq_size_log2 = 5'(size_log2);
+    cfg.cq_head = '0;
+    write_error[base+32*5] = AXI_RESP_SLVERR;
+
+    for (int n = 0; n < total; n++) begin
+      cpl_t entry;
+      for (int k = 0; k < 8; k++) entry[k*32+:32] = $urandom;
+      entry.phase = 1'b0;
+      entries.push_back(entry);
+    end
+
+    fork
+      for (int n = 0; n < total; n++) begin
+        @(negedge clk);
+        job.cpl_valid = 1'b1;
+        job.cpl = entries[n];
+        do @(posedge clk); while (!job.cpl_ready);
+        @(negedge clk);
+        job.cpl_valid = 1'b0;
+      end
+      begin
+        int consumed;
+        int waited;
+        consumed = 0;
+        waited   = 0;
+        while (consumed < total && waited < 40000) begin
+          @(negedge clk);
+          waited++;
+          if (sts.cq_error) begin
+            if (int'(sts.cq_tail) != 5 || sts.cq_error_index != 5
+                || sts.cq_error_resp != AXI_RESP_SLVERR) begin
+              fail($sformatf("cq error tail %0d index %0d", sts.cq_tail, sts.cq_error_index));
+            end
+            write_error.delete(base + 32 * 5);
+            repeat (20) @(negedge clk);
+            if (sts.cq_tail != 5) fail("tail moved past the failed entry");
+            cfg.cq_error_clear = 1'b1;
+            @(negedge clk);
+            cfg.cq_error_clear = 1'b0;
+          end
+          while (consumed < int'(sts.cq_tail)) begin
+            cpl_t   seen;
+            cpl_t   expected;
+            longint address;
+            address = base + 32 * (consumed % (1 << size_log2));
+            for (int b = 0; b < 32; b++) seen[b*8+:8] = memory[address+b];
+            expected = entries[consumed];
+            expected.phase = ((consumed >> size_log2) % 2 == 0);
+            if (seen != expected) fail($sformatf("completion %0d differs", consumed));
+            consumed++;
+            cfg.cq_head = 16'(consumed);
+          end
+        end
+        if (consumed != total) fail($sformatf("published %0d completions", consumed));
+      end
+    join
+    if (write_count[base+32*5] != 3) begin
+      fail($sformatf("failed entry written %0d times", write_count[base+32*5]));
+    end
+    if (write_count[base+32*4] != 2) fail("a good entry was written again");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fetch";
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case (test_name)
+      "fetch": test_fetch();
+      "fetch_error": test_fetch_error();
+      "desc": test_desc();
+      "cigar": test_cigar();
+      "cpl": test_cpl();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    repeat (50) @(negedge clk);
+    if (errors == 0) $display("TEST dma_%s PASS", test_name);
+    else $display("TEST dma_%s FAIL %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("TEST dma_%s FAIL timeout", test_name);
+    $fatal(1, "timeout");
+  end
+
+endmodule

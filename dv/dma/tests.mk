@@ -1,0 +1,29 @@
+TESTS += dma_desc
+dma_desc.files := dv/dma/dma.f
+dma_desc.top := tb_dma
+dma_desc.args := +test=desc
+dma_desc.seed := 1
+
+TESTS += dma_fetch
+dma_fetch.files := dv/dma/dma.f
+dma_fetch.top := tb_dma
+dma_fetch.args := +test=fetch
+dma_fetch.seed := 2
+
+TESTS += dma_fetch_error
+dma_fetch_error.files := dv/dma/dma.f
+dma_fetch_error.top := tb_dma
+dma_fetch_error.args := +test=fetch_error
+dma_fetch_error.seed := 3
+
+TESTS += dma_cigar
+dma_cigar.files := dv/dma/dma.f
+dma_cigar.top := tb_dma
+dma_cigar.args := +test=cigar
+dma_cigar.seed := 4
+
+TESTS += dma_cpl
+dma_cpl.files := dv/dma/dma.f
+dma_cpl.top := tb_dma
+dma_cpl.args := +test=cpl
+dma_cpl.seed := 5

@@ -1,0 +1,524 @@
+module msw_dma
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16,
+    parameter int PES_PER_CORE = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    msw_axi_if.manager axi,
+
+    input  host_cfg_t cfg,
+    output dma_sts_t  sts,
+
+    msw_desc_if.source    desc,
+    msw_dma_job_if.dma    job,
+    msw_fill_if.dma       fill   [NUM_CORES],
+    msw_sbuf_rd_if.client sbuf_rd,
+    msw_sbuf_wr_if.client sbuf_wr,
+
+    output ras_evt_t ras
+);
+
+  localparam int SLOTS = NUM_CORES;
+  localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
+  localparam int TAG_W = 1 + SLOT_W + EPOCH_W;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] SIZE_BEAT = 3'($clog2(AXI_DATA_W / 8));
+  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
+
+  // cores of each dispatched group
+  logic  [NUM_CORES-1:0]       core_member;
+  slot_t [NUM_CORES-1:0]       core_slot;
+  logic  [NUM_CORES-1:0][15:0] query_taken;
+  logic  [NUM_CORES-1:0][15:0] cigar_staged;
+  logic  [NUM_CORES-1:0][15:0] cigar_drained;
+  logic  [    SLOTS-1:0]       target_ready;
+  logic  [    SLOTS-1:0][15:0] query_ready;
+  logic                        start;
+
+  assign job.fetch_ready = rst_n;
+  assign start = job.fetch_valid && job.fetch_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_member <= '0;
+    end else if (start) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (c >= int'(job.fetch_slot) && c < int'(job.fetch_slot) + (1 << job.fetch_group_log2)) begin
+          core_member[c] <= 1'b1;
+          core_slot[c]   <= job.fetch_slot;
+        end else if (core_slot[c] == job.fetch_slot) begin
+          core_member[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_fill
+    assign query_taken[c] = fill[c].query_taken;
+    assign cigar_staged[c] = fill[c].cigar_staged;
+    assign fill[c].target_ready = core_member[c] && target_ready[SLOT_INDEX_W'(core_slot[c])];
+    assign fill[c].query_ready = core_member[c] ? query_ready[SLOT_INDEX_W'(core_slot[c])] : '0;
+    assign fill[c].cigar_drained = cigar_drained[c];
+  end
+
+  // job stop
+  logic [SLOTS-1:0] halt;
+  logic [SLOTS-1:0] fetch_busy;
+  logic [SLOTS-1:0] cigar_busy;
+  logic             stop_seen;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) halt[s] = job.stop_valid && (job.stop_slot == SLOT_W'(s));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stop_seen <= 1'b0;
+    else stop_seen <= job.stop_valid && !job.stop_done;
+  end
+
+  // the stop is answered once the halt has reached every engine and their transfers are in
+  assign job.stop_done = job.stop_valid && stop_seen
+      && !fetch_busy[SLOT_INDEX_W'(job.stop_slot)] && !cigar_busy[SLOT_INDEX_W'(job.stop_slot)];
+
+  // engines
+  logic                      desc_req_valid;
+  logic                      desc_req_ready;
+  logic   [            63:0] desc_req_addr;
+  logic   [             7:0] desc_req_len;
+  logic                      desc_beat_valid;
+  logic                      desc_error_event;
+
+  logic                      fetch_req_valid;
+  logic                      fetch_req_ready;
+  logic   [            63:0] fetch_req_addr;
+  logic   [             7:0] fetch_req_len;
+  slot_t                     fetch_req_slot;
+  epoch_t                    fetch_req_epoch;
+  logic                      fetch_beat_valid;
+  logic                      fetch_beat_ready;
+  logic                      fetch_fail_valid;
+  slot_t                     fetch_fail_slot;
+  epoch_t                    fetch_fail_epoch;
+  logic   [             1:0] fetch_fail_resp;
+
+  logic                      cigar_write_valid;
+  logic                      cigar_write_ready;
+  logic   [            63:0] cigar_write_addr;
+  logic   [  AXI_DATA_W-1:0] cigar_write_data;
+  logic   [AXI_DATA_W/8-1:0] cigar_write_strb;
+  slot_t                     cigar_write_slot;
+  epoch_t                    cigar_write_epoch;
+  logic                      cigar_resp_valid;
+  logic                      cigar_fail_valid;
+  slot_t                     cigar_fail_slot;
+  epoch_t                    cigar_fail_epoch;
+  logic   [             1:0] cigar_fail_resp;
+
+  logic                      cpl_write_valid;
+  logic                      cpl_write_ready;
+  logic   [            63:0] cpl_write_addr;
+  logic   [  AXI_DATA_W-1:0] cpl_write_data;
+  logic   [             2:0] cpl_write_entry;
+  logic                      cpl_resp_valid;
+  logic                      cpl_busy;
+
+  // read return stage
+  logic                      beat_valid;
+  logic                      beat_pop;
+  logic   [    AXI_ID_W-1:0] beat_id;
+  logic   [  AXI_DATA_W-1:0] beat_data;
+  logic   [             1:0] beat_resp;
+  logic                      beat_last;
+  logic   [       TAG_W-1:0] beat_tag;
+  logic   [             1:0] beat_level;
+
+  msw_fifo #(
+      .WIDTH(AXI_ID_W + AXI_DATA_W + 3),
+      .DEPTH(2)
+  ) u_r_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (axi.rvalid),
+      .in_ready (axi.rready),
+      .in_data  ({axi.rid, axi.rdata, axi.rresp, axi.rlast}),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data ({beat_id, beat_data, beat_resp, beat_last}),
+      .level    (beat_level)
+  );
+
+  assign desc_beat_valid = beat_valid && !beat_tag[TAG_W-1];
+  assign fetch_beat_valid = beat_valid && beat_tag[TAG_W-1];
+  assign beat_pop = desc_beat_valid || (fetch_beat_valid && fetch_beat_ready);
+
+  msw_dma_desc u_desc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (cfg.enable),
+      .dq_base       (cfg.dq_base),
+      .dq_size_log2  (cfg.dq_size_log2),
+      .dq_tail       (cfg.dq_tail),
+      .dq_error_clear(cfg.dq_error_clear),
+      .req_valid     (desc_req_valid),
+      .req_ready     (desc_req_ready),
+      .req_addr      (desc_req_addr),
+      .req_len       (desc_req_len),
+      .beat_valid    (desc_beat_valid),
+      .beat_data     (beat_data),
+      .beat_resp     (beat_resp),
+      .beat_last     (beat_last),
+      .desc          (desc),
+      .dq_head       (sts.dq_head),
+      .dq_error      (sts.dq_error),
+      .dq_error_resp (sts.dq_error_resp),
+      .dq_error_index(sts.dq_error_index),
+      .error_event   (desc_error_event)
+  );
+
+  msw_dma_fetch #(
+      .NUM_CORES   (NUM_CORES),
+      .PES_PER_CORE(PES_PER_CORE)
+  ) u_fetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start),
+      .start_slot       (job.fetch_slot),
+      .start_epoch      (job.fetch_epoch),
+      .start_group_log2 (job.fetch_group_log2),
+      .start_query_addr (job.fetch_query_addr),
+      .start_query_len  (job.fetch_query_len),
+      .start_target_addr(job.fetch_target_addr),
+      .start_target_len (job.fetch_target_len),
+      .halt             (halt),
+      .core_member      (core_member),
+      .core_slot        (core_slot),
+      .query_taken      (query_taken),
+      .req_valid        (fetch_req_valid),
+      .req_ready        (fetch_req_ready),
+      .req_addr         (fetch_req_addr),
+      .req_len          (fetch_req_len),
+      .req_slot         (fetch_req_slot),
+      .req_epoch        (fetch_req_epoch),
+      .beat_valid       (fetch_beat_valid),
+      .beat_ready       (fetch_beat_ready),
+      .beat_data        (beat_data),
+      .beat_resp        (beat_resp),
+      .beat_last        (beat_last),
+      .beat_slot        (beat_tag[EPOCH_W+:SLOT_W]),
+      .beat_epoch       (beat_tag[EPOCH_W-1:0]),
+      .sbuf_wr          (sbuf_wr),
+      .target_ready     (target_ready),
+      .query_ready      (query_ready),
+      .busy             (fetch_busy),
+      .fail_valid       (fetch_fail_valid),
+      .fail_slot        (fetch_fail_slot),
+      .fail_epoch       (fetch_fail_epoch),
+      .fail_resp        (fetch_fail_resp)
+  );
+
+  // write responses
+  logic [TAG_W-1:0] b_tag;
+
+  msw_dma_cigar #(
+      .NUM_CORES(NUM_CORES)
+  ) u_cigar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_valid     (start && !job.fetch_score_only),
+      .start_slot      (job.fetch_slot),
+      .start_epoch     (job.fetch_epoch),
+      .start_group_log2(job.fetch_group_log2),
+      .start_cigar_addr(job.fetch_cigar_addr),
+      .start_cigar_cap (job.fetch_cigar_cap),
+      .halt            (halt),
+      .core_member     (core_member),
+      .core_slot       (core_slot),
+      .cigar_staged    (cigar_staged),
+      .drained         (cigar_drained),
+      .flush_valid     (job.flush_valid),
+      .flush_ready     (job.flush_ready),
+      .flush_slot      (job.flush_slot),
+      .flush_epoch     (job.flush_epoch),
+      .flush_words     (job.flush_words),
+      .flushed_valid   (job.flushed_valid),
+      .flushed_slot    (job.flushed_slot),
+      .flushed_epoch   (job.flushed_epoch),
+      .flushed_resp    (job.flushed_resp),
+      .flushed_first   (job.flushed_first),
+      .sbuf_rd         (sbuf_rd),
+      .write_valid     (cigar_write_valid),
+      .write_ready     (cigar_write_ready),
+      .write_addr      (cigar_write_addr),
+      .write_data      (cigar_write_data),
+      .write_strb      (cigar_write_strb),
+      .write_slot      (cigar_write_slot),
+      .write_epoch     (cigar_write_epoch),
+      .resp_valid      (cigar_resp_valid),
+      .resp_slot       (b_tag[EPOCH_W+:SLOT_W]),
+      .resp_code       (axi.bresp),
+      .busy            (cigar_busy),
+      .fail_valid      (cigar_fail_valid),
+      .fail_slot       (cigar_fail_slot),
+      .fail_epoch      (cigar_fail_epoch),
+      .fail_resp       (cigar_fail_resp)
+  );
+
+  msw_dma_cpl u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cq_base       (cfg.cq_base),
+      .cq_size_log2  (cfg.cq_size_log2),
+      .cq_head       (cfg.cq_head),
+      .cq_error_clear(cfg.cq_error_clear),
+      .cpl_valid     (job.cpl_valid),
+      .cpl_ready     (job.cpl_ready),
+      .cpl           (job.cpl),
+      .write_valid   (cpl_write_valid),
+      .write_ready   (cpl_write_ready),
+      .write_addr    (cpl_write_addr),
+      .write_data    (cpl_write_data),
+      .write_entry   (cpl_write_entry),
+      .resp_valid    (cpl_resp_valid),
+      .resp_entry    (b_tag[2:0]),
+      .resp_code     (axi.bresp),
+      .cq_tail       (sts.cq_tail),
+      .cq_error      (sts.cq_error),
+      .cq_error_resp (sts.cq_error_resp),
+      .cq_error_index(sts.cq_error_index),
+      .cpl_published (sts.cpl_published),
+      .busy          (cpl_busy)
+  );
+
+  // read address channel
+  logic                             read_id_ready;
+  logic [             AXI_ID_W-1:0] read_id;
+  logic [AXI_READS_OUTSTANDING-1:0] read_ids_busy;
+  logic                             ar_load;
+  logic                             ar_pick_fetch;
+  logic                             ar_fetch_first;
+
+  assign ar_pick_fetch = fetch_req_valid && (ar_fetch_first || !desc_req_valid);
+  assign ar_load = (desc_req_valid || fetch_req_valid) && read_id_ready
+      && (!axi.arvalid || axi.arready);
+  assign desc_req_ready = ar_load && !ar_pick_fetch;
+  assign fetch_req_ready = ar_load && ar_pick_fetch;
+
+  msw_dma_ids #(
+      .PAYLOAD_W(TAG_W)
+  ) u_read_ids (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_ready   (read_id_ready),
+      .alloc_id      (read_id),
+      .alloc_valid   (ar_load),
+      .alloc_payload ({ar_pick_fetch, fetch_req_slot, fetch_req_epoch}),
+      .lookup_id     (beat_id),
+      .lookup_payload(beat_tag),
+      .release_valid (beat_pop && beat_last),
+      .release_id    (beat_id),
+      .busy          (read_ids_busy)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.arvalid <= 1'b0;
+      ar_fetch_first <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        axi.arvalid <= 1'b1;
+        ar_fetch_first <= !ar_pick_fetch;
+      end else if (axi.arready) begin
+        axi.arvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      axi.arid   <= read_id;
+      axi.araddr <= ar_pick_fetch ? fetch_req_addr : desc_req_addr;
+      axi.arlen  <= ar_pick_fetch ? fetch_req_len : desc_req_len;
+    end
+  end
+
+  assign axi.arsize  = SIZE_BEAT;
+  assign axi.arburst = BURST_INCR;
+  assign axi.arcache = CACHE_MODIFIABLE;
+  assign axi.arprot  = '0;
+
+  // write channels, one single-beat write at a time
+  logic                             write_id_ready;
+  logic [             AXI_ID_W-1:0] write_id;
+  logic [AXI_READS_OUTSTANDING-1:0] write_ids_busy;
+  logic                             aw_load;
+  logic                             aw_pick_cpl;
+  logic                             aw_cpl_first;
+  logic                             write_busy;
+  logic                             aw_done;
+  logic                             w_done;
+  logic                             write_finish;
+
+  assign aw_pick_cpl = cpl_write_valid && (aw_cpl_first || !cigar_write_valid);
+  assign write_finish = write_busy && (aw_done || axi.awready) && (w_done || axi.wready);
+  assign aw_load = (cigar_write_valid || cpl_write_valid) && write_id_ready
+      && (!write_busy || write_finish);
+  assign cigar_write_ready = aw_load && !aw_pick_cpl;
+  assign cpl_write_ready = aw_load && aw_pick_cpl;
+
+  msw_dma_ids #(
+      .PAYLOAD_W(TAG_W)
+  ) u_write_ids (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_ready(write_id_ready),
+      .alloc_id(write_id),
+      .alloc_valid(aw_load),
+      .alloc_payload (aw_pick_cpl ? {1'b1, SLOT_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
+                                  : {1'b0, cigar_write_slot, cigar_write_epoch}),
+      .lookup_id(axi.bid),
+      .lookup_payload(b_tag),
+      .release_valid(axi.bvalid && axi.bready),
+      .release_id(axi.bid),
+      .busy(write_ids_busy)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_busy <= 1'b0;
+      aw_done <= 1'b0;
+      w_done <= 1'b0;
+      aw_cpl_first <= 1'b0;
+    end else begin
+      if (aw_load) begin
+        write_busy <= 1'b1;
+        aw_done <= 1'b0;
+        w_done <= 1'b0;
+        aw_cpl_first <= !aw_pick_cpl;
+      end else if (write_finish) begin
+        write_busy <= 1'b0;
+      end else begin
+        if (axi.awvalid && axi.awready) aw_done <= 1'b1;
+        if (axi.wvalid && axi.wready) w_done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      axi.awid   <= write_id;
+      axi.awaddr <= aw_pick_cpl ? cpl_write_addr : cigar_write_addr;
+      axi.wdata  <= aw_pick_cpl ? cpl_write_data : cigar_write_data;
+      axi.wstrb  <= aw_pick_cpl ? '1 : cigar_write_strb;
+    end
+  end
+
+  assign axi.awvalid = write_busy && !aw_done;
+  assign axi.wvalid = write_busy && !w_done;
+  assign axi.wlast = 1'b1;
+  assign axi.awlen = '0;
+  assign axi.awsize = SIZE_BEAT;
+  assign axi.awburst = BURST_INCR;
+  assign axi.awcache = CACHE_MODIFIABLE;
+  assign axi.awprot = '0;
+  assign axi.bready = rst_n;
+
+  assign cigar_resp_valid = axi.bvalid && axi.bready && !b_tag[TAG_W-1];
+  assign cpl_resp_valid = axi.bvalid && axi.bready && b_tag[TAG_W-1];
+
+  // job failures, one per slot held until sent
+  logic   [       SLOTS-1:0] fail_pending;
+  logic   [             1:0] fail_code    [SLOTS];
+  epoch_t                    fail_epoch   [SLOTS];
+  logic   [SLOT_INDEX_W-1:0] fail_index;
+
+  always_comb begin
+    fail_index = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (fail_pending[s]) fail_index = SLOT_INDEX_W'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_pending   <= '0;
+      job.fail_valid <= 1'b0;
+    end else begin
+      job.fail_valid <= |fail_pending;
+      if (|fail_pending) fail_pending[fail_index] <= 1'b0;
+      if (cigar_fail_valid) begin
+        fail_pending[SLOT_INDEX_W'(cigar_fail_slot)] <= 1'b1;
+        fail_code[SLOT_INDEX_W'(cigar_fail_slot)] <= cigar_fail_resp;
+        fail_epoch[SLOT_INDEX_W'(cigar_fail_slot)] <= cigar_fail_epoch;
+      end
+      if (fetch_fail_valid) begin
+        fail_pending[SLOT_INDEX_W'(fetch_fail_slot)] <= 1'b1;
+        fail_code[SLOT_INDEX_W'(fetch_fail_slot)] <= fetch_fail_resp;
+        fail_epoch[SLOT_INDEX_W'(fetch_fail_slot)] <= fetch_fail_epoch;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (halt[s] || (start && job.fetch_slot == SLOT_W'(s))) fail_pending[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    job.fail_slot  <= SLOT_W'(fail_index);
+    job.fail_epoch <= fail_epoch[fail_index];
+    job.fail_resp  <= fail_code[fail_index];
+  end
+
+  // error events, one a cycle
+  localparam int EVENT_SOURCES = 3;
+  logic [        EVENT_SOURCES-1:0] event_pending;
+  logic [                      1:0] event_code    [EVENT_SOURCES];
+  logic [                     15:0] event_info    [EVENT_SOURCES];
+  logic [        EVENT_SOURCES-1:0] event_new;
+  logic [                      1:0] event_new_code[EVENT_SOURCES];
+  logic [                     15:0] event_new_info[EVENT_SOURCES];
+  logic [$clog2(EVENT_SOURCES)-1:0] event_index;
+
+  assign event_new[0] = desc_error_event;
+  assign event_new_code[0] = sts.dq_error_resp;
+  assign event_new_info[0] = sts.dq_error_index;
+  assign event_new[1] = beat_valid && beat_pop && (beat_resp != AXI_RESP_OKAY) && beat_tag[TAG_W-1];
+  assign event_new_code[1] = beat_resp;
+  assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_W]);
+  assign event_new[2] = axi.bvalid && axi.bready && (axi.bresp != AXI_RESP_OKAY);
+  assign event_new_code[2] = axi.bresp;
+  assign event_new_info[2] = 16'(b_tag);
+
+  always_comb begin
+    event_index = '0;
+    for (int k = EVENT_SOURCES - 1; k >= 0; k--) begin
+      if (event_pending[k]) event_index = 2'(k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_pending <= '0;
+      ras <= '0;
+    end else begin
+      ras.valid  <= |event_pending;
+      ras.kind   <= (event_code[event_index] == AXI_RESP_DECERR) ? RAS_DMA_DECERR : RAS_DMA_SLVERR;
+      ras.source <= RAS_SRC_DMA;
+      ras.core   <= CORE_ID_W'(event_info[event_index]);
+      ras.info   <= event_info[event_index];
+      if (|event_pending) event_pending[event_index] <= 1'b0;
+      for (int k = 0; k < EVENT_SOURCES; k++) begin
+        if (event_new[k]) begin
+          event_pending[k] <= 1'b1;
+          event_code[k] <= event_new_code[k];
+          event_info[k] <= event_new_info[k];
+        end
+      end
+    end
+  end
+
+  assign sts.busy = (|read_ids_busy) || (|write_ids_busy) || (|fetch_busy) || (|cigar_busy)
+      || cpl_busy || desc_req_valid || axi.arvalid || write_busy;
+
+endmodule

@@ -1,0 +1,151 @@
+module msw_dma_cpl
+  import msw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [63:0] cq_base,
+    input logic [ 4:0] cq_size_log2,
+    input logic [15:0] cq_head,
+    input logic        cq_error_clear,
+
+    input  logic cpl_valid,
+    output logic cpl_ready,
+    input  cpl_t cpl,
+
+    // single-beat writes
+    output logic                  write_valid,
+    input  logic                  write_ready,
+    output logic [          63:0] write_addr,
+    output logic [AXI_DATA_W-1:0] write_data,
+    output logic [           2:0] write_entry,
+
+    input logic       resp_valid,
+    input logic [2:0] resp_entry,
+    input logic [1:0] resp_code,
+
+    output logic [15:0] cq_tail,
+    output logic        cq_error,
+    output logic [ 1:0] cq_error_resp,
+    output logic [15:0] cq_error_index,
+    output logic        cpl_published,
+    output logic        busy
+);
+
+  localparam int ENTRIES = 8;
+
+  logic [       16:0] producer;
+  logic [       16:0] tail;
+  logic [       15:0] ring_mask;
+  logic [       15:0] used;
+  logic [       16:0] ring_size;
+  logic [        2:0] tail_entry;
+  logic               any_failed;
+
+  cpl_t               entry_data   [ENTRIES];
+  logic [       15:0] entry_index  [ENTRIES];
+  logic [ENTRIES-1:0] need_issue;
+  logic [ENTRIES-1:0] entry_ok;
+  logic [ENTRIES-1:0] entry_failed;
+  logic [        1:0] entry_resp   [ENTRIES];
+
+  assign ring_size = 17'd1 << cq_size_log2;
+  assign ring_mask = 16'(ring_size - 1'b1);
+  assign used = producer[15:0] - cq_head;
+  assign tail_entry = tail[2:0];
+  assign any_failed = |entry_failed;
+
+  // a failed entry holds back every new write until the host clears the error
+  assign cpl_ready = rst_n && (producer - tail < 17'(ENTRIES)) && (17'(used) < ring_size)
+      && !any_failed && !cq_error;
+
+  // issue
+  logic       pick;
+  logic [2:0] pick_entry;
+
+  // oldest entry first
+  always_comb begin
+    pick_entry = '0;
+    for (int k = ENTRIES - 1; k >= 0; k--) begin
+      if (need_issue[3'(tail_entry+3'(k))]) pick_entry = 3'(tail_entry + 3'(k));
+    end
+  end
+
+  assign pick = (|need_issue) && !any_failed && !cq_error && (!write_valid || write_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+    end else if (pick) begin
+      write_valid <= 1'b1;
+    end else if (write_ready) begin
+      write_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      write_addr  <= cq_base + {43'd0, entry_index[pick_entry], 5'd0};
+      write_data  <= entry_data[pick_entry];
+      write_entry <= pick_entry;
+    end
+  end
+
+  // ring order publication
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      producer <= '0;
+      tail <= '0;
+      need_issue <= '0;
+      entry_ok <= '0;
+      entry_failed <= '0;
+      cq_error <= 1'b0;
+      cq_error_resp <= '0;
+      cq_error_index <= '0;
+      cpl_published <= 1'b0;
+    end else begin
+      cpl_published <= 1'b0;
+
+      if (cpl_valid && cpl_ready) begin
+        need_issue[producer[2:0]] <= 1'b1;
+        producer <= producer + 1'b1;
+      end
+      if (pick) need_issue[pick_entry] <= 1'b0;
+
+      if (resp_valid) begin
+        if (resp_code == AXI_RESP_OKAY) entry_ok[resp_entry] <= 1'b1;
+        else entry_failed[resp_entry] <= 1'b1;
+      end
+
+      if (tail != producer && entry_ok[tail_entry]) begin
+        entry_ok[tail_entry] <= 1'b0;
+        tail <= tail + 1'b1;
+        cpl_published <= 1'b1;
+      end else if (tail != producer && entry_failed[tail_entry] && !cq_error) begin
+        cq_error <= 1'b1;
+        cq_error_resp <= entry_resp[tail_entry];
+        cq_error_index <= entry_index[tail_entry];
+      end
+
+      // only the failed entries are written again
+      if (cq_error_clear && cq_error) begin
+        cq_error <= 1'b0;
+        entry_failed <= '0;
+        need_issue <= need_issue | entry_failed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_valid && cpl_ready) begin
+      entry_data[producer[2:0]] <= cpl;
+      entry_data[producer[2:0]].phase <= !producer[cq_size_log2];
+      entry_index[producer[2:0]] <= producer[15:0] & ring_mask;
+    end
+    if (resp_valid) entry_resp[resp_entry] <= resp_code;
+  end
+
+  assign cq_tail = tail[15:0];
+  assign busy = (tail != producer);
+
+endmodule

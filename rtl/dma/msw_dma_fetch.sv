@@ -1,0 +1,431 @@
+module msw_dma_fetch
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16,
+    parameter int PES_PER_CORE = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // dispatched job
+    input logic          start_valid,
+    input slot_t         start_slot,
+    input epoch_t        start_epoch,
+    input logic   [ 2:0] start_group_log2,
+    input logic   [63:0] start_query_addr,
+    input qlen_t         start_query_len,
+    input logic   [63:0] start_target_addr,
+    input tlen_t         start_target_len,
+
+    input logic [NUM_CORES-1:0] halt,
+
+    // slices taken by the cores of each slot
+    input logic  [NUM_CORES-1:0]       core_member,
+    input slot_t [NUM_CORES-1:0]       core_slot,
+    input logic  [NUM_CORES-1:0][15:0] query_taken,
+
+    // burst requests
+    output logic          req_valid,
+    input  logic          req_ready,
+    output logic   [63:0] req_addr,
+    output logic   [ 7:0] req_len,
+    output slot_t         req_slot,
+    output epoch_t        req_epoch,
+
+    // returning beats
+    input  logic                    beat_valid,
+    output logic                    beat_ready,
+    input  logic   [AXI_DATA_W-1:0] beat_data,
+    input  logic   [           1:0] beat_resp,
+    input  logic                    beat_last,
+    input  slot_t                   beat_slot,
+    input  epoch_t                  beat_epoch,
+
+    msw_sbuf_wr_if.client sbuf_wr,
+
+    output logic [NUM_CORES-1:0]       target_ready,
+    output logic [NUM_CORES-1:0][15:0] query_ready,
+    output logic [NUM_CORES-1:0]       busy,
+
+    output logic         fail_valid,
+    output slot_t        fail_slot,
+    output epoch_t       fail_epoch,
+    output logic   [1:0] fail_resp
+);
+
+  localparam int SLOTS = NUM_CORES;
+  localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
+  localparam int SLOT_SHIFT = SBUF_ADDR_W - SLOT_INDEX_W;
+  localparam int PES_LOG2 = $clog2(PES_PER_CORE);
+  localparam int BEAT_BYTES_LOG2 = $clog2(AXI_DATA_W / 8);
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_LOG2;
+  localparam int PAGE_BEATS = 4096 >> BEAT_BYTES_LOG2;
+  localparam int BEATS_W = 11;
+  localparam int WORDS_W = 10;
+  localparam int PENDING_W = 5;
+  localparam int ACK_DEPTH = 16;
+
+  // slot state
+  logic       [          SLOTS-1:0] active;
+  logic       [          SLOTS-1:0] halted;
+  epoch_t                           epoch           [SLOTS];
+  logic       [                2:0] group_log2      [SLOTS];
+  logic       [          SLOTS-1:0] query_phase;
+  logic       [               63:0] next_addr       [SLOTS];
+  logic       [               16:0] next_bases      [SLOTS];
+  logic       [               63:0] query_addr      [SLOTS];
+  qlen_t                            query_len       [SLOTS];
+  logic       [               15:0] next_slice      [SLOTS];
+  logic       [          SLOTS-1:0] starting;
+
+  // stream state, one stream and one burst per slot at a time
+  logic       [          SLOTS-1:0] stream_valid;
+  logic       [          SLOTS-1:0] stream_query;
+  logic       [          SLOTS-1:0] burst_open;
+  logic       [    BEAT_ADDR_W-1:0] stream_beat_addr[SLOTS];
+  logic       [        BEATS_W-1:0] stream_beats    [SLOTS];
+  logic       [        WORDS_W-1:0] stream_words    [SLOTS];
+  sbuf_addr_t                       stream_word_addr[SLOTS];
+  logic       [BEAT_BYTES_LOG2-1:0] stream_offset   [SLOTS];
+  logic       [          SLOTS-1:0] stream_primed;
+  logic       [     AXI_DATA_W-1:0] stream_prev     [SLOTS];
+  logic       [      PENDING_W-1:0] pending         [SLOTS];
+
+  // slices each slot may start now
+  logic       [          SLOTS-1:0] slice_allowed;
+  logic       [      NUM_CORES-1:0] core_behind;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_behind[c] = core_member[c]
+          && (17'(query_taken[c]) + 17'd1 < 17'(next_slice[SLOT_INDEX_W'(core_slot[c])]));
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slice_allowed[s] = 1'b1;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_behind[c] && core_slot[c] == SLOT_W'(s)) slice_allowed[s] = 1'b0;
+      end
+    end
+  end
+
+  // stream start, picked in one cycle and computed in the next
+  logic [       SLOTS-1:0] start_request;
+  logic [       SLOTS-1:0] start_grant;
+  logic                    pick_valid;
+  logic [SLOT_INDEX_W-1:0] pick_slot;
+  logic                    pick_query;
+  logic [            63:0] pick_addr;
+  logic [            16:0] pick_bases;
+  logic [             2:0] pick_group_log2;
+  logic                    pick_odd_slice;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      start_request[s] = active[s] && !halted[s] && !stream_valid[s] && !starting[s]
+          && (next_bases[s] != '0) && (!query_phase[s] || slice_allowed[s])
+          && !(start_valid && start_slot == SLOT_W'(s));
+    end
+  end
+
+  msw_rr_arb #(
+      .N(SLOTS)
+  ) u_start_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(start_request),
+      .advance(1'b1),
+      .grant  (start_grant)
+  );
+
+  logic [SLOT_INDEX_W-1:0] start_index;
+
+  always_comb begin
+    start_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (start_grant[s]) start_index |= SLOT_INDEX_W'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pick_valid <= 1'b0;
+    else pick_valid <= |start_request;
+  end
+
+  always_ff @(posedge clk) begin
+    pick_slot <= start_index;
+    pick_query <= query_phase[start_index];
+    pick_addr <= next_addr[start_index];
+    pick_bases <= next_bases[start_index];
+    pick_group_log2 <= group_log2[start_index];
+    pick_odd_slice <= next_slice[start_index][0];
+  end
+
+  // stream extent
+  logic       [       16:0] chunk_bases;
+  logic       [       16:0] slice_bases;
+  logic       [       15:0] chunk_bytes;
+  logic       [BEATS_W-1:0] chunk_beats;
+  logic       [WORDS_W-1:0] chunk_words;
+  sbuf_addr_t               chunk_word_addr;
+  logic       [       63:0] slice_bytes;
+
+  assign slice_bases = 17'd1 << (PES_LOG2 + pick_group_log2);
+  assign slice_bytes = 64'(slice_bases >> 1);
+  assign chunk_bases = (pick_query && pick_bases > slice_bases) ? slice_bases : pick_bases;
+  assign chunk_bytes = 16'((chunk_bases + 1'b1) >> 1);
+  assign chunk_beats = BEATS_W'((17'(pick_addr[BEAT_BYTES_LOG2-1:0]) + 17'(chunk_bytes) + 17'd31)
+                                >> BEAT_BYTES_LOG2);
+  assign chunk_words = WORDS_W'((chunk_bases + 17'd63) >> 6);
+  assign chunk_word_addr = sbuf_addr_t'(pick_slot) << SLOT_SHIFT
+      | (pick_query ? sbuf_addr_t'(REGION_QUERY + (pick_odd_slice ? REGION_QUERY_SLICE_WORDS : 0))
+                    : sbuf_addr_t'(REGION_TARGET));
+
+  // burst issue
+  logic [       SLOTS-1:0] issue_request;
+  logic [       SLOTS-1:0] issue_grant;
+  logic [SLOT_INDEX_W-1:0] issue_index;
+  logic                    issue;
+  logic [     BEATS_W-1:0] page_room;
+  logic [     BEATS_W-1:0] issue_beats;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      issue_request[s] = stream_valid[s] && !burst_open[s] && !halted[s] && (stream_beats[s] != '0);
+    end
+  end
+
+  msw_rr_arb #(
+      .N(SLOTS)
+  ) u_issue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(issue_request),
+      .advance(issue),
+      .grant  (issue_grant)
+  );
+
+  always_comb begin
+    issue_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (issue_grant[s]) issue_index |= SLOT_INDEX_W'(s);
+    end
+  end
+
+  assign issue = (|issue_request) && !req_valid;
+  assign page_room = BEATS_W'(PAGE_BEATS) - BEATS_W'(stream_beat_addr[issue_index][6:0]);
+  assign issue_beats = (stream_beats[issue_index] < page_room) ? stream_beats[issue_index]
+                                                                : page_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else if (issue) begin
+      req_valid <= 1'b1;
+    end else if (req_ready) begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      req_addr  <= {stream_beat_addr[issue_index], BEAT_BYTES_LOG2'(0)};
+      req_len   <= 8'(issue_beats - 1'b1);
+      req_slot  <= SLOT_W'(issue_index);
+      req_epoch <= epoch[issue_index];
+    end
+  end
+
+  // beat handling
+  logic       [SLOT_INDEX_W-1:0] beat_index;
+  logic                          beat_live;
+  logic                          beat_error;
+  logic                          flush_pending;
+  logic       [SLOT_INDEX_W-1:0] flush_index;
+  logic                          word_push;
+  sbuf_addr_t                    word_addr;
+  logic       [  AXI_DATA_W-1:0] word_data;
+  logic                          word_last;
+  logic       [SLOT_INDEX_W-1:0] word_index;
+  logic                          word_ready;
+  logic                          tag_ready;
+  logic                          stream_end;
+  logic       [2*AXI_DATA_W-1:0] joined;
+
+  assign beat_index = SLOT_INDEX_W'(beat_slot);
+  assign beat_live = beat_valid && beat_ready && (beat_epoch == epoch[beat_index])
+      && active[beat_index] && !halted[beat_index];
+  assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY);
+  assign beat_ready = word_ready && tag_ready && !flush_pending;
+
+  // the last burst of a stream with data left over leaves one word to flush
+  assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0);
+
+  always_comb begin
+    word_index = flush_pending ? flush_index : beat_index;
+    joined = flush_pending ? {AXI_DATA_W'(0), stream_prev[flush_index]}
+                           : {beat_data, stream_prev[beat_index]};
+    word_data = AXI_DATA_W'(joined >> {stream_offset[word_index], 3'd0});
+    word_addr = stream_word_addr[word_index];
+    word_push = flush_pending
+        || (beat_live && !beat_error && stream_primed[beat_index]
+            && (stream_words[beat_index] != '0));
+    word_last = (stream_words[word_index] == WORDS_W'(1));
+  end
+
+  // writes into the region and their acks
+  logic                             ack_valid;
+  logic   [       SLOT_INDEX_W-1:0] ack_index;
+  epoch_t                           ack_epoch;
+  logic                             ack_last;
+  logic                             ack_query;
+  logic   [$clog2(ACK_DEPTH+1)-1:0] ack_level;
+  logic   [          $clog2(3)-1:0] write_level;
+
+  msw_fifo #(
+      .WIDTH(SBUF_ADDR_W + SBUF_WORD_W),
+      .DEPTH(2)
+  ) u_write_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (word_push),
+      .in_ready (word_ready),
+      .in_data  ({word_addr, word_data}),
+      .out_valid(sbuf_wr.req_valid),
+      .out_ready(sbuf_wr.req_ready),
+      .out_data ({sbuf_wr.req_addr, sbuf_wr.req_data}),
+      .level    (write_level)
+  );
+
+  assign sbuf_wr.req_lanes = '1;
+  assign sbuf_wr.req_spill = 1'b0;
+
+  msw_fifo #(
+      .WIDTH(SLOT_INDEX_W + EPOCH_W + 2),
+      .DEPTH(ACK_DEPTH)
+  ) u_ack_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (word_push),
+      .in_ready (tag_ready),
+      .in_data  ({word_index, epoch[word_index], word_last, stream_query[word_index]}),
+      .out_valid(ack_valid),
+      .out_ready(sbuf_wr.ack),
+      .out_data ({ack_index, ack_epoch, ack_last, ack_query}),
+      .level    (ack_level)
+  );
+
+  // slot state updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= '0;
+      halted <= '0;
+      starting <= '0;
+      stream_valid <= '0;
+      burst_open <= '0;
+      flush_pending <= 1'b0;
+      fail_valid <= 1'b0;
+      target_ready <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        pending[s] <= '0;
+        query_ready[s] <= '0;
+      end
+    end else begin
+      fail_valid <= 1'b0;
+      halted <= halted | halt;
+
+      // stream start
+      if (|start_request) starting[start_index] <= 1'b1;
+      if (pick_valid) begin
+        starting[pick_slot] <= 1'b0;
+        stream_valid[pick_slot] <= 1'b1;
+        stream_query[pick_slot] <= pick_query;
+        stream_primed[pick_slot] <= 1'b0;
+        stream_beat_addr[pick_slot] <= pick_addr[AXI_ADDR_W-1:BEAT_BYTES_LOG2];
+        stream_offset[pick_slot] <= pick_addr[BEAT_BYTES_LOG2-1:0];
+        stream_beats[pick_slot] <= chunk_beats;
+        stream_words[pick_slot] <= chunk_words;
+        stream_word_addr[pick_slot] <= chunk_word_addr;
+        if (pick_query) begin
+          next_addr[pick_slot]  <= pick_addr + slice_bytes;
+          next_bases[pick_slot] <= pick_bases - chunk_bases;
+          next_slice[pick_slot] <= next_slice[pick_slot] + 1'b1;
+        end else begin
+          query_phase[pick_slot] <= 1'b1;
+          next_addr[pick_slot]   <= query_addr[pick_slot];
+          next_bases[pick_slot]  <= 17'(query_len[pick_slot]);
+        end
+      end
+
+      // burst issue
+      if (issue) begin
+        burst_open[issue_index] <= 1'b1;
+        stream_beat_addr[issue_index] <= stream_beat_addr[issue_index] + BEAT_ADDR_W'(issue_beats);
+        stream_beats[issue_index] <= stream_beats[issue_index] - issue_beats;
+      end
+
+      // beats
+      if (beat_valid && beat_ready && beat_last) burst_open[beat_index] <= 1'b0;
+      if (beat_error) begin
+        halted[beat_index] <= 1'b1;
+        fail_valid <= 1'b1;
+        fail_slot <= SLOT_W'(beat_index);
+        fail_epoch <= beat_epoch;
+        fail_resp <= beat_resp;
+      end
+      if (beat_live && !beat_error) begin
+        stream_prev[beat_index]   <= beat_data;
+        stream_primed[beat_index] <= 1'b1;
+      end
+      if (word_push) begin
+        stream_words[word_index] <= stream_words[word_index] - 1'b1;
+        stream_word_addr[word_index] <= stream_word_addr[word_index] + 1'b1;
+      end
+      if (flush_pending) begin
+        flush_pending <= 1'b0;
+        stream_valid[flush_index] <= 1'b0;
+      end else if (stream_end) begin
+        if (stream_words[beat_index] > WORDS_W'(word_push)) begin
+          flush_pending <= 1'b1;
+          flush_index   <= beat_index;
+        end else begin
+          stream_valid[beat_index] <= 1'b0;
+        end
+      end
+
+      // acks
+      for (int s = 0; s < SLOTS; s++) begin
+        pending[s] <= pending[s] + PENDING_W'(word_push && word_index == SLOT_INDEX_W'(s))
+                                 - PENDING_W'(sbuf_wr.ack && ack_index == SLOT_INDEX_W'(s));
+      end
+      if (sbuf_wr.ack && ack_last && ack_epoch == epoch[ack_index] && !halted[ack_index]) begin
+        if (ack_query) query_ready[ack_index] <= query_ready[ack_index] + 1'b1;
+        else target_ready[ack_index] <= 1'b1;
+      end
+
+      // a new job resets its slot
+      if (start_valid) begin
+        active[start_slot] <= 1'b1;
+        halted[start_slot] <= 1'b0;
+        stream_valid[start_slot] <= 1'b0;
+        query_phase[start_slot] <= 1'b0;
+        target_ready[start_slot] <= 1'b0;
+        query_ready[start_slot] <= '0;
+        epoch[start_slot] <= start_epoch;
+        group_log2[start_slot] <= start_group_log2;
+        next_addr[start_slot] <= start_target_addr;
+        next_bases[start_slot] <= 17'(start_target_len);
+        query_addr[start_slot] <= start_query_addr;
+        query_len[start_slot] <= start_query_len;
+        next_slice[start_slot] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      busy[s] = burst_open[s] || (pending[s] != '0) || starting[s]
+          || (flush_pending && flush_index == SLOT_INDEX_W'(s));
+    end
+  end
+
+endmodule
