@@ -63,6 +63,7 @@ module msw_dma_cigar
   localparam int SLOT_SHIFT = SBUF_ADDR_W - SLOT_INDEX_W;
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int INFLIGHT_W = 5;
+  localparam int INFLIGHT_LIMIT = 24;
   localparam int TAG_DEPTH = 8;
   localparam int RING_W = SBUF_ADDR_W;
 
@@ -112,6 +113,9 @@ module msw_dma_cigar
   logic [   NUM_CORES-1:0] core_ahead;
   logic [       SLOTS-1:0] staged_word;
   logic [       SLOTS-1:0] drain_request;
+  logic [       SLOTS-1:0] drain_open;
+  logic [       SLOTS-1:0] drain_open_q;
+  logic [       SLOTS-1:0] drain_hold;
   logic [       SLOTS-1:0] drain_grant;
   logic [SLOT_INDEX_W-1:0] drain_index;
   logic                    drain;
@@ -126,10 +130,27 @@ module msw_dma_cigar
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_ahead[c] && core_slot[c] == SLOT_W'(s)) staged_word[s] = 1'b1;
       end
-      drain_request[s] = active[s] && !halted[s] && (inflight[s] != '1)
+      drain_open[s] = active[s] && !halted[s] && (inflight[s] < INFLIGHT_W'(INFLIGHT_LIMIT))
           && (flush_known[s] ? (issued[s] < 17'(final_words[s])) : staged_word[s]);
     end
   end
+
+  // the decision is registered, and a slot that was just drained or set up sits out one
+  // cycle so that the registered decision never sees its old issue count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_open_q <= '0;
+      drain_hold   <= '0;
+    end else begin
+      drain_open_q <= drain_open;
+      for (int s = 0; s < SLOTS; s++) begin
+        drain_hold[s] <= (drain && drain_index == SLOT_INDEX_W'(s))
+            || (setup_valid && setup_slot == SLOT_W'(s));
+      end
+    end
+  end
+
+  assign drain_request = drain_open_q & ~drain_hold;
 
   msw_rr_arb #(
       .N(SLOTS)

@@ -31,7 +31,7 @@ module msw_dma_desc
     output logic        error_event
 );
 
-  localparam int DEPTH = 4;
+  localparam int DEPTH = 16;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int ENTRY_BYTES_LOG2 = $clog2(DESC_BYTES);
 

@@ -95,16 +95,20 @@ module msw_dma_fetch
   logic       [          SLOTS-1:0] slice_allowed;
   logic       [      NUM_CORES-1:0] core_behind;
 
+  // registered, since a slot that starts a slice stays busy for more than a cycle
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slice_allowed[s] <= 1'b1;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_behind[c] && core_slot[c] == SLOT_W'(s)) slice_allowed[s] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       core_behind[c] = core_member[c]
           && (17'(query_taken[c]) + 17'd1 < 17'(next_slice[SLOT_INDEX_W'(core_slot[c])]));
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      slice_allowed[s] = 1'b1;
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_behind[c] && core_slot[c] == SLOT_W'(s)) slice_allowed[s] = 1'b0;
-      end
     end
   end
 
