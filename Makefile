@@ -20,9 +20,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 
 # unit tops, linted while the top level is missing
 LINT_TOP.common := msw_ram_sp msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
-LINT_TOP.pe := msw_pe
-LINT_TOP.lane := msw_lane_array
-LINT_TOP.pass := msw_pass_ctrl
+LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl
 LINT_TOP.tb_store := msw_tb_store
 LINT_TOP.tb_walk := msw_tb_walk
 LINT_TOP.ring := msw_ring_stop
@@ -37,6 +35,7 @@ LINT_TOP.top := msw_top
 BASE_LISTS := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f
 PRESENT_UNITS := $(filter-out pkg if,$(patsubst rtl/%/,%,$(dir $(wildcard rtl/*/*.f))))
 LINT_UNITS := $(if $(wildcard rtl/top/top.f),top,$(PRESENT_UNITS))
+unit_tops = $(foreach t,$(or $(LINT_TOP.$(1)),msw_$(1)),$(if $(wildcard rtl/$(1)/$(t).sv),$(t)))
 LINT_MODEL := dv/models/fakeram7_2048x39.sv
 LINT_RULES := lint/verilator.vlt
 lint_rules = $(LINT_RULES) $(if $(filter top,$(1)),,lint/unit.vlt)
@@ -61,9 +60,9 @@ lint_builds = $(if $(filter top,$(1)),$(BUILDS),default)
 
 lint: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 	@echo "lint units: $(LINT_UNITS) (from the rtl/<unit>/<unit>.f lists present)"
-	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(LINT_TOP.$(u)),$(foreach b,$(call lint_builds,$(u)), \
+	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(call unit_tops,$(u)),$(foreach b,$(call lint_builds,$(u)), \
 	  echo "lint $(t) ($(b) build)"; \
-	  verilator --lint-only -Wall $(call lint_rules,$(u)) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) \
+	  verilator --lint-only --quiet -Wall $(call lint_rules,$(u)) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) \
 	    --top-module $(t) $(foreach p,$(call lint_params,$(u),$(b)),-G$(p)) || failed=1; \
 	  slang --quiet $(if $(filter top,$(u)),,--allow-toplevel-iface-ports) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) --top $(t) \
 	    $(foreach p,$(call lint_params,$(u),$(b)),-G $(p)) || failed=1; ))) \
@@ -71,7 +70,7 @@ lint: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 
 # elaboration checks
 elab: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
-	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(LINT_TOP.$(u)),$(foreach b,$(call lint_builds,$(u)), \
+	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(call unit_tops,$(u)),$(foreach b,$(call lint_builds,$(u)), \
 	  echo "elab $(t) ($(b) build)"; \
 	  $(call elab_cmd,$(t),$(call lint_params,$(u),$(b)),$(LINT_DIR)/$(u).f) > $(LINT_DIR)/elab_$(t)_$(b).log 2>&1 \
 	    || { cat $(LINT_DIR)/elab_$(t)_$(b).log; failed=1; }; \
@@ -101,7 +100,7 @@ mutants:
 # Murphi models, outside CI
 MODEL_TIMEOUT ?= 300
 model:
-	@command -v rumur >/dev/null || sudo apt-get install -y rumur || apt-get install -y rumur
+	@command -v rumur >/dev/null || apt-get install -y rumur
 	@set -e; mkdir -p $(BUILD_DIR)/model; for m in $(wildcard model/*.m); do \
 	  n=$$(basename $$m .m); echo "model $$n"; \
 	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
