@@ -1,0 +1,159 @@
+module msw_sched_chk
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input host_cfg_t                 cfg,
+    input logic                      desc_ready,
+    input logic                      dispatch,
+    input logic                      head_retry,
+    input logic      [NUM_CORES-1:0] start,
+    input logic      [NUM_CORES-1:0] isolated,
+    input logic      [NUM_CORES-1:0] core_busy,
+    input logic      [NUM_CORES-1:0] owned,
+    input job_ctx_t  [NUM_CORES-1:0] ctx,
+    input logic                      fetch_valid,
+    input logic                      fetch_ready,
+    input logic      [        255:0] fetch_payload,
+    input logic                      flush_valid,
+    input logic                      flush_ready,
+    input logic      [         21:0] flush_payload,
+    input logic                      stop_valid,
+    input slot_t                     stop_slot,
+    input logic                      stop_done,
+    input logic                      cpl_valid,
+    input logic                      cpl_ready,
+    input cpl_t                      cpl
+);
+
+  logic reset_seen;
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
+  msw_handshake_chk #(
+      .WIDTH(256)
+  ) u_fetch_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fetch_valid),
+      .ready  (fetch_ready),
+      .payload(fetch_payload)
+  );
+
+  msw_handshake_chk #(
+      .WIDTH(22)
+  ) u_flush_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (flush_valid),
+      .ready  (flush_ready),
+      .payload(flush_payload)
+  );
+
+  msw_handshake_chk #(
+      .WIDTH($bits(cpl_t))
+  ) u_cpl_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (cpl_valid),
+      .ready  (cpl_ready),
+      .payload(cpl)
+  );
+
+  no_descriptor_in_reset :
+  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !desc_ready)
+  else $error("%m: descriptor accepted in reset");
+
+  // drain holds back first-time jobs only
+  drain_blocks_new :
+  assert property (@(posedge clk) disable iff (!rst_n) (dispatch && !head_retry) |-> !cfg.drain
+      && cfg.enable)
+  else $error("%m: first-time dispatch while draining or disabled");
+
+  stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (stop_valid && !stop_done) |=> stop_valid
+      && $stable(
+      stop_slot
+  ))
+  else $error("%m: stop request dropped before done");
+
+  phase_left_to_dma :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !cpl.phase
+      && (cpl.reserved_flags == '0) && (cpl.reserved_index == '0))
+  else $error("%m: completion entry with phase or reserved bits set");
+
+  failure_carries_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_valid && (cpl.status inside {
+      STATUS_INVALID, STATUS_NO_CORES, STATUS_ABORTED, STATUS_WATCHDOG, STATUS_MEM_ERROR,
+      STATUS_DMA_SLVERR, STATUS_DMA_DECERR, STATUS_LINK_ERROR}))
+      |-> (cpl.score == '0) && (cpl.cigar_words == '0) && (cpl.query_end == '0)
+      && (cpl.target_end == '0))
+  else $error("%m: failed job reports a result");
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
+    start_to_free_core :
+    assert property (@(posedge clk) disable iff (!rst_n) start[core] |-> !isolated[core] && !$past(
+        core_busy[core]
+    ) && owned[core])
+    else $error("%m: start to core %0d while isolated, busy or unowned", core);
+
+    group_position :
+    assert property (@(posedge clk) disable iff (!rst_n) start[core] |-> (ctx[core].slot
+        == ctx[core].first_core) && (32'(ctx[core].first_core) + 32'(ctx[core].group_pos) == core)
+        && (32'(ctx[core].group_pos) < (1 << ctx[core].group_log2))
+        && (32'(ctx[core].first_core) + (1 << ctx[core].group_log2) <= NUM_CORES))
+    else $error("%m: core %0d started outside its group", core);
+
+    isolation_between_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        isolated[core]
+    ) && $past(
+        rst_n
+    ) |-> !$past(
+        core_busy[core]
+    ))
+    else $error("%m: isolation of core %0d changed while it was busy", core);
+  end
+
+endmodule
+
+bind msw_sched msw_sched_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .desc_ready(desc.ready),
+    .dispatch(dispatch),
+    .head_retry(head_retry),
+    .start(start_q),
+    .isolated(isolated),
+    .core_busy(core_busy),
+    .owned(owned),
+    .ctx(ctx_q),
+    .fetch_valid(dma.fetch_valid),
+    .fetch_ready(dma.fetch_ready),
+    .fetch_payload(256'({
+      dma.fetch_slot,
+      dma.fetch_epoch,
+      dma.fetch_group_log2,
+      dma.fetch_query_addr[31:0],
+      dma.fetch_query_len,
+      dma.fetch_target_addr[31:0],
+      dma.fetch_target_len,
+      dma.fetch_cigar_addr,
+      dma.fetch_cigar_cap,
+      dma.fetch_score_only
+    })),
+    .flush_valid(dma.flush_valid),
+    .flush_ready(dma.flush_ready),
+    .flush_payload({dma.flush_slot, dma.flush_epoch, dma.flush_words}),
+    .stop_valid(dma.stop_valid),
+    .stop_slot(dma.stop_slot),
+    .stop_done(dma.stop_done),
+    .cpl_valid(dma.cpl_valid),
+    .cpl_ready(dma.cpl_ready),
+    .cpl(dma.cpl)
+);

@@ -1,0 +1,22 @@
+rtl/pkg/msw_pkg.sv
+rtl/if/msw_axil_if.sv
+rtl/if/msw_desc_if.sv
+rtl/if/msw_dma_job_if.sv
+rtl/if/msw_job_if.sv
+rtl/common/msw_fifo.sv
+rtl/common/msw_rr_arb.sv
+rtl/host/msw_host_sum.sv
+rtl/host/msw_host_counter.sv
+rtl/host/msw_host_if.sv
+rtl/sched/msw_sched_pkg.sv
+rtl/sched/msw_sched_check.sv
+rtl/sched/msw_sched_alloc.sv
+rtl/sched/msw_sched_slot.sv
+rtl/sched/msw_sched.sv
+rtl/ras/msw_ras.sv
+dv/checkers/msw_handshake_chk.sv
+dv/checkers/msw_fifo_chk.sv
+dv/common/msw_common_bind.sv
+dv/checkers/msw_host_if_chk.sv
+dv/checkers/msw_sched_chk.sv
+dv/host/tb_host.sv

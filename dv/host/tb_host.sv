@@ -1,0 +1,1730 @@
+module tb_host;
+  import msw_pkg::*;
+
+  localparam int NUM_CORES = 8;
+  localparam int PES_PER_CORE = 16;
+  localparam int TB_STORE_KIB = 32;
+  localparam int PES_LOG2 = 4;
+  localparam int TIMEOUT_CYCLES = 200000;
+
+  // register addresses
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_VERSION = 12'h004;
+  localparam logic [11:0] A_BUILD = 12'h008;
+  localparam logic [11:0] A_CTRL = 12'h010;
+  localparam logic [11:0] A_STATUS = 12'h014;
+  localparam logic [11:0] A_ABORT = 12'h018;
+  localparam logic [11:0] A_ABORT_ALL = 12'h01C;
+  localparam logic [11:0] A_DQ_BASE_LO = 12'h020;
+  localparam logic [11:0] A_DQ_BASE_HI = 12'h024;
+  localparam logic [11:0] A_DQ_SIZE_LOG2 = 12'h028;
+  localparam logic [11:0] A_DQ_TAIL = 12'h02C;
+  localparam logic [11:0] A_DQ_HEAD = 12'h030;
+  localparam logic [11:0] A_DQ_ERROR = 12'h034;
+  localparam logic [11:0] A_CQ_BASE_LO = 12'h040;
+  localparam logic [11:0] A_CQ_BASE_HI = 12'h044;
+  localparam logic [11:0] A_CQ_SIZE_LOG2 = 12'h048;
+  localparam logic [11:0] A_CQ_HEAD = 12'h04C;
+  localparam logic [11:0] A_CQ_TAIL = 12'h050;
+  localparam logic [11:0] A_CQ_ERROR = 12'h054;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h060;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h064;
+  localparam logic [11:0] A_WDOG_SCALE = 12'h070;
+  localparam logic [11:0] A_WDOG_LATENCY = 12'h074;
+  localparam logic [11:0] A_RAS_CORR = 12'h080;
+  localparam logic [11:0] A_RAS_UNCORR = 12'h084;
+  localparam logic [11:0] A_RAS_CORR_THRESH = 12'h088;
+  localparam logic [11:0] A_RAS_ISOLATE = 12'h08C;
+  localparam logic [11:0] A_RAS_ISOLATED = 12'h090;
+  localparam logic [11:0] A_RAS_LOG_COUNT = 12'h094;
+  localparam logic [11:0] A_RAS_LOG_POP = 12'h098;
+  localparam logic [11:0] A_RAS_LOG_W0 = 12'h0A0;
+  localparam logic [11:0] A_RAS_LOG_W1 = 12'h0A4;
+  localparam logic [11:0] A_PERF_CTRL = 12'h0C0;
+  localparam logic [11:0] A_PERF_CYCLES_LO = 12'h0C4;
+  localparam logic [11:0] A_PERF_CYCLES_HI = 12'h0C8;
+  localparam logic [11:0] A_PERF_CELLS_LO = 12'h0CC;
+  localparam logic [11:0] A_PERF_CELLS_HI = 12'h0D0;
+  localparam logic [11:0] A_PERF_ACTIVE_LO = 12'h0D4;
+  localparam logic [11:0] A_PERF_ACTIVE_HI = 12'h0D8;
+  localparam logic [11:0] A_PERF_JOBS = 12'h0DC;
+
+  logic  clk = 1'b0;
+  logic  rst_n;
+  int    errors = 0;
+  string test_name;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // units under test
+  msw_axil_if axil ();
+  msw_desc_if desc_bus ();
+  msw_dma_job_if dma_bus ();
+  msw_job_if job_bus[NUM_CORES] ();
+
+  host_cfg_t                                       cfg;
+  sched_sts_t                                      sched_sts;
+  dma_sts_t                                        dma_sts;
+  ras_sts_t                                        ras_sts;
+  ras_evt_t                                        sched_ras;
+  ras_evt_t                                        sbuf_evt;
+  ras_evt_t                                        dma_evt;
+  ras_evt_t   [NUM_CORES-1:0]                      store_evt;
+  ras_evt_t   [NUM_CORES-1:0]                      ring_evt;
+  logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_cells;
+  logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_active;
+  logic                                            slot_clear_valid;
+  slot_t                                           slot_clear;
+  logic                                            irq;
+
+  msw_host_if #(
+      .NUM_CORES   (NUM_CORES),
+      .PES_PER_CORE(PES_PER_CORE),
+      .TB_STORE_KIB(TB_STORE_KIB)
+  ) u_host (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axil       (axil),
+      .cfg        (cfg),
+      .sched_sts  (sched_sts),
+      .dma_sts    (dma_sts),
+      .ras_sts    (ras_sts),
+      .perf_cells (perf_cells),
+      .perf_active(perf_active),
+      .irq        (irq)
+  );
+
+  msw_sched #(
+      .NUM_CORES   (NUM_CORES),
+      .PES_PER_CORE(PES_PER_CORE)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .sts             (sched_sts),
+      .desc            (desc_bus),
+      .dma             (dma_bus),
+      .job             (job_bus),
+      .slot_clear_valid(slot_clear_valid),
+      .slot_clear      (slot_clear),
+      .isolate_request (ras_sts.isolate_request),
+      .ras             (sched_ras)
+  );
+
+  msw_ras #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ras (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .sbuf_evt (sbuf_evt),
+      .dma_evt  (dma_evt),
+      .sched_evt(sched_ras),
+      .store_evt(store_evt),
+      .ring_evt (ring_evt),
+      .sts      (ras_sts)
+  );
+
+  task automatic fail(input string reason);
+    errors++;
+    $error("%s", reason);
+  endtask
+
+  // register access, driven on the falling edge
+  initial begin
+    axil.awvalid = 1'b0;
+    axil.awaddr  = '0;
+    axil.wvalid  = 1'b0;
+    axil.wdata   = '0;
+    axil.wstrb   = '0;
+    axil.bready  = 1'b1;
+    axil.arvalid = 1'b0;
+    axil.araddr  = '0;
+    axil.rready  = 1'b1;
+  end
+
+  task automatic drive_aw(input logic [11:0] addr, input int delay);
+    repeat (delay) @(negedge clk);
+    axil.awvalid = 1'b1;
+    axil.awaddr  = addr;
+    while (!axil.awready) @(negedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    axil.awvalid = 1'b0;
+  endtask
+
+  task automatic drive_w(input logic [31:0] data, input logic [3:0] strb, input int delay);
+    repeat (delay) @(negedge clk);
+    axil.wvalid = 1'b1;
+    axil.wdata  = data;
+    axil.wstrb  = strb;
+    while (!axil.wready) @(negedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    axil.wvalid = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input int aw_delay = 0,
+                           input int w_delay = 0);
+    @(negedge clk);
+    fork
+      drive_aw(addr, aw_delay);
+      drive_w(data, strb, w_delay);
+    join
+    while (!axil.bvalid) @(negedge clk);
+    if (axil.bresp != AXI_RESP_OKAY) fail($sformatf("write 0x%03h: bresp %0d", addr, axil.bresp));
+    @(posedge clk);
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    axil.arvalid = 1'b1;
+    axil.araddr  = addr;
+    while (!axil.arready) @(negedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    axil.arvalid = 1'b0;
+    while (!axil.rvalid) @(negedge clk);
+    data = axil.rdata;
+    if (axil.rresp != AXI_RESP_OKAY) fail($sformatf("read 0x%03h: rresp %0d", addr, axil.rresp));
+    @(posedge clk);
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input string what = "");
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected) begin
+      fail($sformatf("read 0x%03h %s: 0x%08h, expected 0x%08h", addr, what, value, expected));
+    end
+  endtask
+
+  // per-core signals gathered into vectors
+  logic      [NUM_CORES-1:0] core_start;
+  logic      [NUM_CORES-1:0] core_abort;
+  logic      [NUM_CORES-1:0] core_isolated;
+  job_ctx_t  [NUM_CORES-1:0] core_ctx;
+  logic      [NUM_CORES-1:0] core_busy;
+  logic      [NUM_CORES-1:0] core_evt_valid;
+  core_evt_t [NUM_CORES-1:0] core_evt;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core_port
+    assign core_start[core] = job_bus[core].start;
+    assign core_abort[core] = job_bus[core].abort;
+    assign core_isolated[core] = job_bus[core].isolated;
+    assign core_ctx[core] = job_bus[core].ctx;
+    assign job_bus[core].busy = core_busy[core];
+    assign job_bus[core].evt_valid = core_evt_valid[core];
+    assign job_bus[core].evt = core_evt[core];
+  end
+
+  // job plans, keyed by tag
+  typedef struct {
+    int run_cycles;
+    int walk_cycles;
+    int score;
+    int query_start;
+    int query_end;
+    int target_start;
+    int target_end;
+    int words;
+    bit tb_overflow;
+    int hang_mask;
+    int poison_mask;
+    int link_mask;
+    int fetch_slverr_mask;
+    int fetch_decerr_mask;
+    int flush_slverr_mask;
+    int flush_decerr_mask;
+    int flush_delay;
+  } plan_t;
+
+  plan_t  plans           [int unsigned];
+  desc_t  descs           [int unsigned];
+  int     core_attempts   [int unsigned];
+  int     fetch_attempts  [int unsigned];
+  longint start_cycle     [int unsigned];
+  longint abort_cycle     [int unsigned];
+  int     start_count     [int unsigned];
+  int     start_first     [int unsigned];
+  cpl_t   completions     [int unsigned];
+  int     completion_count[int unsigned];
+  cpl_t   cpl_order       [$];
+
+  function automatic plan_t default_plan();
+    plan_t plan;
+    plan.run_cycles = 40;
+    plan.walk_cycles = 10;
+    plan.score = 100;
+    plan.query_start = 2;
+    plan.query_end = 30;
+    plan.target_start = 3;
+    plan.target_end = 33;
+    plan.words = 5;
+    plan.tb_overflow = 0;
+    plan.hang_mask = 0;
+    plan.poison_mask = 0;
+    plan.link_mask = 0;
+    plan.fetch_slverr_mask = 0;
+    plan.fetch_decerr_mask = 0;
+    plan.flush_slverr_mask = 0;
+    plan.flush_decerr_mask = 0;
+    plan.flush_delay = 5;
+    return plan;
+  endfunction
+
+  function automatic int unsigned ctx_tag(input job_ctx_t ctx);
+    logic [NUM_SYMBOLS*NUM_SYMBOLS*SUBST_W-1:0] bits;
+    bits = ctx.matrix;
+    return bits[31:0];
+  endfunction
+
+  function automatic desc_t make_desc(
+      input int unsigned tag, input mode_e mode = MODE_GLOBAL, input bit score_only = 0,
+      input int group_log2 = 0, input int query_len = 32, input int target_len = 32,
+      input int band_lo = -8, input int band_width = 24, input int cigar_cap = 64);
+    desc_t desc;
+    logic [NUM_SYMBOLS*NUM_SYMBOLS*SUBST_W-1:0] bits;
+    desc = '0;
+    desc.tag = tag;
+    desc.mode = mode;
+    desc.score_only = score_only;
+    desc.group_log2 = 3'(group_log2);
+    desc.query_addr = {32'h1000_0000 | tag, 32'h0};
+    desc.target_addr = {32'h2000_0000 | tag, 32'h0};
+    desc.cigar_addr = {tag, 32'h0000_0100};
+    desc.query_len = 16'(query_len);
+    desc.target_len = 16'(target_len);
+    desc.band_lo = 16'(band_lo);
+    desc.band_width = 16'(band_width);
+    desc.gap_open = 8'd6;
+    desc.gap_extend = 8'd1;
+    desc.cigar_cap = 16'(cigar_cap);
+    bits = '0;
+    bits[31:0] = tag;
+    desc.matrix = bits;
+    return desc;
+  endfunction
+
+  // core models: all cores of a group busy until the last event of the attempt
+  int       result_timer[NUM_CORES];
+  int       walk_timer  [NUM_CORES];
+  int       error_timer [NUM_CORES];
+  int       busy_timer  [NUM_CORES];
+  int       idle_timer  [NUM_CORES];
+  bit       error_poison[NUM_CORES];
+  job_ctx_t model_ctx   [NUM_CORES];
+
+  function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
+    return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_busy <= '0;
+      core_evt_valid <= '0;
+      core_evt <= '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        result_timer[core] = -1;
+        walk_timer[core]   = -1;
+        error_timer[core]  = -1;
+        busy_timer[core]   = -1;
+        idle_timer[core]   = -1;
+      end
+    end else begin
+      core_evt_valid <= '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        job_ctx_t    ctx;
+        plan_t       plan;
+        int unsigned tag;
+        int          attempt;
+        int          group;
+
+        // abort: cancel and go idle a few cycles later
+        if (core_abort[core]) begin
+          if (model_ctx[core].group_pos == 0 && !abort_cycle.exists(ctx_tag(model_ctx[core]))) begin
+            abort_cycle[ctx_tag(model_ctx[core])] = cycle;
+          end
+          result_timer[core] = -1;
+          walk_timer[core]   = -1;
+          error_timer[core]  = -1;
+          busy_timer[core]   = -1;
+          idle_timer[core]   = 3;
+        end
+
+        if (core_start[core]) begin
+          ctx   = core_ctx[core];
+          tag   = ctx_tag(ctx);
+          group = 1 << ctx.group_log2;
+          if (core_busy[core] && idle_timer[core] < 0)
+            fail($sformatf("start to busy core %0d", core));
+          if (core_isolated[core]) fail($sformatf("start to isolated core %0d", core));
+          if (!plans.exists(tag)) begin
+            fail($sformatf("core %0d started unknown tag %0d", core, tag));
+          end else begin
+            plan = plans[tag];
+            if (ctx.group_pos == 0) begin
+              core_attempts[tag] = core_attempts.exists(tag) ? core_attempts[tag] + 1 : 1;
+              if (!start_cycle.exists(tag)) start_cycle[tag] = cycle;
+              start_count[tag] = start_count.exists(tag) ? start_count[tag] + 1 : 1;
+              start_first[tag] = 32'(ctx.first_core);
+            end
+            attempt = core_attempts[tag] - 1;
+            model_ctx[core] = ctx;
+            core_busy[core] <= 1'b1;
+            idle_timer[core] = -1;
+            result_timer[core] = -1;
+            walk_timer[core] = -1;
+            error_timer[core] = -1;
+            busy_timer[core] = needs_walk(ctx, plan) ? plan.run_cycles + plan.walk_cycles :
+                plan.run_cycles;
+            if (plan.hang_mask[attempt]) busy_timer[core] = -1;
+            if (32'(ctx.group_pos) == group - 1) begin
+              if (plan.poison_mask[attempt] || plan.link_mask[attempt]) begin
+                error_timer[core]  = plan.run_cycles / 2;
+                error_poison[core] = plan.poison_mask[attempt];
+              end else if (!plan.hang_mask[attempt]) begin
+                result_timer[core] = plan.run_cycles;
+              end
+            end
+            if ((ctx.group_pos == 0) && !plan.hang_mask[attempt] && !plan.poison_mask[attempt]
+                && !plan.link_mask[attempt] && needs_walk(
+                    ctx, plan
+                )) begin
+              walk_timer[core] = plan.run_cycles + plan.walk_cycles;
+            end
+          end
+        end
+
+        // events
+        ctx  = model_ctx[core];
+        plan = plans.exists(ctx_tag(ctx)) ? plans[ctx_tag(ctx)] : default_plan();
+        if (result_timer[core] == 0) begin
+          core_evt_valid[core] <= 1'b1;
+          core_evt[core] <= '{
+              kind: CORE_EVT_RESULT,
+              slot: ctx.slot,
+              epoch: ctx.epoch,
+              score: score_t'(plan.score),
+              query_end: qlen_t'(plan.query_end),
+              target_end: tlen_t'(plan.target_end),
+              query_start: '0,
+              target_start: '0,
+              cigar_words: '0,
+              tb_overflow: plan.tb_overflow,
+              poisoned: 1'b0,
+              link_error: 1'b0
+          };
+        end
+        if (walk_timer[core] == 0) begin
+          core_evt_valid[core] <= 1'b1;
+          core_evt[core] <= '{
+              kind: CORE_EVT_WALK_DONE,
+              slot: ctx.slot,
+              epoch: ctx.epoch,
+              score: '0,
+              query_end: '0,
+              target_end: '0,
+              query_start: qlen_t'(plan.query_start),
+              target_start: tlen_t'(plan.target_start),
+              cigar_words: 28'(plan.words),
+              tb_overflow: 1'b0,
+              poisoned: 1'b0,
+              link_error: 1'b0
+          };
+        end
+        if (error_timer[core] == 0) begin
+          core_evt_valid[core] <= 1'b1;
+          core_evt[core] <= '{
+              kind: CORE_EVT_ERROR,
+              slot: ctx.slot,
+              epoch: ctx.epoch,
+              score: '0,
+              query_end: '0,
+              target_end: '0,
+              query_start: '0,
+              target_start: '0,
+              cigar_words: '0,
+              tb_overflow: 1'b0,
+              poisoned: error_poison[core],
+              link_error: !error_poison[core]
+          };
+        end
+        if (busy_timer[core] == 0 || idle_timer[core] == 0) core_busy[core] <= 1'b0;
+        if (result_timer[core] >= 0) result_timer[core]--;
+        if (walk_timer[core] >= 0) walk_timer[core]--;
+        if (error_timer[core] >= 0) error_timer[core]--;
+        if (busy_timer[core] >= 0) busy_timer[core]--;
+        if (idle_timer[core] >= 0) idle_timer[core]--;
+      end
+    end
+  end
+
+  // descriptor source
+  desc_t        desc_queue      [$];
+  logic  [15:0] desc_index_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_bus.valid <= 1'b0;
+      desc_index_next = '0;
+    end else begin
+      if (desc_bus.valid && desc_bus.ready) begin
+        void'(desc_queue.pop_front());
+        desc_index_next++;
+      end
+      desc_bus.valid <= (desc_queue.size() > 0);
+      if (desc_queue.size() > 0) begin
+        desc_bus.desc  <= desc_queue[0];
+        desc_bus.index <= desc_index_next;
+      end
+    end
+  end
+
+  // DMA model
+  typedef struct {
+    longint      due;
+    slot_t       slot;
+    epoch_t      epoch;
+    logic [1:0]  resp;
+    logic [63:0] first;
+  } dma_report_t;
+
+  dma_report_t        fail_queue              [        $];
+  dma_report_t        flushed_queue           [        $];
+  int                 cpl_ready_percent = 100;
+  int                 stop_count              [NUM_CORES];
+  int                 stop_delay;
+  bit                 dma_busy_hold;
+  logic        [63:0] slot_cigar_addr         [NUM_CORES];
+  logic        [15:0] slot_cigar_cap          [NUM_CORES];
+  int unsigned        slot_tag                [NUM_CORES];
+  int                 fetch_count;
+
+  assign dma_bus.fetch_ready = rst_n;
+  assign dma_bus.flush_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_bus.fail_valid <= 1'b0;
+      dma_bus.flushed_valid <= 1'b0;
+      dma_bus.stop_done <= 1'b0;
+      dma_bus.cpl_ready <= 1'b0;
+      stop_delay  = -1;
+      fetch_count = 0;
+      fail_queue.delete();
+      flushed_queue.delete();
+    end else begin
+      dma_bus.fail_valid <= 1'b0;
+      dma_bus.flushed_valid <= 1'b0;
+      dma_bus.stop_done <= 1'b0;
+      dma_bus.cpl_ready <= ($urandom_range(99) < cpl_ready_percent);
+
+      // fetch at dispatch
+      if (dma_bus.fetch_valid && dma_bus.fetch_ready) begin
+        int unsigned tag;
+        int attempt;
+        plan_t plan;
+        dma_report_t report;
+        tag = dma_bus.fetch_cigar_addr[63:32];
+        fetch_count++;
+        fetch_attempts[tag] = fetch_attempts.exists(tag) ? fetch_attempts[tag] + 1 : 1;
+        attempt = fetch_attempts[tag] - 1;
+        slot_cigar_addr[dma_bus.fetch_slot] = dma_bus.fetch_cigar_addr;
+        slot_cigar_cap[dma_bus.fetch_slot] = dma_bus.fetch_cigar_cap;
+        slot_tag[dma_bus.fetch_slot] = tag;
+        plan = plans.exists(tag) ? plans[tag] : default_plan();
+        if (plan.fetch_slverr_mask[attempt] || plan.fetch_decerr_mask[attempt]) begin
+          report.due   = cycle + 12;
+          report.slot  = dma_bus.fetch_slot;
+          report.epoch = dma_bus.fetch_epoch;
+          report.resp  = plan.fetch_decerr_mask[attempt] ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+          report.first = '0;
+          fail_queue.push_back(report);
+        end
+      end
+
+      // CIGAR flush, answered after the write responses
+      if (dma_bus.flush_valid && dma_bus.flush_ready) begin
+        int unsigned tag;
+        int attempt;
+        plan_t plan;
+        dma_report_t report;
+        tag = slot_tag[dma_bus.flush_slot];
+        attempt = fetch_attempts[tag] - 1;
+        plan = plans[tag];
+        report.due = cycle + plan.flush_delay;
+        report.slot = dma_bus.flush_slot;
+        report.epoch = dma_bus.flush_epoch;
+        report.resp = plan.flush_decerr_mask[attempt] ? AXI_RESP_DECERR :
+            plan.flush_slverr_mask[attempt] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (32'(dma_bus.flush_words) > 32'(slot_cigar_cap[dma_bus.flush_slot])) begin
+          report.first = slot_cigar_addr[dma_bus.flush_slot];
+        end else begin
+          report.first = slot_cigar_addr[dma_bus.flush_slot]
+              + 64'(4 * (32'(slot_cigar_cap[dma_bus.flush_slot]) - 32'(dma_bus.flush_words)));
+        end
+        flushed_queue.push_back(report);
+      end
+
+      if (fail_queue.size() > 0 && fail_queue[0].due <= cycle) begin
+        dma_bus.fail_valid <= 1'b1;
+        dma_bus.fail_slot  <= fail_queue[0].slot;
+        dma_bus.fail_epoch <= fail_queue[0].epoch;
+        dma_bus.fail_resp  <= fail_queue[0].resp;
+        void'(fail_queue.pop_front());
+      end
+
+      if (flushed_queue.size() > 0 && flushed_queue[0].due <= cycle) begin
+        dma_bus.flushed_valid <= 1'b1;
+        dma_bus.flushed_slot  <= flushed_queue[0].slot;
+        dma_bus.flushed_epoch <= flushed_queue[0].epoch;
+        dma_bus.flushed_resp  <= flushed_queue[0].resp;
+        dma_bus.flushed_first <= flushed_queue[0].first;
+        void'(flushed_queue.pop_front());
+      end
+
+      // stop: answer a few cycles later while the request is held
+      if (dma_bus.stop_valid && !dma_bus.stop_done) begin
+        if (stop_delay < 0) stop_delay = 4;
+        else if (stop_delay == 0) begin
+          dma_bus.stop_done <= 1'b1;
+          stop_count[dma_bus.stop_slot]++;
+          stop_delay = -1;
+        end else begin
+          stop_delay--;
+        end
+      end
+
+      // completions
+      if (dma_bus.cpl_valid && dma_bus.cpl_ready) begin
+        cpl_t entry;
+        entry = dma_bus.cpl;
+        completions[entry.tag] = entry;
+        completion_count[entry.tag] = completion_count.exists(entry.tag) ?
+            completion_count[entry.tag] + 1 : 1;
+        cpl_order.push_back(entry);
+      end
+    end
+  end
+
+  // DMA status, with a completion published one cycle after it is taken
+  dma_sts_t dma_sts_drive;
+  logic     published_q;
+  logic     race_pulse;
+
+  always @(posedge clk) begin
+    if (!rst_n) published_q <= 1'b0;
+    else published_q <= dma_bus.cpl_valid && dma_bus.cpl_ready;
+  end
+
+  always_comb begin
+    dma_sts = dma_sts_drive;
+    dma_sts.cpl_published = published_q || race_pulse;
+    dma_sts.busy = dma_busy_hold;
+  end
+
+  // expected completion from the plan, independent of the design
+  function automatic bit band_ok(input desc_t desc);
+    int nq;
+    int nt;
+    int lo;
+    int width;
+    nq = desc.query_len;
+    nt = desc.target_len;
+    lo = $signed(desc.band_lo);
+    width = desc.band_width;
+    if (desc.mode == MODE_GLOBAL) begin
+      return ((nt - 1) - (nq - 1) - lo >= 0) && ((nt - 1) - (nq - 1) - lo < width);
+    end
+    for (int row = 0; row < nq; row++) begin
+      if ((desc.mode == MODE_SEMI) && (row != nq - 1)) continue;
+      for (int step = 0; step < width; step++) begin
+        int column;
+        column = row + lo + step;
+        if (column >= 0 && column < nt) return 1;
+        if (column >= nt) break;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit desc_invalid(input desc_t desc);
+    if (desc.mode == MODE_INVALID) return 1;
+    if (desc.query_len == 0 || desc.query_len > 16384) return 1;
+    if (desc.target_len == 0 || desc.target_len > 32768) return 1;
+    if (desc.band_width == 0 || desc.band_width > 2048) return 1;
+    if (desc.group_log2 > 4) return 1;
+    if (!desc.score_only && desc.cigar_addr[1:0] != 0) return 1;
+    return !band_ok(desc);
+  endfunction
+
+  function automatic cpl_t expected_cpl(input desc_t desc, input plan_t plan, input bit no_cores,
+                                        input logic [15:0] index);
+    cpl_t entry;
+    bit   retried;
+    entry = '0;
+    entry.tag = desc.tag;
+    entry.score_only = desc.score_only;
+    entry.desc_index = index;
+    if (desc_invalid(desc)) begin
+      entry.status = STATUS_INVALID;
+      return entry;
+    end
+    if (no_cores) begin
+      entry.status = STATUS_NO_CORES;
+      return entry;
+    end
+    retried = 0;
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      status_e failure;
+      bit retryable;
+      bit failed;
+      failed = 1;
+      retryable = 1;
+      if (plan.hang_mask[attempt]) failure = STATUS_WATCHDOG;
+      else if (plan.poison_mask[attempt]) failure = STATUS_MEM_ERROR;
+      else if (plan.link_mask[attempt]) failure = STATUS_LINK_ERROR;
+      else if (plan.fetch_decerr_mask[attempt]) begin
+        failure   = STATUS_DMA_DECERR;
+        retryable = 0;
+      end else if (plan.fetch_slverr_mask[attempt]) failure = STATUS_DMA_SLVERR;
+      else if (needs_walk_desc(desc, plan) && plan.flush_decerr_mask[attempt]) begin
+        failure   = STATUS_DMA_DECERR;
+        retryable = 0;
+      end else if (needs_walk_desc(desc, plan) && plan.flush_slverr_mask[attempt]) begin
+        failure = STATUS_DMA_SLVERR;
+      end else failed = 0;
+      if (!failed) break;
+      if (!retryable || attempt == 1) begin
+        entry.status  = failure;
+        entry.retried = retried;
+        return entry;
+      end
+      retried = 1;
+    end
+    entry.retried = retried;
+    if ((desc.mode == MODE_LOCAL) && (plan.score == 0)) begin
+      entry.status = STATUS_OK;
+      entry.cigar_first = desc.cigar_addr + 64'(4 * 32'(desc.cigar_cap));
+      return entry;
+    end
+    entry.score = 32'(plan.score);
+    entry.query_end = 16'(plan.query_end);
+    entry.target_end = 16'(plan.target_end);
+    if (desc.score_only) begin
+      entry.status = STATUS_OK;
+    end else if (plan.tb_overflow) begin
+      entry.status = STATUS_TB_OVERFLOW;
+    end else begin
+      entry.query_start  = 16'(plan.query_start);
+      entry.target_start = 16'(plan.target_start);
+      entry.cigar_words  = (plan.words > 65535) ? 16'hFFFF : 16'(plan.words);
+      if (plan.words > desc.cigar_cap) begin
+        entry.status = STATUS_CIGAR_OVERFLOW;
+        entry.cigar_first = desc.cigar_addr;
+      end else begin
+        entry.status = STATUS_OK;
+        entry.cigar_first = desc.cigar_addr + 64'(4 * (32'(desc.cigar_cap) - plan.words));
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic bit needs_walk_desc(input desc_t desc, input plan_t plan);
+    return !desc.score_only && !plan.tb_overflow && !((desc.mode == MODE_LOCAL) && (plan.score == 0));
+  endfunction
+
+  // submission and checks
+  cpl_t        expected     [int unsigned];
+  logic [15:0] submit_index;
+
+  task automatic submit(input desc_t desc, input plan_t plan, input bit no_cores = 0);
+    plans[desc.tag] = plan;
+    descs[desc.tag] = desc;
+    expected[desc.tag] = expected_cpl(desc, plan, no_cores, submit_index);
+    submit_index++;
+    desc_queue.push_back(desc);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_completions(input int count, input int limit = TIMEOUT_CYCLES);
+    int waited;
+    waited = 0;
+    while (cpl_order.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (cpl_order.size() < count) begin
+      fail($sformatf("%0d of %0d completions after %0d cycles", cpl_order.size(), count, limit));
+    end
+  endtask
+
+  task automatic check_completion(input int unsigned tag);
+    cpl_t seen;
+    cpl_t want;
+    want = expected[tag];
+    if (!completions.exists(tag)) begin
+      fail($sformatf("tag %0d never completed", tag));
+      return;
+    end
+    seen = completions[tag];
+    seen.phase = 1'b0;
+    if (completion_count[tag] != 1)
+      fail($sformatf("tag %0d completed %0d times", tag, completion_count[tag]));
+    if (seen !== want) begin
+      fail($sformatf(
+           "tag %0d: status %0d retried %0d score %0d q %0d..%0d t %0d..%0d n %0d first 0x%0h idx %0d, expected status %0d retried %0d score %0d q %0d..%0d t %0d..%0d n %0d first 0x%0h idx %0d",
+           tag,
+           seen.status,
+           seen.retried,
+           $signed(
+               seen.score
+           ),
+           seen.query_start,
+           seen.query_end,
+           seen.target_start,
+           seen.target_end,
+           seen.cigar_words,
+           seen.cigar_first,
+           seen.desc_index,
+           want.status,
+           want.retried,
+           $signed(
+               want.score
+           ),
+           want.query_start,
+           want.query_end,
+           want.target_start,
+           want.target_end,
+           want.cigar_words,
+           want.cigar_first,
+           want.desc_index
+           ));
+    end
+  endtask
+
+  task automatic check_all();
+    foreach (expected[tag]) check_completion(tag);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic enable_host(input int scale = 2, input int latency = 512);
+    reg_write(A_WDOG_SCALE, 32'(scale));
+    reg_write(A_WDOG_LATENCY, 32'(latency));
+    reg_write(A_CTRL, 32'h1);
+  endtask
+
+  // command pulses seen on the configuration
+  int            abort_pulses;
+  logic   [31:0] abort_pulse_tag;
+  int            abort_all_pulses;
+  int            dq_clear_pulses;
+  int            cq_clear_pulses;
+  int            log_pop_pulses;
+  int            corr_clear_pulses;
+  int            drain_done_pulses;
+  longint        drain_done_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_pulses <= 0;
+      abort_all_pulses <= 0;
+      dq_clear_pulses <= 0;
+      cq_clear_pulses <= 0;
+      log_pop_pulses <= 0;
+      corr_clear_pulses <= 0;
+      drain_done_pulses <= 0;
+    end else begin
+      if (cfg.abort_tag_valid) begin
+        abort_pulses <= abort_pulses + 1;
+        abort_pulse_tag <= cfg.abort_tag;
+      end
+      if (cfg.abort_all) abort_all_pulses <= abort_all_pulses + 1;
+      if (cfg.dq_error_clear) dq_clear_pulses <= dq_clear_pulses + 1;
+      if (cfg.cq_error_clear) cq_clear_pulses <= cq_clear_pulses + 1;
+      if (cfg.ras_log_pop) log_pop_pulses <= log_pop_pulses + 1;
+      if (cfg.ras_corr_clear) corr_clear_pulses <= corr_clear_pulses + 1;
+      if (sched_sts.drain_done) begin
+        drain_done_pulses <= drain_done_pulses + 1;
+        drain_done_cycle  <= cycle;
+      end
+    end
+  end
+
+  // reset values and access types
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] reset_value;
+    logic [31:0] write_mask;
+  } reg_row_t;
+
+  task automatic test_regs();
+    reg_row_t        rows          [$];
+    logic     [11:0] unmapped      [$];
+    int              write_latency;
+
+    rows = '{
+        '{A_ID, 32'h4D53_5741, 32'h0},
+        '{A_VERSION, 32'h0001_0000, 32'h0},
+        '{A_BUILD, {8'd0, 8'(TB_STORE_KIB), 8'(PES_PER_CORE), 8'(NUM_CORES)}, 32'h0},
+        '{A_CTRL, 32'h0, 32'h3},
+        '{A_STATUS, 32'h1, 32'h0},
+        '{A_ABORT, 32'h0, 32'h0},
+        '{A_ABORT_ALL, 32'h0, 32'h0},
+        '{A_DQ_BASE_LO, 32'h0, 32'hFFFF_FFC0},
+        '{A_DQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
+        '{A_DQ_SIZE_LOG2, 32'h0, 32'h1F},
+        '{A_DQ_TAIL, 32'h0, 32'hFFFF},
+        '{A_DQ_HEAD, 32'h0, 32'h0},
+        '{A_DQ_ERROR, 32'h0, 32'h0},
+        '{A_CQ_BASE_LO, 32'h0, 32'hFFFF_FFE0},
+        '{A_CQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
+        '{A_CQ_SIZE_LOG2, 32'h0, 32'h1F},
+        '{A_CQ_HEAD, 32'h0, 32'hFFFF},
+        '{A_CQ_TAIL, 32'h0, 32'h0},
+        '{A_CQ_ERROR, 32'h0, 32'h0},
+        '{A_IRQ_ENABLE, 32'h0, 32'h1F},
+        '{A_IRQ_STATUS, 32'h0, 32'h0},
+        '{A_WDOG_SCALE, 32'h2, 32'h7},
+        '{A_WDOG_LATENCY, 32'd512, 32'hFFFF},
+        '{A_RAS_CORR, 32'h0, 32'h0},
+        '{A_RAS_UNCORR, 32'h0, 32'h0},
+        '{A_RAS_CORR_THRESH, 32'hFFFF, 32'hFFFF},
+        '{A_RAS_ISOLATE, 32'h0, 32'((1 << NUM_CORES) - 1)},
+        '{A_RAS_ISOLATED, 32'h0, 32'h0},
+        '{A_RAS_LOG_COUNT, 32'h0, 32'h0},
+        '{A_RAS_LOG_POP, 32'h0, 32'h0},
+        '{A_RAS_LOG_W0, 32'h0, 32'h0},
+        '{A_RAS_LOG_W1, 32'h0, 32'h0},
+        '{A_PERF_CTRL, 32'h0, 32'h1},
+        '{A_PERF_CYCLES_LO, 32'h0, 32'h0},
+        '{A_PERF_CYCLES_HI, 32'h0, 32'h0},
+        '{A_PERF_CELLS_LO, 32'h0, 32'h0},
+        '{A_PERF_CELLS_HI, 32'h0, 32'h0},
+        '{A_PERF_ACTIVE_LO, 32'h0, 32'h0},
+        '{A_PERF_ACTIVE_HI, 32'h0, 32'h0},
+        '{A_PERF_JOBS, 32'h0, 32'h0}
+    };
+
+    foreach (rows[row]) reg_expect(rows[row].addr, rows[row].reset_value, "after reset");
+
+    // unmapped addresses
+    unmapped = '{12'h00C, 12'h038, 12'h05C, 12'h0E0, 12'h100, 12'h7FC, 12'hFFC};
+    foreach (unmapped[index]) begin
+      reg_write(unmapped[index], 32'hFFFF_FFFF);
+      reg_expect(unmapped[index], 32'h0, "unmapped");
+    end
+
+    // every register written with ones, then zeros; the action registers are left out
+    foreach (rows[row]) begin
+      logic [11:0] addr;
+      addr = rows[row].addr;
+      if (addr inside {A_CTRL, A_ABORT, A_ABORT_ALL, A_DQ_ERROR, A_CQ_ERROR, A_IRQ_STATUS,
+                       A_RAS_CORR, A_RAS_UNCORR, A_RAS_LOG_POP, A_PERF_CTRL, A_RAS_ISOLATE}) begin
+        continue;
+      end
+      reg_write(addr, 32'hFFFF_FFFF);
+      reg_expect(addr,
+                 rows[row].write_mask | (rows[row].write_mask == 0 ? rows[row].reset_value : 0),
+                 "after ones");
+      reg_write(addr, 32'h0);
+      reg_expect(addr, rows[row].write_mask == 0 ? rows[row].reset_value : 32'h0, "after zeros");
+    end
+
+    // byte strobes and independent address and data
+    reg_write(A_DQ_BASE_HI, 32'h1122_3344);
+    reg_write(A_DQ_BASE_HI, 32'hAABB_CCDD, 4'b0101);
+    reg_expect(A_DQ_BASE_HI, 32'h11BB_33DD, "strobes");
+    reg_write(A_CQ_BASE_HI, 32'h0000_1234, 4'hF, 4, 0);
+    reg_expect(A_CQ_BASE_HI, 32'h0000_1234, "address late");
+    reg_write(A_CQ_BASE_HI, 32'h0000_5678, 4'hF, 0, 5);
+    reg_expect(A_CQ_BASE_HI, 32'h0000_5678, "data late");
+    if (cfg.dq_base != 64'h11BB_33DD_0000_0000) fail("dq_base not on the configuration");
+    if (cfg.cq_base != 64'h0000_5678_0000_0000) fail("cq_base not on the configuration");
+
+    // status inputs reach their fields
+    @(negedge clk);
+    dma_sts_drive.dq_head = 16'h1234;
+    dma_sts_drive.cq_tail = 16'h4321;
+    dma_sts_drive.dq_error = 1'b1;
+    dma_sts_drive.dq_error_resp = 2'b10;
+    dma_sts_drive.dq_error_index = 16'h00AB;
+    dma_sts_drive.cq_error = 1'b1;
+    dma_sts_drive.cq_error_resp = 2'b11;
+    dma_sts_drive.cq_error_index = 16'h00CD;
+    reg_expect(A_DQ_HEAD, 32'h1234);
+    reg_expect(A_CQ_TAIL, 32'h4321);
+    reg_expect(A_DQ_ERROR, 32'h00AB_0005);
+    reg_expect(A_CQ_ERROR, 32'h00CD_0007);
+    reg_expect(A_STATUS, 32'hD);
+    reg_expect(A_IRQ_STATUS, 32'h6, "error edges");
+
+    // W1C of the queue errors pulses their clears
+    reg_write(A_DQ_ERROR, 32'h0);
+    reg_write(A_DQ_ERROR, 32'h1);
+    reg_write(A_CQ_ERROR, 32'h1);
+    wait_cycles(2);
+    if (dq_clear_pulses != 1 || cq_clear_pulses != 1) begin
+      fail($sformatf("clear pulses dq %0d cq %0d", dq_clear_pulses, cq_clear_pulses));
+    end
+    @(negedge clk);
+    dma_sts_drive = '0;
+    reg_write(A_IRQ_STATUS, 32'h6);
+    reg_expect(A_IRQ_STATUS, 32'h0, "cleared");
+
+    // command registers
+    reg_write(A_ABORT, 32'hCAFE_0042);
+    reg_write(A_ABORT_ALL, 32'h0);
+    reg_write(A_ABORT_ALL, 32'h1);
+    reg_write(A_RAS_LOG_POP, 32'h0);
+    reg_write(A_RAS_CORR, 32'h0);
+    wait_cycles(2);
+    if (abort_pulses != 1 || abort_pulse_tag != 32'hCAFE_0042) fail("abort by tag pulse");
+    if (abort_all_pulses != 1) fail($sformatf("abort_all pulses %0d", abort_all_pulses));
+    if (log_pop_pulses != 1) fail("log pop pulse");
+    if (corr_clear_pulses != 1) fail("corrected count clear pulse");
+
+    // interrupt follows status and enable
+    reg_write(A_IRQ_ENABLE, 32'h1);
+    @(negedge clk);
+    race_pulse = 1'b1;
+    @(negedge clk);
+    race_pulse = 1'b0;
+    wait_cycles(3);
+    if (irq !== 1'b1) fail("irq not raised");
+    reg_write(A_IRQ_ENABLE, 32'h0);
+    wait_cycles(3);
+    if (irq !== 1'b0) fail("irq not masked");
+    reg_write(A_IRQ_STATUS, 32'h1);
+    reg_expect(A_IRQ_STATUS, 32'h0);
+
+    // latency from the handshake to the edge that performs the write
+    @(negedge clk);
+    axil.awvalid = 1'b1;
+    axil.awaddr  = 12'h100;
+    axil.wvalid  = 1'b1;
+    axil.wdata   = '0;
+    axil.wstrb   = 4'hF;
+    if (!axil.awready || !axil.wready) fail("write channel not ready");
+    @(posedge clk);
+    @(negedge clk);
+    axil.awvalid  = 1'b0;
+    axil.wvalid   = 1'b0;
+    write_latency = 0;
+    while (!axil.bvalid) begin
+      @(negedge clk);
+      write_latency++;
+    end
+    @(posedge clk);
+    write_latency++;
+
+    // a hardware set and a host clear on the same edge: the set wins
+    for (int offset = -2; offset <= 2; offset++) begin
+      logic [31:0] status;
+      @(negedge clk);
+      race_pulse = 1'b1;
+      @(negedge clk);
+      race_pulse = 1'b0;
+      reg_expect(A_IRQ_STATUS, 32'h1, "before the race");
+      @(negedge clk);
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          axil.awvalid = 1'b1;
+          axil.awaddr  = A_IRQ_STATUS;
+          axil.wvalid  = 1'b1;
+          axil.wdata   = 32'h1;
+          axil.wstrb   = 4'hF;
+          @(posedge clk);
+          @(negedge clk);
+          axil.awvalid = 1'b0;
+          axil.wvalid  = 1'b0;
+          while (!axil.bvalid) @(negedge clk);
+          @(posedge clk);
+        end
+        begin
+          repeat (2 + write_latency - 1 + offset) @(negedge clk);
+          race_pulse = 1'b1;
+          @(negedge clk);
+          race_pulse = 1'b0;
+        end
+      join
+      wait_cycles(2);
+      reg_read(A_IRQ_STATUS, status);
+      if (status[0] !== (offset >= 0)) begin
+        fail($sformatf("set %0d cycles after the clear: completion bit %0d", offset, status[0]));
+      end
+      if (status[0]) reg_write(A_IRQ_STATUS, 32'h1);
+    end
+  endtask
+
+  // performance counters
+  task automatic test_perf();
+    int cells_total;
+    @(negedge clk);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      perf_cells[core]  = PERF_PE_COUNT_W'(core + 1);
+      perf_active[core] = PERF_PE_COUNT_W'(2);
+    end
+    repeat (100) @(negedge clk);
+    perf_cells  = '0;
+    perf_active = '0;
+    wait_cycles(8);
+    cells_total = 100 * NUM_CORES * (NUM_CORES + 1) / 2;
+    reg_expect(A_PERF_CELLS_LO, 32'(cells_total), "cells");
+    reg_expect(A_PERF_CELLS_HI, 32'h0, "cells high");
+    reg_expect(A_PERF_ACTIVE_LO, 32'(200 * NUM_CORES), "active");
+    reg_expect(A_PERF_ACTIVE_HI, 32'h0, "active high");
+    reg_expect(A_PERF_CYCLES_LO, 32'h0, "cycles without jobs");
+
+    reg_write(A_PERF_CTRL, 32'h1);
+    @(negedge clk);
+    perf_cells = '1;
+    repeat (50) @(negedge clk);
+    perf_cells = '0;
+    wait_cycles(8);
+    reg_expect(A_PERF_CELLS_LO, 32'(cells_total), "frozen");
+    reg_expect(A_PERF_CTRL, 32'h1, "freeze bit");
+
+    reg_write(A_PERF_CTRL, 32'h2);
+    wait_cycles(2);
+    reg_expect(A_PERF_CTRL, 32'h0, "clear is self-clearing");
+    reg_expect(A_PERF_CELLS_LO, 32'h0, "cleared");
+    reg_expect(A_PERF_ACTIVE_LO, 32'h0, "cleared");
+  endtask
+
+  // descriptor rules
+  typedef struct {
+    desc_t desc;
+    bit    invalid;
+    bit    no_cores;
+  } case_t;
+
+  task automatic test_invalid();
+    case_t cases[$];
+    desc_t desc;
+    int unsigned tag;
+    plan_t plan;
+
+    enable_host();
+    tag  = 100;
+    plan = default_plan();
+
+    desc = make_desc(tag++);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_INVALID);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 0, 32);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 1, 0, 16385, 32, -16400, 2048);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 1, 0, 16384, 32, -16000, 2048);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 0, -8, 24);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 1, 0, 32, 32769, 0, 64);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 1, 0, 32, 32768, 0, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 32, -8, 0);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 32, -8, 2049);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 32, -1024, 2048);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 5);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 7);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 4);
+    cases.push_back('{desc, 0, 1});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 3);
+    cases.push_back('{desc, 0, 0});
+
+    // CIGAR buffer alignment matters only with traceback
+    desc = make_desc(tag++);
+    desc.cigar_addr[1:0] = 2'b10;
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 1);
+    desc.cigar_addr[1:0] = 2'b01;
+    cases.push_back('{desc, 0, 0});
+
+    // global end cell at both band edges and just outside
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 40, 8, 24);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 40, -15, 24);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 40, 9, 24);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_GLOBAL, 0, 0, 32, 40, -16, 24);
+    cases.push_back('{desc, 1, 0});
+
+    // semi-global last row
+    desc = make_desc(tag++, MODE_SEMI, 0, 0, 40, 10, -30, 4);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_SEMI, 0, 0, 40, 10, -29, 4);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_SEMI, 0, 0, 10, 10, -12, 4);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_SEMI, 0, 0, 10, 10, -13, 4);
+    cases.push_back('{desc, 1, 0});
+
+    // local: any computed cell
+    desc = make_desc(tag++, MODE_LOCAL, 0, 0, 5, 10, 9, 3);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 0, 0, 5, 10, 10, 3);
+    cases.push_back('{desc, 1, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 0, 0, 5, 10, -6, 3);
+    cases.push_back('{desc, 0, 0});
+    desc = make_desc(tag++, MODE_LOCAL, 0, 0, 5, 10, -7, 3);
+    cases.push_back('{desc, 1, 0});
+
+    foreach (cases[index]) begin
+      if (desc_invalid(cases[index].desc) != cases[index].invalid) begin
+        fail($sformatf("bench rule disagrees on case %0d", index));
+      end
+      submit(cases[index].desc, plan, cases[index].no_cores);
+    end
+    wait_completions(cases.size());
+    wait_cycles(50);
+    check_all();
+    foreach (cases[index]) begin
+      if ((cases[index].invalid || cases[index].no_cores) && start_count.exists(
+              cases[index].desc.tag
+          )) begin
+        fail($sformatf("tag %0d started", cases[index].desc.tag));
+      end
+    end
+    reg_expect(A_PERF_JOBS, 32'(cases.size()), "jobs completed");
+  endtask
+
+  // first run of healthy idle cores, no wrap, in order
+  task automatic test_alloc();
+    plan_t plan;
+    plan_t short_plan;
+
+    enable_host();
+    plan = default_plan();
+    plan.run_cycles = 400;
+    short_plan = default_plan();
+
+    submit(make_desc(1, MODE_GLOBAL, 0, 2), plan);
+    submit(make_desc(2, MODE_GLOBAL, 0, 1), plan);
+    submit(make_desc(3, MODE_GLOBAL, 0, 2), short_plan);
+    submit(make_desc(4, MODE_GLOBAL, 0, 0), short_plan);
+    submit(make_desc(5, MODE_GLOBAL, 0, 4), short_plan, 1);
+    submit(make_desc(6, MODE_GLOBAL, 0, 3), short_plan);
+    wait_completions(6);
+    wait_cycles(50);
+    check_all();
+
+    if (start_first[1] != 0 || start_first[2] != 4 || start_first[3] != 0) begin
+      fail($sformatf(
+           "groups at %0d %0d %0d, expected 0 4 0", start_first[1], start_first[2], start_first[3]
+           ));
+    end
+    if (start_cycle[3] < start_cycle[1] + 400) fail("group of four wrapped or overlapped");
+    if (start_cycle[4] < start_cycle[3]) fail("dispatch out of order");
+    if (start_first[6] != 0) fail("full-width group not at core 0");
+  endtask
+
+  // limit = ((P*T + Nq + Nt) << scale) + (8 + P) * latency
+  function automatic longint watchdog_limit(input desc_t desc, input int scale, input int latency);
+    longint cores_n;
+    longint passes;
+    longint period;
+    longint limit;
+    cores_n = (1 << desc.group_log2) * PES_PER_CORE;
+    passes  = (desc.query_len + cores_n - 1) / cores_n;
+    period  = 2 * cores_n + 8 * (1 << desc.group_log2) + 40;
+    if (desc.band_width > period) period = desc.band_width;
+    limit = ((passes * period + desc.query_len + desc.target_len) << scale) + (8 + passes) * latency;
+    return (limit > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : limit;
+  endfunction
+
+  task automatic test_wdog();
+    plan_t         plan;
+    desc_t         desc;
+    longint        limit;
+    logic   [31:0] value;
+
+    enable_host(1, 3);
+    reg_write(A_IRQ_ENABLE, 32'h8);
+
+    plan = default_plan();
+    plan.hang_mask = 1;
+    desc = make_desc(11, MODE_GLOBAL, 0, 1, 100, 110, -2, 24);
+    submit(desc, plan);
+    wait_completions(1);
+    limit = watchdog_limit(desc, 1, 3);
+    if (abort_cycle[11] - start_cycle[11] < limit - 2 || abort_cycle[11] - start_cycle[11] > limit + 2) begin
+      fail($sformatf(
+           "watchdog fired after %0d cycles, limit %0d", abort_cycle[11] - start_cycle[11], limit));
+    end
+    if (start_count[11] != 2) fail("job not retried once");
+
+    plan.hang_mask = 3;
+    desc = make_desc(12, MODE_LOCAL, 1, 0, 64, 64, -4, 40);
+    submit(desc, plan);
+    wait_completions(2);
+    if (start_count[12] != 2) fail("second watchdog expiry retried again");
+    wait_cycles(50);
+    check_all();
+
+    // one stop per expiry, and each expiry logged
+    if (stop_count[0] != 3) fail($sformatf("%0d stops on slot 0, expected 3", stop_count[0]));
+    reg_expect(A_RAS_LOG_COUNT, 32'h3, "watchdog entries");
+    reg_expect(A_RAS_LOG_W0, {16'd11, 4'd0, 4'd0, 4'(RAS_SRC_SCHED), 4'(RAS_WATCHDOG)},
+               "first entry");
+    reg_read(A_IRQ_STATUS, value);
+    if (!value[3] || irq !== 1'b1) fail("RAS interrupt not raised");
+  endtask
+
+  // failures and their single retry
+  task automatic test_retry();
+    plan_t plan;
+    plan_t base;
+
+    enable_host();
+    base = default_plan();
+    base.run_cycles = 60;
+
+    plan = base;
+    plan.poison_mask = 1;
+    submit(make_desc(21), plan);
+    plan = base;
+    plan.link_mask = 1;
+    submit(make_desc(22), plan);
+    plan = base;
+    plan.fetch_slverr_mask = 1;
+    submit(make_desc(23), plan);
+    plan = base;
+    plan.fetch_decerr_mask = 1;
+    submit(make_desc(24), plan);
+    plan = base;
+    plan.flush_slverr_mask = 1;
+    submit(make_desc(25), plan);
+    plan = base;
+    plan.flush_decerr_mask = 1;
+    submit(make_desc(26), plan);
+    plan = base;
+    plan.poison_mask = 3;
+    submit(make_desc(27, MODE_GLOBAL, 0, 1), plan);
+    plan = base;
+    plan.fetch_slverr_mask = 1;
+    plan.link_mask = 2;
+    submit(make_desc(28, MODE_GLOBAL, 0, 1), plan);
+    plan = base;
+    plan.flush_slverr_mask = 3;
+    submit(make_desc(29), plan);
+    wait_completions(9);
+    wait_cycles(50);
+    check_all();
+  endtask
+
+  // completion fields for each kind of result
+  task automatic test_results();
+    plan_t plan;
+    plan_t base;
+    int    count;
+
+    enable_host();
+    base  = default_plan();
+    count = 0;
+
+    submit(make_desc(31), base);
+    plan = base;
+    submit(make_desc(32, MODE_GLOBAL, 1), plan);
+    plan = base;
+    plan.tb_overflow = 1;
+    submit(make_desc(33), plan);
+    plan = base;
+    plan.score = 0;
+    submit(make_desc(34, MODE_LOCAL, 0, 0, 32, 32, -8, 24, 40), plan);
+    plan = base;
+    plan.words = 65;
+    submit(make_desc(35), plan);
+    plan = base;
+    plan.words = 64;
+    submit(make_desc(36), plan);
+    plan = base;
+    plan.score = -50;
+    submit(make_desc(37, MODE_SEMI, 0, 1), plan);
+    plan = base;
+    plan.words = 70000;
+    submit(make_desc(38, MODE_GLOBAL, 0, 0, 32, 32, -8, 24, 65535), plan);
+    plan = base;
+    plan.walk_cycles = 0;
+    submit(make_desc(39, MODE_LOCAL, 0, 2), plan);
+    plan = base;
+    plan.score = 0;
+    submit(make_desc(40, MODE_GLOBAL), plan);
+    wait_completions(10);
+    wait_cycles(50);
+    check_all();
+    reg_expect(A_PERF_JOBS, 32'd10, "jobs completed");
+  endtask
+
+  // drain blocks first-time dispatch but not a pending retry
+  task automatic test_drain();
+    plan_t plan;
+    logic [31:0] value;
+    longint retry_done;
+
+    enable_host(0, 1);
+    reg_write(A_IRQ_ENABLE, 32'h10);
+    plan = default_plan();
+    plan.hang_mask = 1;
+    plan.run_cycles = 100;
+    submit(make_desc(41), plan);
+    while (!start_count.exists(41)) @(posedge clk);
+    reg_write(A_CTRL, 32'h3);
+    submit(make_desc(42), default_plan());
+    reg_expect(A_STATUS, 32'h2, "draining");
+
+    wait_completions(1);
+    retry_done = cycle;
+    wait_cycles(10);
+    if (start_count.exists(42)) fail("first-time job dispatched during drain");
+    if (start_count[41] != 2) fail("retry not dispatched during drain");
+    if (drain_done_pulses != 1) fail($sformatf("%0d drain done pulses", drain_done_pulses));
+    if (drain_done_cycle < retry_done - 2) fail("drain done before the retry completed");
+    reg_read(A_IRQ_STATUS, value);
+    if (!value[4]) fail("drain done interrupt not set");
+    reg_read(A_STATUS, value);
+    if (value[1]) fail("still draining");
+
+    reg_write(A_CTRL, 32'h1);
+    wait_completions(2);
+    wait_cycles(50);
+    check_all();
+  endtask
+
+  // abort by tag and of everything; committed jobs are left alone
+  task automatic test_abort();
+    plan_t plan;
+    desc_t desc;
+    cpl_t  entry;
+    int    stops;
+
+    enable_host(0, 1);
+    plan = default_plan();
+    plan.run_cycles = 3000;
+    desc = make_desc(51, MODE_GLOBAL, 0, 0, 32, 32, -8, 24);
+    desc.score_only = 1;
+    submit(desc, plan);
+    expected[51].status = STATUS_ABORTED;
+    expected[51].score = 0;
+    expected[51].query_end = 0;
+    expected[51].target_end = 0;
+    while (!start_count.exists(51)) @(posedge clk);
+    wait_cycles(20);
+    reg_write(A_ABORT, 32'd51);
+    wait_completions(1);
+    if (start_count[51] != 1) fail("aborted job restarted");
+
+    // finished jobs held by the completion writer: no watchdog, no abort
+    cpl_ready_percent = 0;
+    plan = default_plan();
+    submit(make_desc(52), plan);
+    submit(make_desc(53), plan);
+    while (!(dma_bus.cpl_valid && dma_bus.cpl.tag == 52)) @(posedge clk);
+    stops = stop_count[0] + stop_count[1];
+    reg_write(A_ABORT, 32'd52);
+    reg_write(A_ABORT, 32'd53);
+    wait_cycles(2 * 32'(watchdog_limit(descs[53], 0, 1)));
+    cpl_ready_percent = 100;
+    wait_completions(3);
+    wait_cycles(20);
+    if (stop_count[0] + stop_count[1] != stops) fail("a finished job was stopped");
+    reg_write(A_ABORT, 32'd52);
+    wait_cycles(50);
+    if (cpl_order.size() != 3) fail("abort of a committed job completed it again");
+
+    // abort all running jobs
+    plan = default_plan();
+    plan.run_cycles = 3000;
+    for (int unsigned tag = 54; tag < 57; tag++) begin
+      submit(make_desc(tag, MODE_GLOBAL, 1, 0, 32, 32, -8, 24), plan);
+      expected[tag].status = STATUS_ABORTED;
+      expected[tag].score = 0;
+      expected[tag].query_end = 0;
+      expected[tag].target_end = 0;
+    end
+    while (!start_count.exists(56)) @(posedge clk);
+    reg_write(A_ABORT_ALL, 32'h1);
+    wait_completions(6);
+    wait_cycles(50);
+    check_all();
+    entry = completions[51];
+    if (entry.retried) fail("aborted job marked retried");
+  endtask
+
+  // isolation is applied between jobs only
+  task automatic test_isolate();
+    plan_t plan;
+    plan_t short_plan;
+    logic [31:0] value;
+    ras_evt_t event_uncorr;
+
+    enable_host();
+    plan = default_plan();
+    plan.run_cycles = 600;
+    short_plan = default_plan();
+
+    submit(make_desc(61, MODE_GLOBAL, 0, 2), plan);
+    while (!start_count.exists(61)) @(posedge clk);
+    reg_write(A_RAS_ISOLATE, 32'h2);
+    wait_cycles(20);
+    reg_expect(A_RAS_ISOLATED, 32'h0, "core busy");
+    if (core_isolated[1]) fail("core isolated during its job");
+    wait_completions(1);
+    wait_cycles(10);
+    reg_expect(A_RAS_ISOLATED, 32'h2, "after the job");
+    if (!core_isolated[1]) fail("job.isolated not set");
+
+    submit(make_desc(62, MODE_GLOBAL, 0, 2), plan);
+    submit(make_desc(63, MODE_GLOBAL, 0, 3), short_plan, 1);
+    submit(make_desc(64, MODE_GLOBAL, 0, 1), plan);
+    while (!start_count.exists(64)) @(posedge clk);
+    if (start_first[62] != 2) fail($sformatf("group of four at %0d, expected 2", start_first[62]));
+    if (start_first[64] != 6) fail($sformatf("group of two at %0d, expected 6", start_first[64]));
+
+    // a second uncorrectable error in a core isolates it after its job
+    event_uncorr = '{
+        valid: 1'b1,
+        kind: RAS_UNCORRECTED,
+        source: RAS_SRC_TB_STORE,
+        core: 4'd7,
+        info: 16'h0
+    };
+    @(negedge clk);
+    store_evt[7] = event_uncorr;
+    @(negedge clk);
+    store_evt[7] = '0;
+    wait_cycles(5);
+    if (ras_sts.isolate_request[7]) fail("first uncorrectable error requested isolation");
+    @(negedge clk);
+    store_evt[7] = event_uncorr;
+    @(negedge clk);
+    store_evt[7] = '0;
+    wait_cycles(5);
+    if (!ras_sts.isolate_request[7]) fail("second uncorrectable error did not request isolation");
+    reg_expect(A_RAS_ISOLATED, 32'h2, "core 7 still running");
+    wait_completions(4);
+    wait_cycles(10);
+    reg_expect(A_RAS_ISOLATED, 32'h82, "core 7 after its job");
+
+    // host restores both
+    reg_write(A_RAS_ISOLATE, 32'h0);
+    reg_write(A_RAS_UNCORR, 32'h0);
+    wait_cycles(10);
+    reg_expect(A_RAS_ISOLATED, 32'h0, "restored");
+    submit(make_desc(65, MODE_GLOBAL, 0, 3), short_plan);
+    wait_completions(5);
+    wait_cycles(50);
+    check_all();
+  endtask
+
+  // error log, counters and thresholds
+  task automatic test_ras();
+    logic [31:0] value;
+    logic [31:0] stamp;
+    logic [15:0] infos[$];
+    ras_evt_t    evt;
+
+    enable_host();
+    reg_write(A_IRQ_ENABLE, 32'h8);
+
+    // three corrected and one uncorrectable in one cycle
+    @(negedge clk);
+    sbuf_evt = '{
+        valid: 1'b1,
+        kind: RAS_CORRECTED,
+        source: RAS_SRC_SBUF,
+        core: 4'd0,
+        info: 16'h0101
+    };
+    store_evt[0] = '{
+        valid: 1'b1,
+        kind: RAS_CORRECTED,
+        source: RAS_SRC_TB_STORE,
+        core: 4'd0,
+        info: 16'h0202
+    };
+    store_evt[1] = '{
+        valid: 1'b1,
+        kind: RAS_CORRECTED,
+        source: RAS_SRC_TB_INDEX,
+        core: 4'd1,
+        info: 16'h0303
+    };
+    ring_evt[5] = '{
+        valid: 1'b1,
+        kind: RAS_UNCORRECTED,
+        source: RAS_SRC_RING,
+        core: 4'd5,
+        info: 16'h0404
+    };
+    @(negedge clk);
+    sbuf_evt = '0;
+    store_evt = '0;
+    ring_evt = '0;
+    dma_evt = '{
+        valid: 1'b1,
+        kind: RAS_DMA_SLVERR,
+        source: RAS_SRC_DMA,
+        core: 4'd0,
+        info: 16'h0505
+    };
+    @(negedge clk);
+    dma_evt = '0;
+    wait_cycles(10);
+    reg_expect(A_RAS_CORR, 32'd3, "corrected count");
+    reg_expect(A_RAS_UNCORR, 32'd1, "uncorrectable count");
+    reg_expect(A_RAS_LOG_COUNT, 32'd5, "log count");
+    reg_read(A_IRQ_STATUS, value);
+    if (!value[3]) fail("RAS interrupt not set");
+
+    // oldest first, same-cycle events in source order
+    infos = '{16'h0101, 16'h0202, 16'h0303, 16'h0404, 16'h0505};
+    foreach (infos[index]) begin
+      logic [15:0] info;
+      info = infos[index];
+      reg_read(A_RAS_LOG_W0, value);
+      if (value[31:16] != info)
+        fail($sformatf("log entry %0d info 0x%04h, expected 0x%04h", index, value[31:16], info));
+      if (info == 16'h0404 && value[15:0] != {4'd0, 4'd5, 4'(RAS_SRC_RING), 4'(RAS_UNCORRECTED)}) begin
+        fail($sformatf("log entry fields 0x%04h", value[15:0]));
+      end
+      reg_read(A_RAS_LOG_W1, value);
+      if (index > 0 && value < stamp) fail("stamps out of order");
+      stamp = value;
+      reg_write(A_RAS_LOG_POP, 32'h0);
+    end
+    reg_expect(A_RAS_LOG_COUNT, 32'd0, "log empty");
+    reg_expect(A_RAS_LOG_W0, 32'd0, "empty log reads 0");
+
+    // overflow
+    for (int index = 0; index < 20; index++) begin
+      @(negedge clk);
+      dma_evt = '{
+          valid: 1'b1,
+          kind: RAS_DMA_DECERR,
+          source: RAS_SRC_DMA,
+          core: 4'd0,
+          info: 16'(index)
+      };
+      @(negedge clk);
+      dma_evt = '0;
+    end
+    wait_cycles(5);
+    reg_expect(A_RAS_LOG_COUNT, 32'h110, "full with overflow");
+    reg_read(A_RAS_LOG_W0, value);
+    if (value[31:16] != 16'd0) fail("oldest entry lost on overflow");
+    reg_write(A_RAS_LOG_POP, 32'h0);
+    reg_expect(A_RAS_LOG_COUNT, 32'h00F, "pop clears overflow");
+
+    // counter clear
+    reg_write(A_RAS_CORR, 32'h0);
+    reg_write(A_RAS_UNCORR, 32'h0);
+    reg_expect(A_RAS_CORR, 32'd0);
+    reg_expect(A_RAS_UNCORR, 32'd0);
+
+    // corrected threshold per core
+    reg_write(A_RAS_CORR_THRESH, 32'd2);
+    evt = '{
+        valid: 1'b1,
+        kind: RAS_CORRECTED,
+        source: RAS_SRC_TB_STORE,
+        core: 4'd4,
+        info: 16'h0
+    };
+    for (int index = 0; index < 3; index++) begin
+      @(negedge clk);
+      store_evt[4] = evt;
+      @(negedge clk);
+      store_evt[4] = '0;
+      wait_cycles(3);
+      if (ras_sts.isolate_request[4] != (index == 2))
+        fail($sformatf("threshold after %0d events", index + 1));
+    end
+    wait_cycles(5);
+    reg_expect(A_RAS_ISOLATED, 32'h10, "idle core isolated at once");
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "regs": test_regs();
+      "perf": test_perf();
+      "invalid": test_invalid();
+      "alloc": test_alloc();
+      "wdog": test_wdog();
+      "retry": test_retry();
+      "results": test_results();
+      "drain": test_drain();
+      "abort": test_abort();
+      "isolate": test_isolate();
+      "ras": test_ras();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // stimulus defaults
+  initial begin
+    sbuf_evt = '0;
+    dma_evt = '0;
+    store_evt = '0;
+    ring_evt = '0;
+    perf_cells = '0;
+    perf_active = '0;
+    dma_busy_hold = 1'b0;
+    dma_sts_drive = '0;
+    race_pulse = 1'b0;
+    submit_index = '0;
+    desc_bus.valid = 1'b0;
+    desc_bus.desc = '0;
+    desc_bus.index = '0;
+    dma_bus.fail_valid = 1'b0;
+    dma_bus.flushed_valid = 1'b0;
+    dma_bus.stop_done = 1'b0;
+    dma_bus.cpl_ready = 1'b0;
+    foreach (stop_count[slot]) stop_count[slot] = 0;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    rst_n = 1'b0;
+    reset_dut();
+    run_test(test_name);
+    wait_cycles(20);
+    if (errors == 0) begin
+      $display("TEST %s PASS", test_name);
+    end else begin
+      $display("TEST %s FAIL %0d errors", test_name, errors);
+      $fatal(1, "test %s failed", test_name);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * TIMEOUT_CYCLES * 10);
+    $display("TEST %s FAIL timeout", test_name);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,56 @@
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_isolate host_ras
+
+host_regs.files := dv/host/host.f
+host_regs.top := tb_host
+host_regs.args := +test=regs
+host_regs.seed := 1
+
+host_perf.files := dv/host/host.f
+host_perf.top := tb_host
+host_perf.args := +test=perf
+host_perf.seed := 1
+
+host_invalid.files := dv/host/host.f
+host_invalid.top := tb_host
+host_invalid.args := +test=invalid
+host_invalid.seed := 1
+
+host_alloc.files := dv/host/host.f
+host_alloc.top := tb_host
+host_alloc.args := +test=alloc
+host_alloc.seed := 1
+
+host_wdog.files := dv/host/host.f
+host_wdog.top := tb_host
+host_wdog.args := +test=wdog
+host_wdog.seed := 1
+
+host_retry.files := dv/host/host.f
+host_retry.top := tb_host
+host_retry.args := +test=retry
+host_retry.seed := 1
+
+host_results.files := dv/host/host.f
+host_results.top := tb_host
+host_results.args := +test=results
+host_results.seed := 1
+
+host_drain.files := dv/host/host.f
+host_drain.top := tb_host
+host_drain.args := +test=drain
+host_drain.seed := 1
+
+host_abort.files := dv/host/host.f
+host_abort.top := tb_host
+host_abort.args := +test=abort
+host_abort.seed := 1
+
+host_isolate.files := dv/host/host.f
+host_isolate.top := tb_host
+host_isolate.args := +test=isolate
+host_isolate.seed := 1
+
+host_ras.files := dv/host/host.f
+host_ras.top := tb_host
+host_ras.args := +test=ras
+host_ras.seed := 1

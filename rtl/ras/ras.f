@@ -1,0 +1,1 @@
+rtl/ras/msw_ras.sv

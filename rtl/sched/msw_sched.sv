@@ -1,0 +1,598 @@
+module msw_sched
+  import msw_pkg::*;
+  import msw_sched_pkg::*;
+#(
+    parameter int NUM_CORES = 16,
+    parameter int PES_PER_CORE = 64
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  host_cfg_t           cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sched_sts_t          sts,
+           msw_desc_if.sink     desc,
+           msw_dma_job_if.sched dma,
+           msw_job_if.sched     job             [NUM_CORES],
+    output logic                slot_clear_valid,
+    output slot_t               slot_clear,
+    input  core_mask_t          isolate_request,
+    output ras_evt_t            ras
+);
+
+  localparam int CPL_SOURCES = NUM_CORES + 1;
+  localparam int HEAD_SOURCE = NUM_CORES;
+
+  // descriptor checks
+  logic     check_valid;
+  logic     check_ready;
+  job_rec_t check_rec;
+  logic     check_busy;
+
+  msw_sched_check #(
+      .PES_PER_CORE(PES_PER_CORE)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (desc.valid),
+      .in_ready    (desc.ready),
+      .in_desc     (desc.desc),
+      .in_index    (desc.index),
+      .wdog_scale  (cfg.wdog_scale),
+      .wdog_latency(cfg.wdog_latency),
+      .out_valid   (check_valid),
+      .out_ready   (check_ready),
+      .out_rec     (check_rec),
+      .busy        (check_busy)
+  );
+
+  // per-core signals
+  logic      [NUM_CORES-1:0] core_busy;
+  logic      [NUM_CORES-1:0] evt_valid_in;
+  core_evt_t [NUM_CORES-1:0] evt_in;
+  logic      [NUM_CORES-1:0] evt_valid_q;
+  core_evt_t [NUM_CORES-1:0] evt_q;
+  logic      [NUM_CORES-1:0] start_q;
+  logic      [NUM_CORES-1:0] abort_q;
+  job_ctx_t  [NUM_CORES-1:0] ctx_q;
+  logic      [NUM_CORES-1:0] owned;
+  slot_t     [NUM_CORES-1:0] owner;
+  logic      [NUM_CORES-1:0] isolated;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_port
+    assign core_busy[core] = job[core].busy;
+    assign evt_valid_in[core] = job[core].evt_valid;
+    assign evt_in[core] = job[core].evt;
+    assign job[core].start = start_q[core];
+    assign job[core].abort = abort_q[core];
+    assign job[core].ctx = ctx_q[core];
+    assign job[core].isolated = isolated[core];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) evt_valid_q <= '0;
+    else evt_valid_q <= evt_valid_in;
+  end
+
+  always_ff @(posedge clk) begin
+    evt_q <= evt_in;
+  end
+
+  // slot state
+  slot_state_e [NUM_CORES-1:0]       slot_state;
+  epoch_t      [NUM_CORES-1:0]       slot_epoch;
+  job_info_t   [NUM_CORES-1:0]       slot_info;
+  logic        [NUM_CORES-1:0]       flush_request;
+  logic        [NUM_CORES-1:0][15:0] flush_words;
+  logic        [NUM_CORES-1:0]       stop_request;
+  logic        [NUM_CORES-1:0]       abort_cores;
+  logic        [NUM_CORES-1:0]       cpl_request;
+  cpl_t        [NUM_CORES-1:0]       slot_cpl;
+  logic        [NUM_CORES-1:0]       wdog_expired;
+  logic        [NUM_CORES-1:0]       slot_dispatch;
+  logic        [NUM_CORES-1:0]       retry_taken;
+  logic        [NUM_CORES-1:0]       retry_refused;
+  logic        [NUM_CORES-1:0]       flush_grant;
+  logic        [NUM_CORES-1:0]       stop_grant;
+  logic        [NUM_CORES-1:0]       stop_done;
+  logic        [NUM_CORES-1:0]       cpl_grant;
+  logic        [NUM_CORES-1:0]       host_abort;
+  logic        [NUM_CORES-1:0]       cores_idle;
+  logic        [NUM_CORES-1:0]       slot_free;
+  logic        [NUM_CORES-1:0]       slot_retry;
+
+  // head of dispatch, a pending retry first
+  logic                              retry_any;
+  slot_t                             retry_slot;
+  logic                              first_allowed;
+  logic                              head_valid;
+  logic                              head_retry;
+  job_rec_t                          head_rec;
+  logic        [NUM_CORES-1:0]       retry_group;
+  logic        [NUM_CORES-1:0]       target_isolated;
+  logic        [NUM_CORES-1:0]       available;
+  logic                              alloc_found;
+  core_id_t                          alloc_first;
+  logic        [NUM_CORES-1:0]       alloc_group;
+  logic                              alloc_fits;
+  logic                              fetch_free;
+  logic                              dispatch;
+  epoch_t                            dispatch_epoch;
+  logic                              head_complete;
+  logic                              head_cpl_grant;
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot_flags
+    assign slot_free[slot]  = (slot_state[slot] == SLOT_FREE);
+    assign slot_retry[slot] = (slot_state[slot] == SLOT_RETRY);
+  end
+
+  assign retry_any = |slot_retry;
+
+  always_comb begin
+    retry_slot = '0;
+    for (int slot = NUM_CORES - 1; slot >= 0; slot--) begin
+      if (slot_retry[slot]) retry_slot = slot_t'(slot);
+    end
+  end
+
+  assign first_allowed = cfg.enable && !cfg.drain;
+  assign head_retry = retry_any;
+  assign head_valid = retry_any || (check_valid && first_allowed);
+
+  always_comb begin
+    head_rec = check_rec;
+    if (retry_any) begin
+      head_rec.invalid = 1'b0;
+      head_rec.info = slot_info[retry_slot];
+      head_rec.ctx = ctx_q[retry_slot];
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_retry_group
+    assign retry_group[core] = owned[core] && (owner[core] == retry_slot);
+  end
+
+  assign target_isolated = isolate_request[NUM_CORES-1:0] | cfg.ras_isolate[NUM_CORES-1:0];
+  // A core that still reports busy is never handed a new job.
+  assign available = (~owned | (retry_any ? retry_group : '0)) & ~target_isolated & ~isolated
+      & ~core_busy;
+
+  msw_sched_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_alloc (
+      .available (available),
+      .healthy   (~target_isolated),
+      .group_log2(head_rec.ctx.group_log2),
+      .found     (alloc_found),
+      .first_core(alloc_first),
+      .group_mask(alloc_group),
+      .fits      (alloc_fits)
+  );
+
+  logic fetch_valid_q;
+
+  assign fetch_free = !fetch_valid_q || dma.fetch_ready;
+  assign dispatch = head_valid && !head_rec.invalid && alloc_fits && alloc_found && fetch_free;
+  assign head_complete = !retry_any && check_valid && first_allowed && (check_rec.invalid || !alloc_fits);
+  assign check_ready = (!retry_any && first_allowed && dispatch) || head_cpl_grant;
+  assign dispatch_epoch = slot_epoch[alloc_first] + epoch_t'(head_retry);
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot_dispatch
+    assign slot_dispatch[slot] = dispatch && (alloc_first == slot_t'(slot));
+    assign retry_taken[slot]   = dispatch && head_retry && (retry_slot == slot_t'(slot));
+    assign retry_refused[slot] = retry_any && !alloc_fits && (retry_slot == slot_t'(slot));
+  end
+
+  // core ownership and context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned   <= '0;
+      owner   <= '0;
+      start_q <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (owned[core] && (cpl_grant[owner[core]] || retry_taken[owner[core]]))
+          owned[core] <= 1'b0;
+        if (dispatch && alloc_group[core]) begin
+          owned[core] <= 1'b1;
+          owner[core] <= alloc_first;
+        end
+      end
+      start_q <= dispatch ? alloc_group : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (dispatch && alloc_group[core]) begin
+          ctx_q[core] <= head_rec.ctx;
+          ctx_q[core].first_core <= alloc_first;
+          ctx_q[core].group_pos <= core_id_t'(core) - alloc_first;
+          ctx_q[core].slot <= alloc_first;
+          ctx_q[core].epoch <= dispatch_epoch;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_q <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        abort_q[core] <= owned[core] && abort_cores[owner[core]];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_idle
+    logic [NUM_CORES-1:0] member;
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : gen_member
+      assign member[core] = owned[core] && (owner[core] == slot_t'(slot));
+    end
+
+    assign cores_idle[slot] = !(|(member & core_busy));
+  end
+
+  // isolation follows its target only between jobs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      isolated <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if ((!owned[core] || slot_retry[owner[core]]) && !core_busy[core]) begin
+          isolated[core] <= target_isolated[core];
+        end
+      end
+    end
+  end
+
+  // spill count restart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_clear_valid <= 1'b0;
+      slot_clear <= '0;
+    end else begin
+      slot_clear_valid <= dispatch;
+      if (dispatch) slot_clear <= alloc_first;
+    end
+  end
+
+  // sequence fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+    end else if (dispatch) begin
+      fetch_valid_q <= 1'b1;
+    end else if (dma.fetch_ready) begin
+      fetch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      dma.fetch_slot <= alloc_first;
+      dma.fetch_epoch <= dispatch_epoch;
+      dma.fetch_group_log2 <= head_rec.ctx.group_log2;
+      dma.fetch_query_addr <= head_rec.info.query_addr;
+      dma.fetch_query_len <= head_rec.ctx.query_len;
+      dma.fetch_target_addr <= head_rec.info.target_addr;
+      dma.fetch_target_len <= head_rec.ctx.target_len;
+      dma.fetch_cigar_addr <= head_rec.info.cigar_addr;
+      dma.fetch_cigar_cap <= head_rec.info.cigar_cap;
+      dma.fetch_score_only <= head_rec.ctx.score_only;
+    end
+  end
+
+  assign dma.fetch_valid = fetch_valid_q;
+
+  // host aborts, compared one cycle after the write
+  logic        abort_tag_q;
+  logic        abort_all_q;
+  logic [31:0] abort_value_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_tag_q   <= 1'b0;
+      abort_all_q   <= 1'b0;
+      abort_value_q <= '0;
+    end else begin
+      abort_tag_q <= cfg.abort_tag_valid;
+      abort_all_q <= cfg.abort_all;
+      if (cfg.abort_tag_valid) abort_value_q <= cfg.abort_tag;
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_abort
+    assign host_abort[slot] = abort_all_q || (abort_tag_q && (slot_info[slot].tag == abort_value_q));
+  end
+
+  // DMA reports
+  logic          fail_valid_q;
+  slot_t         fail_slot_q;
+  epoch_t        fail_epoch_q;
+  logic   [ 1:0] fail_resp_q;
+  logic          flushed_valid_q;
+  slot_t         flushed_slot_q;
+  epoch_t        flushed_epoch_q;
+  logic   [ 1:0] flushed_resp_q;
+  logic   [63:0] flushed_first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid_q <= 1'b0;
+      flushed_valid_q <= 1'b0;
+    end else begin
+      fail_valid_q <= dma.fail_valid;
+      flushed_valid_q <= dma.flushed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fail_slot_q <= dma.fail_slot;
+    fail_epoch_q <= dma.fail_epoch;
+    fail_resp_q <= dma.fail_resp;
+    flushed_slot_q <= dma.flushed_slot;
+    flushed_epoch_q <= dma.flushed_epoch;
+    flushed_resp_q <= dma.flushed_resp;
+    flushed_first_q <= dma.flushed_first;
+  end
+
+  // slots
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
+    logic      [NUM_CORES-1:0] hit;
+    logic      [NUM_CORES-1:0] result_hit;
+    logic      [NUM_CORES-1:0] walk_hit;
+    logic      [NUM_CORES-1:0] error_hit;
+    core_evt_t                 result_evt;
+    core_evt_t                 walk_evt;
+    logic                      poisoned;
+    logic                      fail_hit;
+    logic                      flushed_hit;
+
+    // events of the current epoch from cores of this group
+    for (genvar core = 0; core < NUM_CORES; core++) begin : gen_hit
+      assign hit[core] = evt_valid_q[core] && owned[core] && (owner[core] == slot_t'(slot))
+          && (evt_q[core].slot == slot_t'(slot)) && (evt_q[core].epoch == slot_epoch[slot]);
+      assign result_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_RESULT);
+      assign walk_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_WALK_DONE);
+      assign error_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_ERROR);
+    end
+
+    always_comb begin
+      result_evt = '0;
+      walk_evt   = '0;
+      poisoned   = 1'b0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (result_hit[core]) result_evt = result_evt | evt_q[core];
+        if (walk_hit[core]) walk_evt = walk_evt | evt_q[core];
+        if (error_hit[core] && evt_q[core].poisoned) poisoned = 1'b1;
+      end
+    end
+
+    assign fail_hit = fail_valid_q && (fail_slot_q == slot_t'(slot))
+        && (fail_epoch_q == slot_epoch[slot]);
+    assign flushed_hit = flushed_valid_q && (flushed_slot_q == slot_t'(slot))
+        && (flushed_epoch_q == slot_epoch[slot]);
+
+    msw_sched_slot u_slot (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .dispatch           (slot_dispatch[slot]),
+        .dispatch_retry     (head_retry),
+        .dispatch_info      (head_rec.info),
+        .dispatch_mode      (head_rec.ctx.mode),
+        .dispatch_score_only(head_rec.ctx.score_only),
+        .result_valid       (|result_hit),
+        .result_evt         (result_evt),
+        .walk_valid         (|walk_hit),
+        .walk_evt           (walk_evt),
+        .error_valid        (|error_hit),
+        .error_poisoned     (poisoned),
+        .fail_valid         (fail_hit),
+        .fail_resp          (fail_resp_q),
+        .flushed_valid      (flushed_hit),
+        .flushed_resp       (flushed_resp_q),
+        .flushed_first      (flushed_first_q),
+        .host_abort         (host_abort[slot]),
+        .flush_grant        (flush_grant[slot]),
+        .stop_grant         (stop_grant[slot]),
+        .stop_done          (stop_done[slot]),
+        .cores_idle         (cores_idle[slot]),
+        .retry_taken        (retry_taken[slot]),
+        .retry_refused      (retry_refused[slot]),
+        .cpl_grant          (cpl_grant[slot]),
+        .state              (slot_state[slot]),
+        .epoch              (slot_epoch[slot]),
+        .info               (slot_info[slot]),
+        .flush_request      (flush_request[slot]),
+        .flush_words        (flush_words[slot]),
+        .stop_request       (stop_request[slot]),
+        .abort_cores        (abort_cores[slot]),
+        .cpl_request        (cpl_request[slot]),
+        .cpl                (slot_cpl[slot]),
+        .wdog_expired       (wdog_expired[slot])
+    );
+  end
+
+  // CIGAR flush requests
+  logic                 flush_valid_q;
+  logic                 flush_load;
+  logic [NUM_CORES-1:0] flush_pick;
+
+  msw_rr_arb #(
+      .N(NUM_CORES)
+  ) u_flush_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(flush_request),
+      .advance(flush_load),
+      .grant  (flush_pick)
+  );
+
+  assign flush_load  = (|flush_request) && (!flush_valid_q || dma.flush_ready);
+  assign flush_grant = flush_load ? flush_pick : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_valid_q <= 1'b0;
+    else if (flush_load) flush_valid_q <= 1'b1;
+    else if (dma.flush_ready) flush_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_load) begin
+      for (int slot = 0; slot < NUM_CORES; slot++) begin
+        if (flush_pick[slot]) begin
+          dma.flush_slot  <= slot_t'(slot);
+          dma.flush_epoch <= slot_epoch[slot];
+          dma.flush_words <= flush_words[slot];
+        end
+      end
+    end
+  end
+
+  assign dma.flush_valid = flush_valid_q;
+
+  // Stops go out one at a time. A slot whose fetch or flush request still waits
+  // in its output register is held back, so the DMA never sees a request after
+  // the stop of its slot.
+  logic                  stop_valid_q;
+  slot_t                 stop_slot_q;
+  logic  [NUM_CORES-1:0] stop_ready;
+  logic  [NUM_CORES-1:0] stop_pick;
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_stop
+    assign stop_ready[slot] = stop_request[slot]
+        && !(fetch_valid_q && (dma.fetch_slot == slot_t'(slot)))
+        && !(flush_valid_q && (dma.flush_slot == slot_t'(slot)));
+  end
+
+  assign stop_pick  = stop_ready & (~stop_ready + 1'b1);
+  assign stop_grant = stop_valid_q ? '0 : stop_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_valid_q <= 1'b0;
+      stop_slot_q  <= '0;
+    end else if (!stop_valid_q) begin
+      if (|stop_pick) begin
+        stop_valid_q <= 1'b1;
+        for (int slot = 0; slot < NUM_CORES; slot++) begin
+          if (stop_pick[slot]) stop_slot_q <= slot_t'(slot);
+        end
+      end
+    end else if (dma.stop_done) begin
+      stop_valid_q <= 1'b0;
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_stop_done
+    assign stop_done[slot] = stop_valid_q && dma.stop_done && (stop_slot_q == slot_t'(slot));
+  end
+
+  assign dma.stop_valid = stop_valid_q;
+  assign dma.stop_slot  = stop_slot_q;
+
+  // completion entries
+  logic                   cpl_valid_q;
+  logic                   cpl_load;
+  logic [CPL_SOURCES-1:0] cpl_sources;
+  logic [CPL_SOURCES-1:0] cpl_pick;
+  cpl_t                   head_cpl;
+  cpl_t                   cpl_next;
+
+  assign cpl_sources = {head_complete, cpl_request};
+
+  msw_rr_arb #(
+      .N(CPL_SOURCES)
+  ) u_cpl_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(cpl_sources),
+      .advance(cpl_load),
+      .grant  (cpl_pick)
+  );
+
+  assign cpl_load = (|cpl_sources) && (!cpl_valid_q || dma.cpl_ready);
+  assign cpl_grant = cpl_load ? cpl_pick[NUM_CORES-1:0] : '0;
+  assign head_cpl_grant = cpl_load && cpl_pick[HEAD_SOURCE];
+
+  always_comb begin
+    head_cpl = '0;
+    head_cpl.tag = check_rec.info.tag;
+    head_cpl.status = check_rec.invalid ? STATUS_INVALID : STATUS_NO_CORES;
+    head_cpl.score_only = check_rec.ctx.score_only;
+    head_cpl.desc_index = check_rec.info.desc_index;
+  end
+
+  always_comb begin
+    cpl_next = cpl_pick[HEAD_SOURCE] ? head_cpl : '0;
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      if (cpl_pick[slot]) cpl_next = cpl_next | slot_cpl[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cpl_valid_q <= 1'b0;
+    else if (cpl_load) cpl_valid_q <= 1'b1;
+    else if (dma.cpl_ready) cpl_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_load) dma.cpl <= cpl_next;
+  end
+
+  assign dma.cpl_valid = cpl_valid_q;
+
+  // watchdog reports to the RAS log
+  logic [NUM_CORES-1:0] wdog_pending;
+  logic [NUM_CORES-1:0] wdog_pick;
+
+  assign wdog_pick = wdog_pending & (~wdog_pending + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wdog_pending <= '0;
+      ras <= '0;
+    end else begin
+      wdog_pending <= (wdog_pending & ~wdog_pick) | wdog_expired;
+      ras <= '0;
+      for (int slot = 0; slot < NUM_CORES; slot++) begin
+        if (wdog_pick[slot]) begin
+          ras.valid  <= 1'b1;
+          ras.kind   <= RAS_WATCHDOG;
+          ras.source <= RAS_SRC_SCHED;
+          ras.core   <= core_id_t'(slot);
+          ras.info   <= slot_info[slot].tag[15:0];
+        end
+      end
+    end
+  end
+
+  // status
+  logic drained;
+  logic drain_reported;
+
+  assign drained = (&slot_free) && !cpl_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reported <= 1'b0;
+      sts <= '0;
+    end else begin
+      if (!cfg.drain) drain_reported <= 1'b0;
+      else if (drained) drain_reported <= 1'b1;
+      sts.idle <= drained && !check_busy && !desc.valid;
+      sts.draining <= cfg.drain && !drained;
+      sts.drain_done <= cfg.drain && drained && !drain_reported;
+      sts.job_running <= !(&slot_free);
+      sts.job_completed <= cpl_valid_q && dma.cpl_ready;
+      sts.isolated <= core_mask_t'(isolated);
+    end
+  end
+
+endmodule

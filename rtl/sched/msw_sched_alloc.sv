@@ -1,0 +1,66 @@
+module msw_sched_alloc
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16
+) (
+    input  logic     [NUM_CORES-1:0] available,
+    input  logic     [NUM_CORES-1:0] healthy,
+    input  logic     [          2:0] group_log2,
+    output logic                     found,
+    output core_id_t                 first_core,
+    output logic     [NUM_CORES-1:0] group_mask,
+    output logic                     fits
+);
+
+  localparam int SIZES = MAX_GROUP_LOG2 + 1;
+
+  logic [SIZES-1:0][NUM_CORES-1:0] free_start;
+  logic [SIZES-1:0]                healthy_run;
+
+  // windows of 2^g cores that stay inside the ring order, no wrap
+  for (genvar size = 0; size < SIZES; size++) begin : gen_size
+    localparam int GROUP = 1 << size;
+
+    logic [NUM_CORES-1:0] healthy_start;
+
+    for (genvar start = 0; start < NUM_CORES; start++) begin : gen_start
+      if (start + GROUP <= NUM_CORES) begin : gen_window
+        assign free_start[size][start] = &available[start+:GROUP];
+        assign healthy_start[start] = &healthy[start+:GROUP];
+      end else begin : gen_outside
+        assign free_start[size][start] = 1'b0;
+        assign healthy_start[start] = 1'b0;
+      end
+    end
+
+    assign healthy_run[size] = |healthy_start;
+  end
+
+  logic [NUM_CORES-1:0] starts;
+  logic [NUM_CORES-1:0] first_onehot;
+  logic [          4:0] group_size;
+
+  assign starts = (group_log2 <= 3'(MAX_GROUP_LOG2)) ? free_start[group_log2] : '0;
+  assign fits = (group_log2 <= 3'(MAX_GROUP_LOG2)) && healthy_run[group_log2];
+  assign found = |starts;
+  assign first_onehot = starts & (~starts + 1'b1);
+  assign group_size = 5'd1 << group_log2;
+
+  always_comb begin
+    first_core = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (first_onehot[core]) first_core = core_id_t'(core);
+    end
+  end
+
+  // cores from the first one up to the group size
+  always_comb begin
+    group_mask = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if ((core >= 32'(first_core)) && (core < 32'(first_core) + 32'(group_size))) begin
+        group_mask[core] = found;
+      end
+    end
+  end
+
+endmodule

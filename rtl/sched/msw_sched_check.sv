@@ -1,0 +1,207 @@
+module msw_sched_check
+  import msw_pkg::*;
+  import msw_sched_pkg::*;
+#(
+    parameter int PES_PER_CORE = 64
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            in_valid,
+    output logic            in_ready,
+    input  desc_t           in_desc,
+    input  logic     [15:0] in_index,
+    input  logic     [ 2:0] wdog_scale,
+    input  logic     [15:0] wdog_latency,
+    output logic            out_valid,
+    input  logic            out_ready,
+    output job_rec_t        out_rec,
+    output logic            busy
+);
+
+  localparam int PES_LOG2 = $clog2(PES_PER_CORE);
+  localparam int SIGNED_W = 19;
+  localparam int PRODUCT_PT_W = PASS_W + PERIOD_W;
+  localparam int PRODUCT_PL_W = PASS_W + 1 + 16;
+  localparam int SUM_BASE_W = PRODUCT_PT_W + 1;
+  localparam int SHIFTED_W = SUM_BASE_W + 7;
+
+  typedef logic signed [SIGNED_W-1:0] wide_t;
+
+  // The stages move together, so a stall at the head holds the whole pipeline.
+  logic advance;
+
+  assign advance  = !out_valid || out_ready;
+  assign in_ready = rst_n && advance;
+
+  // stage 1: capture
+  logic         valid_1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t        desc_1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [15:0] index_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_1 <= 1'b0;
+    else if (advance) valid_1 <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && in_valid) begin
+      desc_1  <= in_desc;
+      index_1 <= in_index;
+    end
+  end
+
+  // stage 2: rules, passes and period
+  logic  [         2:0] group_log2_1;
+  logic  [         4:0] size_log2_1;
+  logic  [  QLEN_W-1:0] query_last_1;
+  logic  [        11:0] cores_n_1;
+  logic  [        11:0] period_min_1;
+  logic  [PERIOD_W-1:0] period_1;
+  wide_t                query_1;
+  wide_t                target_1;
+  wide_t                band_lo_1;
+  wide_t                width_1;
+  wide_t                global_diag_1;
+  wide_t                semi_first_1;
+  wide_t                local_last_1;
+  logic                 global_bad_1;
+  logic                 semi_bad_1;
+  logic                 local_bad_1;
+  logic                 shape_bad_1;
+  logic                 range_bad_1;
+
+  assign group_log2_1 = (desc_1.group_log2 > 3'(MAX_GROUP_LOG2)) ? 3'(MAX_GROUP_LOG2) : desc_1.group_log2;
+  assign size_log2_1 = 5'(group_log2_1) + 5'(PES_LOG2);
+  assign query_last_1 = desc_1.query_len - 1'b1;
+  assign cores_n_1 = 12'd1 << size_log2_1;
+  assign period_min_1 = (cores_n_1 << 1) + (12'd8 << group_log2_1) + 12'd40;
+  assign period_1 = (12'(desc_1.band_width) > period_min_1) ? 12'(desc_1.band_width) : period_min_1;
+
+  assign query_1 = wide_t'({1'b0, desc_1.query_len});
+  assign target_1 = wide_t'({1'b0, desc_1.target_len});
+  assign band_lo_1 = wide_t'(desc_1.band_lo);
+  assign width_1 = wide_t'({1'b0, desc_1.band_width});
+
+  // band reach of the end cell, of row Nq-1 and of the whole matrix
+  assign global_diag_1 = target_1 - query_1 - band_lo_1;
+  assign semi_first_1 = query_1 - wide_t'(1) + band_lo_1;
+  assign local_last_1 = query_1 + band_lo_1 + width_1 - wide_t'(2);
+
+  assign global_bad_1 = (global_diag_1 < 0) || (global_diag_1 >= width_1);
+  assign semi_bad_1 = (semi_first_1 >= target_1) || (semi_first_1 + width_1 <= 0);
+  assign local_bad_1 = (band_lo_1 >= target_1) || (local_last_1 < 0);
+
+  always_comb begin
+    case (desc_1.mode)
+      MODE_GLOBAL: shape_bad_1 = global_bad_1;
+      MODE_SEMI: shape_bad_1 = semi_bad_1;
+      default: shape_bad_1 = local_bad_1;
+    endcase
+  end
+
+  assign range_bad_1 = (desc_1.mode == MODE_INVALID)
+      || (desc_1.query_len == '0) || (desc_1.query_len > QLEN_W'(MAX_QUERY_LEN))
+      || (desc_1.target_len == '0) || (desc_1.target_len > TLEN_W'(MAX_TARGET_LEN))
+      || (desc_1.band_width == '0) || (desc_1.band_width > 16'(MAX_BAND_WIDTH))
+      || (desc_1.group_log2 > 3'(MAX_GROUP_LOG2))
+      || (!desc_1.score_only && (desc_1.cigar_addr[1:0] != 2'b00));
+
+  logic     valid_2;
+  job_rec_t rec_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_2 <= 1'b0;
+    else if (advance) valid_2 <= valid_1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_1) begin
+      rec_2 <= '0;
+      rec_2.invalid <= range_bad_1 || shape_bad_1;
+      rec_2.info.tag <= desc_1.tag;
+      rec_2.info.desc_index <= index_1;
+      rec_2.info.query_addr <= desc_1.query_addr;
+      rec_2.info.target_addr <= desc_1.target_addr;
+      rec_2.info.cigar_addr <= desc_1.cigar_addr;
+      rec_2.info.cigar_end <= desc_1.cigar_addr + {46'd0, desc_1.cigar_cap, 2'b00};
+      rec_2.info.cigar_cap <= desc_1.cigar_cap;
+      rec_2.ctx.mode <= desc_1.mode;
+      rec_2.ctx.score_only <= desc_1.score_only;
+      rec_2.ctx.gap_open <= desc_1.gap_open;
+      rec_2.ctx.gap_extend <= desc_1.gap_extend;
+      rec_2.ctx.gap_open_extend <= {1'b0, desc_1.gap_open} + {1'b0, desc_1.gap_extend};
+      rec_2.ctx.matrix <= desc_1.matrix;
+      rec_2.ctx.band_lo <= desc_1.band_lo;
+      rec_2.ctx.band_width <= BAND_W_W'(desc_1.band_width);
+      rec_2.ctx.query_len <= desc_1.query_len;
+      rec_2.ctx.target_len <= desc_1.target_len;
+      rec_2.ctx.group_log2 <= desc_1.group_log2;
+      rec_2.ctx.period <= period_1;
+      rec_2.ctx.passes <= PASS_W'(query_last_1 >> size_log2_1) + 1'b1;
+    end
+  end
+
+  // stage 3: products
+  logic                        valid_3;
+  job_rec_t                    rec_3;
+  logic     [PRODUCT_PT_W-1:0] pass_time_3;
+  logic     [PRODUCT_PL_W-1:0] round_trips_3;
+  logic     [            16:0] lengths_3;
+  logic     [             2:0] scale_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_3 <= 1'b0;
+    else if (advance) valid_3 <= valid_2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_2) begin
+      rec_3 <= rec_2;
+      pass_time_3 <= rec_2.ctx.passes * rec_2.ctx.period;
+      round_trips_3 <= PRODUCT_PL_W'(PASS_W'(8) + rec_2.ctx.passes) * PRODUCT_PL_W'(wdog_latency);
+      lengths_3 <= {1'b0, rec_2.ctx.query_len} + {1'b0, rec_2.ctx.target_len};
+      scale_3 <= wdog_scale;
+    end
+  end
+
+  // stage 4: scaled compute time
+  logic                        valid_4;
+  job_rec_t                    rec_4;
+  logic     [   SHIFTED_W-1:0] compute_4;
+  logic     [PRODUCT_PL_W-1:0] round_trips_4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_4 <= 1'b0;
+    else if (advance) valid_4 <= valid_3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_3) begin
+      rec_4 <= rec_3;
+      compute_4 <= SHIFTED_W'(SUM_BASE_W'(pass_time_3) + SUM_BASE_W'(lengths_3)) << scale_3;
+      round_trips_4 <= round_trips_3;
+    end
+  end
+
+  // stage 5: limit, saturated to 32 bits
+  logic [SHIFTED_W+1:0] limit_4;
+
+  assign limit_4 = (SHIFTED_W + 2)'(compute_4) + (SHIFTED_W + 2)'(round_trips_4);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_valid <= 1'b0;
+    else if (advance) out_valid <= valid_4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_4) begin
+      out_rec <= rec_4;
+      out_rec.info.limit <= (limit_4 > (SHIFTED_W + 2)'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : 32'(limit_4);
+    end
+  end
+
+  assign busy = valid_1 || valid_2 || valid_3 || valid_4 || out_valid;
+
+endmodule

@@ -1,0 +1,36 @@
+package msw_sched_pkg;
+  import msw_pkg::*;
+
+  // what a slot keeps of its job for the completion and a retry
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [15:0] desc_index;
+    logic [63:0] query_addr;
+    logic [63:0] target_addr;
+    logic [63:0] cigar_addr;
+    logic [63:0] cigar_end;
+    logic [15:0] cigar_cap;
+    logic [31:0] limit;
+  } job_info_t;
+
+  // a checked descriptor waiting at the head of dispatch
+  typedef struct packed {
+    logic      invalid;
+    job_info_t info;
+    job_ctx_t  ctx;
+  } job_rec_t;
+
+  typedef enum logic [3:0] {
+    SLOT_FREE     = 4'd0,
+    SLOT_RUN      = 4'd1,
+    SLOT_WALK     = 4'd2,
+    SLOT_FLUSH    = 4'd3,
+    SLOT_FLUSHED  = 4'd4,
+    SLOT_COMPLETE = 4'd5,
+    SLOT_STOP     = 4'd6,
+    SLOT_STOPPING = 4'd7,
+    SLOT_QUIESCE  = 4'd8,
+    SLOT_RETRY    = 4'd9
+  } slot_state_e;
+
+endpackage
