@@ -77,7 +77,7 @@ elab: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 	  grep -E "^(Warning|ERROR)" $(LINT_DIR)/elab_$(t)_$(b).log || true; ))) \
 	[ $$failed = 0 ] && echo "elab passed" || { echo "elab failed"; exit 1; }
 
-# tests, each in its own folder; a folder links the source trees so that list paths resolve
+# tests, each in its own folder, which links the repository's top entries so that list paths resolve
 TEST_RESULTS := $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result)
 
 test:
@@ -87,7 +87,7 @@ test:
 
 $(TEST_DIR)/%/result: FORCE
 	@mkdir -p $(@D)
-	@for d in rtl dv sw; do [ -e $$d ] && ln -sfn ../../../$$d $(@D)/$$d; done; true
+	@for d in *; do [ $$d = $(BUILD_DIR) ] || ln -sfn ../../../$$d $(@D)/$$d; done
 	@echo "run $*"
 	@cd $(@D) && { $(call sim_cmd,$($*.files),$($*.top),$(or $($*.seed),1),$($*.args)) > sim.log 2>&1; \
 	  echo $$? > exit_code; }

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Flattens file lists (nested -f lines included) into one list with each file once.
+# usage: scripts/filelist.sh LIST.f.. (nested -f lists are expanded, each file is kept once)
 set -euo pipefail
 
 expand() {

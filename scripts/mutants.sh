@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# scripts/mutants.sh TABLE UNITS WAIVERS
-# Runs each mutant of an enabled unit in its own copy of the repository.
+# usage: scripts/mutants.sh TABLE UNITS WAIVERS
 set -euo pipefail
 
 table=$1

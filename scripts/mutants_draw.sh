@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# scripts/mutants_draw.sh UNITS [COUNT] > TABLE
-# Draws COUNT mutants (half in control logic) over the RTL of the listed units.
+# usage: scripts/mutants_draw.sh UNITS [COUNT] > TABLE
 # A unit line reads "unit [test]". Without a test, each file takes the unit's test whose
 # name shares a word with the file name, else the unit's first test.
 set -euo pipefail

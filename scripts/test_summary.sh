@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prints one verdict per test and the totals, and fails on an unexpected failure or an empty run.
+# usage: scripts/test_summary.sh TEST_DIR "TESTS" "KNOWN_ISSUES"
 set -euo pipefail
 
 test_dir=$1
