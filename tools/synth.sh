@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# tools/synth.sh TOP "NAME=VALUE .." FILE_LIST OUTPUT_DIR
+# usage: tools/synth.sh TOP "NAME=VALUE .." FILE_LIST OUTPUT_DIR
 set -euo pipefail
 
 top=$1
