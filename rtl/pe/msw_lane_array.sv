@@ -103,7 +103,7 @@ module msw_lane_array
         .up_col         ((k == 0) ? head_col : pe_col[(k+PES-1)%PES]),
         .up_token       ((k == 0) ? head_token : pe_token[(k+PES-1)%PES]),
         .edge_h         ((k == 0) ? head_edge_h : SCORE_NEG_INF),
-        .load_shadow    (load_valid && !load_active && (load_index == INDEX_W'(k))),
+        .load_shadow    (load_valid && !load_active && pe_free[k] && (load_index == INDEX_W'(k))),
         .load_active    (load_valid && load_active && (load_index == INDEX_W'(k))),
         .load_data      (load_data),
         .shadow_free    (pe_free[k]),

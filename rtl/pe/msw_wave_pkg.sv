@@ -57,7 +57,7 @@ package msw_wave_pkg;
 
   // reduction flit payload
   typedef struct packed {
-    logic [FLIT_PAYLOAD_W-1-SCORE_W-QLEN_W-TLEN_W-3-1:0] reserved;
+    logic [FLIT_PAYLOAD_W-SCORE_W-QLEN_W-TLEN_W-3-1:0] reserved;
     logic poisoned;
     logic tb_overflow;
     logic found;
@@ -82,6 +82,21 @@ package msw_wave_pkg;
     if (sum[SCORE_W] != sum[SCORE_W-1]) return sum[SCORE_W] ? SCORE_FLOOR : SCORE_CEIL;
     if (sum[SCORE_W-1:0] == SCORE_NEG_INF) return SCORE_FLOOR;
     return sum[SCORE_W-1:0];
+  endfunction
+
+  function automatic wave_col_t wave_column(input col_t j, input tlen_t target_len,
+                                            input base_t base);
+    wave_col_t col;
+    col.valid  = (j >= 0) && (j < $signed({1'b0, target_len}));
+    col.zero   = (j == 0);
+    col.minus1 = (j == -1);
+    col.last   = (j == $signed({1'b0, target_len}) - 1);
+    col.base   = col.valid ? base : BASE_N;
+    return col;
+  endfunction
+
+  function automatic base_t wave_nibble(input sbuf_data_t word, input logic [5:0] index);
+    return nibble_to_base(word[index*NIBBLE_W+:NIBBLE_W]);
   endfunction
 
 endpackage

@@ -1,4 +1,14 @@
 rtl/pkg/msw_pkg.sv
+rtl/if/msw_sbuf_rd_if.sv
+rtl/if/msw_sbuf_wr_if.sv
+rtl/if/msw_flit_stream_if.sv
+rtl/if/msw_ptr_if.sv
+rtl/common/msw_fifo.sv
 rtl/pe/msw_wave_pkg.sv
 rtl/pe/msw_pe.sv
 rtl/pe/msw_lane_array.sv
+rtl/pe/msw_row_source.sv
+rtl/pe/msw_row_sink.sv
+rtl/pe/msw_pass_load.sv
+rtl/pe/msw_best_reduce.sv
+rtl/pe/msw_pass_ctrl.sv

@@ -1,0 +1,468 @@
+module tb_lane_core;
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+  import msw_ref_pkg::*;
+
+  localparam int NUM_CORES = 4;
+  localparam int PES = 16;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = !clk;
+
+  logic                               start;
+  logic                               abort;
+  job_ctx_t                           ctx          [NUM_CORES];
+  logic                               busy         [NUM_CORES];
+  logic                               evt_valid    [NUM_CORES];
+  core_evt_t                          evt          [NUM_CORES];
+  logic                               target_ready;
+  logic         [               15:0] query_ready;
+  logic         [               15:0] query_taken  [NUM_CORES];
+  spill_count_t                       spill_commit;
+  logic                               walk_valid   [NUM_CORES];
+  walk_start_t                        walk_start   [NUM_CORES];
+  logic         [PERF_PE_COUNT_W-1:0] perf_cells   [NUM_CORES];
+  logic         [PERF_PE_COUNT_W-1:0] perf_active  [NUM_CORES];
+
+  msw_sbuf_rd_if sbuf_rd[NUM_CORES] ();
+  msw_sbuf_wr_if sbuf_wr[NUM_CORES] ();
+  msw_flit_stream_if cw_tx[NUM_CORES] ();
+  msw_flit_stream_if cw_rx[NUM_CORES] ();
+  msw_ptr_if #(.PES(PES)) ptr[NUM_CORES] ();
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    msw_pass_ctrl #(
+        .NUM_CORES(NUM_CORES),
+        .PES      (PES)
+    ) u_pass (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (start),
+        .abort           (abort),
+        .ctx             (ctx[c]),
+        .core_id         (core_id_t'(c)),
+        .busy            (busy[c]),
+        .evt_valid       (evt_valid[c]),
+        .evt             (evt[c]),
+        .target_ready    (target_ready),
+        .query_ready     (query_ready),
+        .query_taken     (query_taken[c]),
+        .sbuf_rd         (sbuf_rd[c]),
+        .sbuf_wr         (sbuf_wr[c]),
+        .spill_commit    (spill_commit),
+        .cw_tx           (cw_tx[c]),
+        .cw_rx           (cw_rx[c]),
+        .ptr             (ptr[c]),
+        .tb_overflow     (1'b0),
+        .walk_start_valid(walk_valid[c]),
+        .walk_start      (walk_start[c]),
+        .perf_cells      (perf_cells[c]),
+        .perf_active     (perf_active[c])
+    );
+  end
+
+  // shared buffer model: in-order reads and writes per client, random latency
+  sbuf_data_t memory                [int];
+  int         read_latency_max = 12;
+  int         busy_permille = 200;
+
+  function automatic sbuf_data_t read_word(input int address);
+    if (memory.exists(address)) return memory[address];
+    return '0;
+  endfunction
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
+    int          read_address [$];
+    longint      read_time    [$];
+    int          write_address[$];
+    sbuf_data_t  write_data   [$];
+    sbuf_lanes_t write_lanes  [$];
+    logic        write_spill  [$];
+    longint      write_time   [$];
+    longint      now = 0;
+
+    assign sbuf_rd[c].rsp_poison = '0;
+
+    always @(posedge clk) begin
+      now++;
+      if (sbuf_rd[c].req_valid && sbuf_rd[c].req_ready) begin
+        read_address.push_back(sbuf_rd[c].req_addr);
+        read_time.push_back(now + $urandom_range(2, read_latency_max));
+      end
+      if (sbuf_rd[c].rsp_valid && sbuf_rd[c].rsp_ready) begin
+        void'(read_address.pop_front());
+        void'(read_time.pop_front());
+      end
+      if (sbuf_wr[c].req_valid && sbuf_wr[c].req_ready) begin
+        write_address.push_back(sbuf_wr[c].req_addr);
+        write_data.push_back(sbuf_wr[c].req_data);
+        write_lanes.push_back(sbuf_wr[c].req_lanes);
+        write_spill.push_back(sbuf_wr[c].req_spill);
+        write_time.push_back(now + $urandom_range(2, 10));
+      end
+      if (write_time.size() > 0 && write_time[0] <= now) begin
+        sbuf_data_t word;
+        word = read_word(write_address[0]);
+        for (int lane = 0; lane < SBUF_LANES; lane++) begin
+          if (write_lanes[0][lane]) word[lane*32+:32] = write_data[0][lane*32+:32];
+          if (write_lanes[0][lane] && write_spill[0]) spill_commit <= spill_commit + 1'b1;
+        end
+        if (write_spill[0]) spill_commit <= spill_commit + 16'($countones(write_lanes[0]));
+        memory[write_address[0]] = word;
+        void'(write_address.pop_front());
+        void'(write_data.pop_front());
+        void'(write_lanes.pop_front());
+        void'(write_spill.pop_front());
+        void'(write_time.pop_front());
+      end
+    end
+
+    always @(negedge clk) begin
+      sbuf_rd[c].req_ready <= rst_n && ($urandom_range(0, 999) >= busy_permille);
+      sbuf_wr[c].req_ready <= rst_n && ($urandom_range(0, 999) >= busy_permille);
+      sbuf_wr[c].ack <= 1'b0;
+      if (read_time.size() > 0 && read_time[0] <= now) begin
+        sbuf_rd[c].rsp_valid <= 1'b1;
+        sbuf_rd[c].rsp_data  <= read_word(read_address[0]);
+      end else begin
+        sbuf_rd[c].rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // clockwise ring model, in order per link
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_link
+    flit_hdr_t                      link_hdr    [$];
+    logic      [FLIT_PAYLOAD_W-1:0] link_payload[$];
+    longint                         link_time   [$];
+    longint                         now = 0;
+    localparam int SOURCE = (c + NUM_CORES - 1) % NUM_CORES;
+
+    assign cw_tx[SOURCE].ready = rst_n && (link_hdr.size() < 6);
+
+    always @(posedge clk) begin
+      now++;
+      if (cw_tx[SOURCE].valid && cw_tx[SOURCE].ready) begin
+        link_hdr.push_back(cw_tx[SOURCE].hdr);
+        link_payload.push_back(cw_tx[SOURCE].payload);
+        link_time.push_back(now + $urandom_range(2, HOP_LATENCY_MAX - 2));
+      end
+      if (cw_rx[c].valid && cw_rx[c].ready) begin
+        void'(link_hdr.pop_front());
+        void'(link_payload.pop_front());
+        void'(link_time.pop_front());
+      end
+    end
+
+    always @(negedge clk) begin
+      if (link_time.size() > 0 && link_time[0] <= now) begin
+        cw_rx[c].valid   <= 1'b1;
+        cw_rx[c].hdr     <= link_hdr[0];
+        cw_rx[c].payload <= link_payload[0];
+      end else begin
+        cw_rx[c].valid <= 1'b0;
+      end
+    end
+  end
+
+  // job under test
+  ref_job_t    job;
+  ref_dp_t     dp;
+  ref_result_t expect_result;
+  int          group;
+  int          group_rows;
+  int          period;
+  int          passes;
+  int          width;
+  int          errors;
+  int          total_errors;
+  int          jobs;
+  longint      cells_seen;
+  int          slices_written;
+  logic        result_seen;
+  logic        walk_seen;
+  epoch_t      epoch;
+
+  task automatic fail(input string why);
+    errors++;
+    if (errors <= 10) $display("core: %s", why);
+  endtask
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_check
+    always @(negedge clk) begin
+      if (rst_n && ptr[c].valid && c < group)
+        check_pointers(c, ptr[c].step, ptr[c].word, ptr[c].mask);
+      if (rst_n && evt_valid[c] && c < group) check_event(c, evt[c]);
+      if (rst_n && walk_valid[c] && c < group) check_walk(c, walk_start[c]);
+    end
+  end
+
+  task automatic check_pointers(input int core, input int step, input logic [PES*PTR_W-1:0] word,
+                                input logic [PES-1:0] mask);
+    int pass;
+    int m;
+    int i;
+    int index;
+    for (int k = 0; k < PES; k++) begin
+      pass = -1;
+      m = 0;
+      for (int p = 0; p < passes; p++) begin
+        if (step - p * period - 2 * k >= 0 && step - p * period - 2 * k < width) begin
+          pass = p;
+          m = step - p * period - 2 * k;
+        end
+      end
+      i = pass * group_rows + core * PES + k;
+      if (pass < 0 || i >= job.query.size()) begin
+        if (mask[k])
+          fail($sformatf("core %0d step %0d PE %0d: mask outside the rows", core, step, k));
+        continue;
+      end
+      index = i * width + m;
+      if (mask[k] !== dp.computed[index]) begin
+        fail($sformatf(
+             "core %0d step %0d cell (%0d,%0d): mask %0b expected %0b",
+             core,
+             step,
+             i,
+             m,
+             mask[k],
+             dp.computed[index]
+             ));
+      end else if (mask[k]) begin
+        cells_seen++;
+        if (word[k*PTR_W+:PTR_W] !== dp.ptr[index][3:0]) begin
+          fail($sformatf(
+               "core %0d step %0d cell (%0d,%0d): pointer %h expected %h",
+               core,
+               step,
+               i,
+               m,
+               word[k*PTR_W+:PTR_W],
+               dp.ptr[index]
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_event(input int core, input core_evt_t event_seen);
+    if (event_seen.kind != CORE_EVT_RESULT) begin
+      fail($sformatf("core %0d: event kind %0d", core, event_seen.kind));
+      return;
+    end
+    if (core != group - 1) fail($sformatf("result from core %0d", core));
+    result_seen = 1;
+    if (int'($signed(
+            event_seen.score
+        )) != expect_result.score || int'(event_seen.query_end) != expect_result.query_end ||
+            int'(event_seen.target_end) != expect_result.target_end) begin
+      fail($sformatf(
+           "result %0d ends (%0d,%0d) expected %0d ends (%0d,%0d)",
+           $signed(
+               event_seen.score
+           ),
+           event_seen.query_end,
+           event_seen.target_end,
+           expect_result.score,
+           expect_result.query_end,
+           expect_result.target_end
+           ));
+    end
+  endtask
+
+  task automatic check_walk(input int core, input walk_start_t walk);
+    walk_seen = 1;
+    if (expect_result.empty || int'(walk.end_row) != expect_result.end_row ||
+        int'(walk.end_col) != expect_result.end_col || walk.epoch != epoch) begin
+      fail($sformatf(
+           "walk start at (%0d,%0d) expected (%0d,%0d) empty %0b",
+           walk.end_row,
+           walk.end_col,
+           expect_result.end_row,
+           expect_result.end_col,
+           expect_result.empty
+           ));
+    end
+  endtask
+
+  // target window and query slices, as the DMA would place them
+  task automatic write_nibble(input int address, input int nibble, input int code);
+    sbuf_data_t word;
+    word = read_word(address);
+    word[nibble*4+:4] = 4'(code);
+    memory[address] = word;
+  endtask
+
+  task automatic write_slice(input int slice);
+    for (int r = 0; r < group_rows; r++) begin
+      int i;
+      i = slice * group_rows + r;
+      write_nibble(REGION_QUERY + REGION_QUERY_SLICE_WORDS * (slice % 2) + r / 64, r % 64,
+                   (i < job.query.size()) ? job.query[i] : 4);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && busy[0] && slices_written < passes) begin
+      int taken;
+      taken = 1 << 30;
+      for (int c = 0; c < group; c++) if (int'(query_taken[c]) < taken) taken = query_taken[c];
+      if (taken >= slices_written - 1 && $urandom_range(0, 3) == 0) begin
+        write_slice(slices_written);
+        slices_written++;
+        query_ready <= 16'(slices_written);
+      end
+    end
+  end
+
+  task automatic run_job(input ref_job_t new_job, input int group_log2, input string name);
+    int guard;
+    job = new_job;
+    group = 1 << group_log2;
+    group_rows = group * PES;
+    width = job.band_width;
+    period = ref_max(width, 2 * group_rows + wrap_margin(group_log2));
+    passes = (job.query.size() + group_rows - 1) / group_rows;
+    ref_fill(job, dp);
+    ref_best(job, dp, expect_result);
+    errors = 0;
+    cells_seen = 0;
+    result_seen = 0;
+    walk_seen = 0;
+    epoch = epoch + 1'b1;
+
+    memory.delete();
+    foreach (job.target[j]) write_nibble(REGION_TARGET + j / 64, j % 64, job.target[j]);
+    slices_written = 0;
+    query_ready = '0;
+    spill_commit = '0;
+    target_ready = 1;
+
+    for (int c = 0; c < NUM_CORES; c++) begin
+      ctx[c] = '0;
+      ctx[c].mode = mode_e'(job.mode);
+      ctx[c].gap_open = penalty_t'(job.gap_open);
+      ctx[c].gap_extend = penalty_t'(job.gap_extend);
+      ctx[c].gap_open_extend = penalty_sum_t'(job.gap_open + job.gap_extend);
+      for (int k = 0; k < 25; k++) ctx[c].matrix[k] = subst_t'(job.matrix[k]);
+      ctx[c].band_lo = band_lo_t'(job.band_lo);
+      ctx[c].band_width = band_width_t'(width);
+      ctx[c].query_len = qlen_t'(job.query.size());
+      ctx[c].target_len = tlen_t'(job.target.size());
+      ctx[c].group_log2 = 3'(group_log2);
+      ctx[c].group_pos = core_id_t'(c);
+      ctx[c].epoch = epoch;
+      ctx[c].period = period_t'(period);
+      ctx[c].passes = pass_t'(passes);
+    end
+    @(negedge clk);
+    start = 1;
+    @(negedge clk);
+    start = 0;
+    guard = 0;
+    while (!(result_seen && !busy[group-1])) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 40 * passes * period + 20000) begin
+        fail("no result");
+        break;
+      end
+    end
+    repeat (5) @(negedge clk);
+    if (!expect_result.empty && !walk_seen) fail("no walk start");
+    if (cells_seen != ref_computed_cells(job)) begin
+      fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, ref_computed_cells(job)));
+    end
+    for (int c = 0; c < group; c++) if (busy[c]) fail($sformatf("core %0d still busy", c));
+    if (errors != 0) $display("core: job %s failed (%0d errors)", name, errors);
+    if ($test$plusargs("verbose"))
+      $display(
+          "core: job %s mode %0d rows %0d band %0d/%0d, %0d cells, %0t",
+          name,
+          job.mode,
+          job.query.size(),
+          job.band_lo,
+          width,
+          cells_seen,
+          $time
+      );
+    total_errors += errors;
+    jobs++;
+  endtask
+
+  function automatic ref_job_t make_job(input int mode, input int query_len, input int target_len,
+                                        input int band_lo, input int band_width);
+    ref_job_t new_job;
+    new_job.mode = mode;
+    new_job.gap_open = $urandom_range(0, 12);
+    new_job.gap_extend = $urandom_range(0, 4);
+    for (int q = 0; q < 5; q++) begin
+      for (int t = 0; t < 5; t++) begin
+        new_job.matrix[q*5+t] = (q == 4 || t == 4) ?
+            -1 : ((q == t) ? $urandom_range(1, 6) : -$urandom_range(1, 8));
+      end
+    end
+    new_job.band_lo = band_lo;
+    new_job.band_width = band_width;
+    ref_random_pair(query_len, target_len, 80, 30, new_job.query, new_job.target);
+    return new_job;
+  endfunction
+
+  task automatic random_jobs(input int count, input int group_log2);
+    ref_job_t new_job;
+    int query_len;
+    int target_len;
+    int band_width;
+    int band_lo;
+    for (int n = 0; n < count; n++) begin
+      query_len  = $urandom_range(1, 4 * PES * (1 << group_log2));
+      target_len = query_len + $urandom_range(0, 40) - 20;
+      if (target_len < 1) target_len = 1;
+      band_width = $urandom_range(2, 200);
+      band_lo = (target_len - query_len) - int'($urandom_range(0, band_width - 1));
+      if ($urandom_range(0, 3) == 0) band_lo = -int'($urandom_range(0, 300));
+      new_job = make_job(n % 3, query_len, target_len, band_lo, band_width);
+      if (!ref_valid(new_job, NUM_CORES, group_log2)) begin
+        n--;
+        continue;
+      end
+      run_job(new_job, group_log2, $sformatf("random %0d", n));
+    end
+  endtask
+
+  string test;
+  initial begin
+    start = 0;
+    abort = 0;
+    epoch = '0;
+    target_ready = 0;
+    query_ready = '0;
+    spill_commit = '0;
+    total_errors = 0;
+    jobs = 0;
+    group = 1;
+    if (!$value$plusargs("test=%s", test)) test = "core1";
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    case (test)
+      "core1": random_jobs(12, 0);
+      "core2": random_jobs(8, 1);
+      "core4": random_jobs(6, 2);
+      default: begin
+        $display("TEST lane_%s FAIL unknown test", test);
+        $fatal(1);
+      end
+    endcase
+    if (total_errors == 0) begin
+      $display("TEST lane_%s PASS", test);
+    end else begin
+      $display("TEST lane_%s FAIL %0d mismatches in %0d jobs", test, total_errors, jobs);
+      $error("core test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,136 @@
+module msw_best_reduce
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         clear,
+    input  logic         start,
+    input  logic         first_position,
+    input  logic         last_position,
+    input  mode_e        mode,
+    input  logic         score_only,
+    input  slot_t        slot,
+    input  epoch_t       epoch,
+    input  logic         found,
+    input  score_t       score,
+    input  qlen_t        row,
+    input  tlen_t        col,
+    input  logic         tb_overflow,
+    input  logic         poisoned,
+    input  logic         reduce_valid,
+    input  reduce_flit_t reduce_in,
+    output logic         reduce_taken,
+    output logic         tx_valid,
+    input  logic         tx_ready,
+    output reduce_flit_t tx_payload,
+    output logic         evt_valid,
+    output core_evt_t    evt,
+    output logic         walk_start_valid,
+    output walk_start_t  walk_start,
+    output logic         done
+);
+
+  typedef enum logic [2:0] {
+    REDUCE_IDLE,
+    REDUCE_WAIT,
+    REDUCE_MERGE,
+    REDUCE_SEND,
+    REDUCE_RESULT,
+    REDUCE_DONE
+  } reduce_state_e;
+
+  reduce_state_e state;
+  reduce_flit_t  own;
+  reduce_flit_t  merged;
+
+  // the earlier cores hold the smaller rows of a pass, not of the job
+  function automatic logic earlier_wins(input reduce_flit_t a, input reduce_flit_t b);
+    if (!b.found) return a.found;
+    if (!a.found) return 1'b0;
+    if (a.score != b.score) return $signed(a.score) > $signed(b.score);
+    if (a.row != b.row) return a.row < b.row;
+    return a.col < b.col;
+  endfunction
+
+  always_comb begin
+    own             = '0;
+    own.found       = found;
+    own.score       = score;
+    own.row         = row;
+    own.col         = col;
+    own.tb_overflow = tb_overflow;
+    own.poisoned    = poisoned;
+  end
+
+  logic empty;
+  assign empty = !merged.found || ((mode == MODE_LOCAL) && (merged.score == '0));
+  assign reduce_taken = (state == REDUCE_WAIT) && reduce_valid;
+  assign tx_payload = merged;
+  assign done = (state == REDUCE_DONE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state            <= REDUCE_IDLE;
+      tx_valid         <= 1'b0;
+      evt_valid        <= 1'b0;
+      walk_start_valid <= 1'b0;
+    end else begin
+      evt_valid        <= 1'b0;
+      walk_start_valid <= 1'b0;
+      case (state)
+        REDUCE_IDLE: begin
+          if (start) begin
+            merged <= own;
+            state  <= first_position ? (last_position ? REDUCE_RESULT : REDUCE_SEND) : REDUCE_WAIT;
+            if (first_position && !last_position) tx_valid <= 1'b1;
+          end
+        end
+        REDUCE_WAIT: begin
+          if (reduce_valid) begin
+            if (earlier_wins(reduce_in, merged)) merged <= reduce_in;
+            merged.tb_overflow <= reduce_in.tb_overflow || merged.tb_overflow;
+            merged.poisoned    <= reduce_in.poisoned || merged.poisoned;
+            state <= REDUCE_MERGE;
+          end
+        end
+        REDUCE_MERGE: begin
+          state <= last_position ? REDUCE_RESULT : REDUCE_SEND;
+          if (!last_position) tx_valid <= 1'b1;
+        end
+        REDUCE_SEND: begin
+          if (tx_ready) begin
+            tx_valid <= 1'b0;
+            state    <= REDUCE_DONE;
+          end
+        end
+        REDUCE_RESULT: begin
+          evt_valid <= 1'b1;
+          walk_start_valid <= !score_only && !merged.tb_overflow && !empty;
+          state <= REDUCE_DONE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == REDUCE_RESULT) begin
+      evt                <= '0;
+      evt.kind           <= CORE_EVT_RESULT;
+      evt.slot           <= slot;
+      evt.epoch          <= epoch;
+      evt.score          <= empty ? '0 : merged.score;
+      evt.query_end      <= empty ? '0 : merged.row + 1'b1;
+      evt.target_end     <= empty ? '0 : merged.col + 1'b1;
+      evt.tb_overflow    <= merged.tb_overflow;
+      evt.poisoned       <= merged.poisoned;
+      walk_start.slot    <= slot;
+      walk_start.epoch   <= epoch;
+      walk_start.score   <= merged.score;
+      walk_start.end_row <= merged.row;
+      walk_start.end_col <= merged.col;
+    end
+  end
+
+endmodule

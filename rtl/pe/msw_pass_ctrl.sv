@@ -1,0 +1,628 @@
+module msw_pass_ctrl
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+#(
+    parameter int NUM_CORES = 16,
+    parameter int PES = 64
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           start,
+    input  logic                                           abort,
+    input  job_ctx_t                                       ctx,
+    input  core_id_t                                       core_id,
+    output logic                                           busy,
+    output logic                                           evt_valid,
+    output core_evt_t                                      evt,
+    input  logic                                           target_ready,
+    input  logic                     [               15:0] query_ready,
+    output logic                     [               15:0] query_taken,
+           msw_sbuf_rd_if.client                           sbuf_rd,
+           msw_sbuf_wr_if.client                           sbuf_wr,
+    input  spill_count_t                                   spill_commit,
+           msw_flit_stream_if.source                       cw_tx,
+           msw_flit_stream_if.sink                         cw_rx,
+           msw_ptr_if.source                               ptr,
+    input  logic                                           tb_overflow,
+    output logic                                           walk_start_valid,
+    output walk_start_t                                    walk_start,
+    output logic                     [PERF_PE_COUNT_W-1:0] perf_cells,
+    output logic                     [PERF_PE_COUNT_W-1:0] perf_active
+);
+
+  localparam int PES_LOG2 = $clog2(PES);
+  localparam int SLOT_WORDS_LOG2 = $clog2(SBUF_WORDS) - $clog2(NUM_CORES);
+  localparam int STEP_SW = STEP_W + 1;
+
+  typedef enum logic [2:0] {
+    JOB_IDLE,
+    JOB_SETUP,
+    JOB_PLAN,
+    JOB_LOAD,
+    JOB_RUN,
+    JOB_DRAIN,
+    JOB_REDUCE
+  } job_state_e;
+
+  job_state_e state;
+  job_ctx_t   job;
+  core_id_t   core;
+  logic       generation;
+  logic       clear;
+  assign clear = abort;
+  assign busy  = (state != JOB_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      job  <= ctx;
+      core <= core_id;
+    end
+  end
+
+  // job geometry
+  logic             first_core;
+  logic             last_core;
+  logic       [4:0] rows_log2;
+  row_t             core_row;
+  row_t             band_lo;
+  row_t             width;
+  row_t             query_rows;
+  row_t             target_cols;
+  sbuf_addr_t       region_base;
+  assign first_core = (job.group_pos == '0);
+  assign last_core = (job.group_pos == core_id_t'((1 << job.group_log2) - 1));
+  assign rows_log2 = 5'(PES_LOG2) + 5'(job.group_log2);
+  assign core_row = row_t'(job.group_pos) <<< PES_LOG2;
+  assign band_lo = row_t'(job.band_lo);
+  assign width = row_t'({1'b0, job.band_width});
+  assign query_rows = row_t'({1'b0, job.query_len});
+  assign target_cols = row_t'({1'b0, job.target_len});
+  assign region_base = sbuf_addr_t'(job.slot) << SLOT_WORDS_LOG2;
+
+  // first step of this core with a computed cell, capped at the band width
+  row_t first_row;
+  row_t last_row;
+  row_t top_row;
+  row_t lead_row;
+  row_t lead_offset;
+  row_t first_band_step;
+  logic has_rows;
+  assign top_row = (-band_lo - width + 1 > 0) ? -band_lo - width + 1 : '0;
+  assign last_row = (query_rows - 1 < target_cols - 1 - band_lo) ? query_rows - 1 :
+                                                                  target_cols - 1 - band_lo;
+  assign lead_row = (core_row > top_row) ? core_row : top_row;
+  assign lead_offset = (-lead_row - band_lo > 0) ? -lead_row - band_lo : '0;
+  assign has_rows = (lead_row <= last_row) && (lead_row <= core_row + PES - 1);
+  assign first_band_step = has_rows ? ((lead_row - core_row) <<< 1) + lead_offset : width;
+
+  logic signed [STEP_W:0] step_begin;
+  logic signed [STEP_W:0] step_end;
+  logic signed [STEP_W:0] pass_span;
+  row_t                   element_first;
+  logic        [    21:0] spill_total;
+  logic signed [    25:0] gap_column;
+  logic signed [    25:0] gap_row;
+  logic signed [    25:0] gap_edge;
+  score_t                 column_h;
+  score_t                 boundary_h;
+  score_t                 edge_h;
+  col_t                   edge_j;
+  col_t                   boundary_col;
+
+  function automatic score_t clamp_gap(input logic signed [25:0] value);
+    if (value < -26'sd524287) return SCORE_FLOOR;
+    if (value > 26'sd524287) return SCORE_CEIL;
+    return value[SCORE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == JOB_SETUP) begin
+      step_begin <= STEP_SW'(((first_band_step < width) ? first_band_step : width) - 5);
+      pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
+      spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
+      gap_column <= -(26'(job.gap_open) + 26'(core_row + 1) * 26'(job.gap_extend));
+      edge_j <= band_lo + width - 1;
+    end
+    if (state == JOB_PLAN) begin
+      step_end <= pass_span + STEP_SW'(2 * (PES - 1)) + STEP_SW'(width) - 1;
+      element_first <= (step_begin + 3 > 0) ? row_t'(step_begin + 3) : '0;
+      gap_edge <= -(26'(job.gap_open) + 26'(edge_j + 1) * 26'(job.gap_extend));
+    end
+  end
+
+  assign boundary_col = band_lo - 1 + element_first;
+  assign gap_row = -(26'(job.gap_open) +
+      26'((boundary_col > 0 ? boundary_col : col_t'(0)) + 1) * 26'(job.gap_extend));
+  assign boundary_h = clamp_gap(gap_row);
+  assign column_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_column);
+  always_comb begin
+    if (edge_j == -1) edge_h = '0;
+    else if (edge_j < 0 || edge_j >= target_cols) edge_h = SCORE_NEG_INF;
+    else if (job.mode == MODE_GLOBAL) edge_h = clamp_gap(gap_edge);
+    else edge_h = '0;
+  end
+
+  // step counters: x for the step issued next, and its lead phases
+  logic signed [  STEP_W:0] step;
+  logic signed [PERIOD_W:0] phase3;
+  logic signed [PERIOD_W:0] phase2;
+  logic signed [PERIOD_W:0] phase1;
+  pass_t                    pass3;
+  pass_t                    pass2;
+  pass_t                    pass1;
+  col_t                     element_j;
+  col_t                     element_pass_j;
+  logic signed [PERIOD_W:0] period_last;
+  logic signed [PERIOD_W:0] width_phase;
+  assign period_last = $signed({1'b0, job.period}) - 1;
+  assign width_phase = $signed({1'b0, job.band_width});
+
+  logic pop_next;
+  token_t token_next;
+  logic turn_ready;
+  logic element_ready;
+  logic sink_ready;
+  logic advance_next;
+  logic advance;
+  logic pop;
+  col_t pop_col;
+  token_t head_token;
+  score_t head_edge_h;
+  logic signed [STEP_W:0] executing_step;
+  pass_t passes_loaded;
+  logic [4:0] element_level;
+  logic [3:0] sink_space;
+
+  assign pop_next = (phase3 >= 0) && (phase3 < width_phase) && (pass3 < job.passes);
+  always_comb begin
+    token_next = '0;
+    if (phase2 >= 0 && pass2 < job.passes) begin
+      token_next.in_band = phase2 < width_phase;
+      token_next.first   = phase2 == 0;
+      token_next.last    = phase2 == width_phase - 1;
+      token_next.turn    = (phase2 == 0) && (pass2 != '0);
+      token_next.job_end = (phase2 == width_phase - 1) && (pass2 == job.passes - 1'b1);
+    end
+  end
+
+  // no PE turns to a pass that is not loaded, PE 0 never runs dry, the row out never overflows
+  assign turn_ready = !((phase1 == 0) && (pass1 != '0) && (pass1 < job.passes)) ||
+      (passes_loaded > pass1);
+  assign element_ready = !pop_next || ({1'b0, element_level} > 6'(advance && pop));
+  assign sink_ready = sink_space >= 4'd3;
+  assign advance_next = (state == JOB_RUN) && (step <= step_end) && turn_ready &&
+      element_ready && sink_ready;
+
+  function automatic logic signed [PERIOD_W:0] phase_step(input logic signed [PERIOD_W:0] phase,
+                                                          input logic signed [PERIOD_W:0] last);
+    return (phase == last) ? '0 : phase + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == JOB_PLAN) begin
+      step           <= step_begin;
+      phase3         <= PERIOD_W'(step_begin + 3);
+      phase2         <= PERIOD_W'(step_begin + 2);
+      phase1         <= PERIOD_W'(step_begin + 1);
+      pass3          <= '0;
+      pass2          <= '0;
+      pass1          <= '0;
+      element_pass_j <= core_row - 1 + band_lo;
+      element_j      <= core_row - 1 + band_lo + col_t'(step_begin + 3);
+    end else if (advance_next) begin
+      step   <= step + 1'b1;
+      phase3 <= phase_step(phase3, period_last);
+      phase2 <= phase_step(phase2, period_last);
+      phase1 <= phase_step(phase1, period_last);
+      if (phase3 == period_last) begin
+        pass3          <= pass3 + 1'b1;
+        element_pass_j <= element_pass_j + (col_t'(1) <<< rows_log2);
+        element_j      <= element_pass_j + (col_t'(1) <<< rows_log2);
+      end else begin
+        element_j <= element_j + 1'b1;
+      end
+      if (phase2 == period_last) pass2 <= pass2 + 1'b1;
+      if (phase1 == period_last) pass1 <= pass1 + 1'b1;
+    end
+  end
+
+  // registered controls of the executing step
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      advance <= 1'b0;
+      pop     <= 1'b0;
+    end else begin
+      advance <= advance_next;
+      pop     <= advance_next && pop_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_next) begin
+      pop_col        <= element_j;
+      head_token     <= token_next;
+      head_edge_h    <= (first_core && pass1 == '0) ? edge_h : SCORE_NEG_INF;
+      executing_step <= step;
+    end
+  end
+
+  // lane array
+  logic                       init;
+  score_t                     head_h;
+  score_t                     head_f;
+  wave_col_t                  head_col;
+  logic                       load_valid;
+  logic                       load_active;
+  logic       [ PES_LOG2-1:0] load_index;
+  row_load_t                  load_data;
+  logic                       load_ready;
+  logic                       tail_valid;
+  wave_cell_t                 tail_cell;
+  wave_col_t                  tail_col;
+  token_t                     tail_token;
+  logic       [PES*PTR_W-1:0] ptr_word;
+  logic       [      PES-1:0] ptr_mask;
+  logic                       best_valid;
+  pe_best_t                   best;
+  logic       [ PES_LOG2-1:0] best_index;
+
+  assign init = (state == JOB_PLAN);
+
+  msw_lane_array #(
+      .PES(PES)
+  ) u_lanes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance_next   (advance_next),
+      .init           (init),
+      .init_step      (step_begin),
+      .band_width     (job.band_width),
+      .mode           (job.mode),
+      .gap_open_extend(job.gap_open_extend),
+      .gap_extend     (job.gap_extend),
+      .head_token     (head_token),
+      .head_h         (head_h),
+      .head_f         (head_f),
+      .head_col       (head_col),
+      .head_edge_h    (head_edge_h),
+      .load_valid     (load_valid),
+      .load_active    (load_active),
+      .load_index     (load_index),
+      .load_data      (load_data),
+      .load_ready     (load_ready),
+      .tail_valid     (tail_valid),
+      .tail_cell      (tail_cell),
+      .tail_col       (tail_col),
+      .tail_token     (tail_token),
+      .ptr_word       (ptr_word),
+      .ptr_mask       (ptr_mask),
+      .best_valid     (best_valid),
+      .best           (best),
+      .best_index     (best_index),
+      .perf_cells     (perf_cells),
+      .perf_active    (perf_active)
+  );
+
+  // pointer words, one a step
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ptr.valid <= 1'b0;
+    end else begin
+      ptr.valid <= advance && !job.score_only && (executing_step >= 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      ptr.step <= step_t'(executing_step);
+      ptr.last <= (executing_step == step_end);
+    end
+  end
+  assign ptr.word = ptr_word;
+  assign ptr.mask = ptr_mask;
+
+  // shared buffer reads, tagged by requester and job
+  logic             source_req_valid;
+  logic             source_req_ready;
+  sbuf_addr_t       source_req_addr;
+  logic             load_req_valid;
+  logic             load_req_ready;
+  sbuf_addr_t       load_req_addr;
+  logic             tag_in_ready;
+  logic             tag_valid;
+  logic       [1:0] tag_head;
+  logic             source_rsp_valid;
+  logic             load_rsp_valid;
+
+  assign sbuf_rd.req_valid = tag_in_ready && (source_req_valid || load_req_valid);
+  assign sbuf_rd.req_addr = source_req_valid ? source_req_addr : load_req_addr;
+  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready;
+  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !source_req_valid;
+  assign sbuf_rd.rsp_ready = rst_n;
+
+  msw_fifo #(
+      .WIDTH(2),
+      .DEPTH(8)
+  ) u_read_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
+      .in_ready (tag_in_ready),
+      .in_data  ({generation, !source_req_valid}),
+      .out_valid(tag_valid),
+      .out_ready(sbuf_rd.rsp_valid),
+      .out_data (tag_head),
+      .level    ()
+  );
+
+  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b0});
+  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b1});
+
+  // clockwise receive: rows to the stream, the reduction to its holder
+  logic         flit_ours;
+  logic         ring_ready;
+  logic         reduce_hold;
+  reduce_flit_t reduce_in;
+  logic         reduce_taken;
+  assign flit_ours = busy && (cw_rx.hdr.slot == job.slot) && (cw_rx.hdr.epoch == job.epoch);
+  always_comb begin
+    cw_rx.ready = rst_n;
+    if (flit_ours && cw_rx.hdr.ftype == FLIT_ROW) cw_rx.ready = ring_ready;
+    if (flit_ours && cw_rx.hdr.ftype == FLIT_REDUCE) cw_rx.ready = rst_n && !reduce_hold;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) reduce_hold <= 1'b0;
+    else if (cw_rx.valid && cw_rx.ready && flit_ours && cw_rx.hdr.ftype == FLIT_REDUCE)
+      reduce_hold <= 1'b1;
+    else if (reduce_taken) reduce_hold <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cw_rx.valid && cw_rx.ready && cw_rx.hdr.ftype == FLIT_REDUCE) reduce_in <= cw_rx.payload;
+  end
+
+  logic source_poisoned;
+  logic load_poisoned;
+
+  msw_row_source u_source (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear || start),
+      .enable         (state == JOB_RUN || state == JOB_LOAD || state == JOB_DRAIN),
+      .first_core     (first_core),
+      .mode           (job.mode),
+      .gap_extend     (job.gap_extend),
+      .target_len     (job.target_len),
+      .region_base    (region_base),
+      .boundary_col   (boundary_col),
+      .boundary_count (band_width_t'(width - element_first)),
+      .boundary_gap_h (boundary_h),
+      .spill_total    (spill_total),
+      .band_width     (job.band_width),
+      .ring_first_step(band_width_t'(element_first)),
+      .target_ready   (target_ready),
+      .spill_commit   (spill_commit),
+      .rd_req_valid   (source_req_valid),
+      .rd_req_ready   (source_req_ready),
+      .rd_req_addr    (source_req_addr),
+      .rd_rsp_valid   (source_rsp_valid),
+      .rd_rsp_data    (sbuf_rd.rsp_data),
+      .rd_rsp_poison  (sbuf_rd.rsp_poison),
+      .ring_valid     (cw_rx.valid && flit_ours && cw_rx.hdr.ftype == FLIT_ROW),
+      .ring_ready     (ring_ready),
+      .ring_row       (cw_rx.payload),
+      .advance        (advance),
+      .pop            (pop),
+      .pop_col        (pop_col),
+      .level          (element_level),
+      .head_h         (head_h),
+      .head_f         (head_f),
+      .head_col       (head_col),
+      .poisoned       (source_poisoned)
+  );
+
+  msw_pass_load #(
+      .PES(PES)
+  ) u_load (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear || start),
+      .enable(state == JOB_LOAD),
+      .mode(job.mode),
+      .gap_extend(job.gap_extend),
+      .matrix(job.matrix),
+      .query_len(job.query_len),
+      .target_len(job.target_len),
+      .passes(job.passes),
+      .region_base(region_base),
+      .group_rows_log2(rows_log2),
+      .core_row(core_row),
+      .last_row(last_row),
+      .edge_col(core_row + band_lo + width - 1),
+      .column_h(column_h),
+      .column_h_pass_step((job.mode == MODE_LOCAL) ? '0 :
+                          (SCORE_W + 2)'(job.gap_extend) << rows_log2),
+      .target_ready(target_ready),
+      .query_ready(query_ready),
+      .query_taken(query_taken),
+      .rd_req_valid(load_req_valid),
+      .rd_req_ready(load_req_ready),
+      .rd_req_addr(load_req_addr),
+      .rd_rsp_valid(load_rsp_valid),
+      .rd_rsp_data(sbuf_rd.rsp_data),
+      .rd_rsp_poison(sbuf_rd.rsp_poison),
+      .load_valid(load_valid),
+      .load_active(load_active),
+      .load_index(load_index),
+      .load_data(load_data),
+      .load_ready(load_ready),
+      .passes_loaded(passes_loaded),
+      .poisoned(load_poisoned)
+  );
+
+  // rows out: ring flits or the spill row
+  logic      sink_filled;
+  logic      sink_idle;
+  logic      row_tx_valid;
+  logic      row_tx_ready;
+  row_flit_t row_tx_flit;
+
+  msw_row_sink u_sink (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear || start),
+      .enable      (state == JOB_LOAD || state == JOB_RUN || state == JOB_DRAIN),
+      .last_core   (last_core),
+      .band_width  (job.band_width),
+      .passes      (job.passes),
+      .region_base (region_base),
+      .first_step  ((BAND_W_W + 1)'(step_begin - STEP_SW'(2 * (PES - 1)))),
+      .tail_valid  (tail_valid),
+      .tail_cell   (tail_cell),
+      .tail_token  (tail_token),
+      .space       (sink_space),
+      .filled      (sink_filled),
+      .idle        (sink_idle),
+      .row_valid   (row_tx_valid),
+      .row_ready   (row_tx_ready),
+      .row_flit    (row_tx_flit),
+      .wr_req_valid(sbuf_wr.req_valid),
+      .wr_req_ready(sbuf_wr.req_ready),
+      .wr_req_addr (sbuf_wr.req_addr),
+      .wr_req_data (sbuf_wr.req_data),
+      .wr_req_lanes(sbuf_wr.req_lanes)
+  );
+  assign sbuf_wr.req_spill = 1'b1;
+
+  // group best cell
+  logic         reduce_start;
+  logic         reduce_tx_valid;
+  reduce_flit_t reduce_tx;
+  logic         reduce_done;
+  logic         result_valid;
+  core_evt_t    result_evt;
+  qlen_t        best_row;
+  tlen_t        best_col;
+  logic         poisoned;
+  logic         poison_reported;
+  assign poisoned = source_poisoned || load_poisoned;
+
+  always_ff @(posedge clk) begin
+    if (state == JOB_DRAIN) begin
+      best_row <= qlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index));
+      best_col <= tlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index) +
+                          band_lo + row_t'(best.step));
+    end
+  end
+
+  msw_best_reduce u_reduce (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear || start),
+      .start           (reduce_start),
+      .first_position  (first_core),
+      .last_position   (last_core),
+      .mode            (job.mode),
+      .score_only      (job.score_only),
+      .slot            (job.slot),
+      .epoch           (job.epoch),
+      .found           (best.valid),
+      .score           (best.score),
+      .row             (best_row),
+      .col             (best_col),
+      .tb_overflow     (tb_overflow && !job.score_only),
+      .poisoned        (poisoned),
+      .reduce_valid    (reduce_hold),
+      .reduce_in       (reduce_in),
+      .reduce_taken    (reduce_taken),
+      .tx_valid        (reduce_tx_valid),
+      .tx_ready        (cw_tx.ready && !row_tx_valid),
+      .tx_payload      (reduce_tx),
+      .evt_valid       (result_valid),
+      .evt             (result_evt),
+      .walk_start_valid(walk_start_valid),
+      .walk_start      (walk_start),
+      .done            (reduce_done)
+  );
+
+  // clockwise send
+  assign cw_tx.valid  = row_tx_valid || reduce_tx_valid;
+  assign row_tx_ready = cw_tx.ready;
+  always_comb begin
+    cw_tx.hdr       = '0;
+    cw_tx.hdr.ftype = row_tx_valid ? FLIT_ROW : FLIT_REDUCE;
+    cw_tx.hdr.dest  = core + 1'b1;
+    cw_tx.hdr.slot  = job.slot;
+    cw_tx.hdr.epoch = job.epoch;
+    cw_tx.payload   = row_tx_valid ? FLIT_PAYLOAD_W'(row_tx_flit) : FLIT_PAYLOAD_W'(reduce_tx);
+  end
+
+  // events: poison at once, the result at the end
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      evt_valid       <= 1'b0;
+      poison_reported <= 1'b0;
+    end else begin
+      evt_valid <= 1'b0;
+      if (start) poison_reported <= 1'b0;
+      if (busy && poisoned && !poison_reported) begin
+        evt_valid       <= 1'b1;
+        poison_reported <= 1'b1;
+      end else if (result_valid) begin
+        evt_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy && poisoned && !poison_reported) begin
+      evt          <= '0;
+      evt.kind     <= CORE_EVT_ERROR;
+      evt.slot     <= job.slot;
+      evt.epoch    <= job.epoch;
+      evt.poisoned <= 1'b1;
+    end else if (result_valid) begin
+      evt <= result_evt;
+    end
+  end
+
+  // job sequence
+  logic last_step_done;
+  assign last_step_done = advance && (executing_step == step_end);
+  assign reduce_start   = (state == JOB_REDUCE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= JOB_IDLE;
+      generation <= 1'b0;
+    end else if (clear) begin
+      state <= JOB_IDLE;
+    end else begin
+      case (state)
+        JOB_IDLE: begin
+          if (start) begin
+            state      <= JOB_SETUP;
+            generation <= !generation;
+          end
+        end
+        JOB_SETUP: state <= JOB_PLAN;
+        JOB_PLAN:  state <= JOB_LOAD;
+        JOB_LOAD: begin
+          if (passes_loaded != '0 && sink_filled) state <= JOB_RUN;
+        end
+        JOB_RUN: begin
+          if (last_step_done) state <= JOB_DRAIN;
+        end
+        JOB_DRAIN: begin
+          if (sink_idle && best_valid && !advance) state <= JOB_REDUCE;
+        end
+        JOB_REDUCE: begin
+          if (reduce_done) state <= JOB_IDLE;
+        end
+        default:   state <= JOB_IDLE;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,226 @@
+module msw_pass_load
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+#(
+    parameter int PES = 64
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          enable,
+    input  mode_e                         mode,
+    input  penalty_t                      gap_extend,
+    input  matrix_t                       matrix,
+    input  qlen_t                         query_len,
+    input  tlen_t                         target_len,
+    input  pass_t                         passes,
+    input  sbuf_addr_t                    region_base,
+    input  logic        [            4:0] group_rows_log2,
+    input  row_t                          core_row,
+    input  row_t                          last_row,
+    input  col_t                          edge_col,
+    input  score_t                        column_h,
+    input  logic        [    SCORE_W+1:0] column_h_pass_step,
+    input  logic                          target_ready,
+    input  logic        [           15:0] query_ready,
+    output logic        [           15:0] query_taken,
+    output logic                          rd_req_valid,
+    input  logic                          rd_req_ready,
+    output sbuf_addr_t                    rd_req_addr,
+    input  logic                          rd_rsp_valid,
+    input  sbuf_data_t                    rd_rsp_data,
+    input  sbuf_lanes_t                   rd_rsp_poison,
+    output logic                          load_valid,
+    output logic                          load_active,
+    output logic        [$clog2(PES)-1:0] load_index,
+    output row_load_t                     load_data,
+    input  logic                          load_ready,
+    output pass_t                         passes_loaded,
+    output logic                          poisoned
+);
+
+  localparam int INDEX_W = $clog2(PES);
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE,
+    LOAD_FETCH,
+    LOAD_WRITE,
+    LOAD_DONE
+  } load_state_e;
+
+  load_state_e               state;
+  pass_t                     pass;
+  logic        [        1:0] requests;
+  logic        [        1:0] responses;
+  sbuf_data_t                query_word;
+  sbuf_data_t                edge_words       [2];
+  logic        [INDEX_W-1:0] row_index;
+
+  // first row and first edge column of this pass
+  row_t                      pass_row;
+  col_t                      pass_edge;
+  score_t                    pass_column_h;
+  row_t                      row;
+  col_t                      edge_j;
+  score_t                    row_column_h;
+  logic        [        8:0] edge_word_first;
+  logic        [        8:0] edge_word_second;
+
+  assign edge_word_first = (pass_edge < 0) ? '0 :
+      (pass_edge[16:6] > 11'd511) ? 9'd511 : pass_edge[14:6];
+  assign edge_word_second = (edge_word_first == 9'd511) ? 9'd511 : edge_word_first + 1'b1;
+
+  logic query_available;
+  assign query_available = $signed(query_ready - 16'(pass)) > 0;
+
+  always_comb begin
+    rd_req_valid = 1'b0;
+    rd_req_addr  = region_base;
+    if (state == LOAD_FETCH && target_ready) begin
+      case (requests)
+        2'd0: begin
+          rd_req_valid = query_available;
+          rd_req_addr = region_base + SBUF_ADDR_W'(REGION_QUERY) +
+              SBUF_ADDR_W'(pass[0] ? REGION_QUERY_SLICE_WORDS : 0) + SBUF_ADDR_W'(core_row[9:6]);
+        end
+        2'd1: begin
+          rd_req_valid = 1'b1;
+          rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_first);
+        end
+        2'd2: begin
+          rd_req_valid = 1'b1;
+          rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_second);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // values of the row being written
+  base_t       query_base;
+  logic  [5:0] query_nibble;
+  logic  [5:0] edge_nibble;
+  logic        edge_second;
+  base_t       edge_base;
+  assign query_nibble = core_row[5:0] + 6'(row_index);
+  assign query_base = wave_nibble(query_word, query_nibble);
+  assign edge_nibble = edge_j[5:0];
+  assign edge_second = (edge_j[14:6] != edge_word_first);
+  assign edge_base = wave_nibble(edge_second ? edge_words[1] : edge_words[0], edge_nibble);
+
+  row_load_t row_values;
+  always_comb begin
+    for (int t = 0; t < NUM_SYMBOLS; t++) row_values.profile[t] = matrix[query_base*NUM_SYMBOLS+t];
+    row_values.edge_col  = wave_column(edge_j, target_len, edge_base);
+    row_values.row_valid = row < $signed({1'b0, query_len});
+    row_values.row_last  = row == $signed({1'b0, query_len}) - 1;
+    row_values.row_final = (row <= last_row) && (row + (row_t'(1) <<< group_rows_log2) > last_row);
+    row_values.column_h  = row_values.row_valid ? row_column_h : SCORE_NEG_INF;
+  end
+
+  logic load_accept;
+  assign load_accept = load_valid && (load_active || load_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state         <= LOAD_IDLE;
+      pass          <= '0;
+      requests      <= '0;
+      responses     <= '0;
+      row_index     <= '0;
+      load_valid    <= 1'b0;
+      load_active   <= 1'b0;
+      passes_loaded <= '0;
+      query_taken   <= '0;
+      poisoned      <= 1'b0;
+    end else begin
+      if (load_accept) load_valid <= 1'b0;
+      case (state)
+        LOAD_IDLE: begin
+          if (enable) begin
+            state     <= LOAD_FETCH;
+            pass      <= '0;
+            requests  <= '0;
+            responses <= '0;
+          end
+        end
+        LOAD_FETCH: begin
+          if (rd_req_valid && rd_req_ready) requests <= requests + 1'b1;
+          if (rd_rsp_valid) begin
+            responses <= responses + 1'b1;
+            if (rd_rsp_poison != '0) poisoned <= 1'b1;
+            if (responses == 2'd0) query_taken <= 16'(pass) + 1'b1;
+            if (responses == 2'd2) begin
+              state     <= LOAD_WRITE;
+              row_index <= '0;
+            end
+          end
+        end
+        LOAD_WRITE: begin
+          if (!load_valid || load_accept) begin
+            load_valid  <= 1'b1;
+            load_active <= (pass == '0);
+            load_index  <= row_index;
+            row_index   <= row_index + 1'b1;
+            if (row_index == INDEX_W'(PES - 1)) begin
+              state <= LOAD_DONE;
+            end
+          end
+        end
+        LOAD_DONE: begin
+          if (!load_valid || load_accept) begin
+            if (!load_valid || load_accept) passes_loaded <= pass + 1'b1;
+            if (pass + 1'b1 < passes) begin
+              state     <= LOAD_FETCH;
+              pass      <= pass + 1'b1;
+              requests  <= '0;
+              responses <= '0;
+            end else begin
+              state <= LOAD_IDLE;
+            end
+          end
+        end
+        default: state <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == LOAD_IDLE) begin
+      pass_row      <= core_row;
+      pass_edge     <= edge_col;
+      pass_column_h <= column_h;
+    end else if (state == LOAD_DONE && (!load_valid || load_accept)) begin
+      pass_row      <= pass_row + (row_t'(1) <<< group_rows_log2);
+      pass_edge     <= pass_edge + (col_t'(1) <<< group_rows_log2);
+      pass_column_h <= step_down(pass_column_h, column_h_pass_step);
+    end
+
+    if (state == LOAD_FETCH && rd_rsp_valid) begin
+      case (responses)
+        2'd0: query_word <= rd_rsp_data;
+        2'd1: edge_words[0] <= rd_rsp_data;
+        default: edge_words[1] <= rd_rsp_data;
+      endcase
+      row          <= pass_row;
+      edge_j       <= pass_edge;
+      row_column_h <= pass_column_h;
+    end
+
+    if (state == LOAD_WRITE && (!load_valid || load_accept)) begin
+      load_data    <= row_values;
+      row          <= row + 1'b1;
+      edge_j       <= edge_j + 1'b1;
+      row_column_h <= (mode == MODE_LOCAL) ? '0 : step_down(row_column_h, {14'd0, gap_extend});
+    end
+  end
+
+  // gap cost one row further down, held at the floor
+  function automatic score_t step_down(input score_t value, input logic [SCORE_W+1:0] amount);
+    logic signed [SCORE_W+2:0] wide;
+    wide = $signed({{3{value[SCORE_W-1]}}, value}) - $signed({1'b0, amount});
+    if (wide < $signed({{3{1'b1}}, SCORE_FLOOR})) return SCORE_FLOOR;
+    return wide[SCORE_W-1:0];
+  endfunction
+
+endmodule

@@ -1,0 +1,228 @@
+module msw_row_sink
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  logic                     enable,
+    input  logic                     last_core,
+    input  band_width_t              band_width,
+    input  pass_t                    passes,
+    input  sbuf_addr_t               region_base,
+    input  logic signed [BAND_W_W:0] first_step,
+    input  logic                     tail_valid,
+    input  wave_cell_t               tail_cell,
+    input  token_t                   tail_token,
+    output logic        [       3:0] space,
+    output logic                     filled,
+    output logic                     idle,
+    output logic                     row_valid,
+    input  logic                     row_ready,
+    output row_flit_t                row_flit,
+    output logic                     wr_req_valid,
+    input  logic                     wr_req_ready,
+    output sbuf_addr_t               wr_req_addr,
+    output sbuf_data_t               wr_req_data,
+    output sbuf_lanes_t              wr_req_lanes
+);
+
+  localparam int CELL_DEPTH = 8;
+
+  typedef struct packed {
+    pass_t       pass;
+    band_width_t step;
+    wave_cell_t  data;
+  } tail_entry_t;
+
+  // band step and pass of each cell leaving the last PE
+  logic signed [BAND_W_W:0] tail_step;
+  logic                     pass_started;
+  pass_t                    tail_pass;
+  tail_entry_t              tail_entry;
+  logic                     tail_push;
+
+  always_comb begin
+    tail_entry.data = tail_cell;
+    tail_entry.step = tail_token.first ? '0 : tail_step[BAND_W_W-1:0];
+    tail_entry.pass = (tail_token.first && pass_started) ? tail_pass + 1'b1 : tail_pass;
+  end
+  assign tail_push = tail_valid && tail_token.in_band &&
+      !(last_core && (tail_entry.pass == passes - 1'b1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      tail_step    <= first_step;
+      tail_pass    <= '0;
+      pass_started <= first_step > 0;
+    end else if (tail_valid) begin
+      tail_step <= $signed({1'b0, tail_entry.step}) + 1'b1;
+      tail_pass <= tail_entry.pass;
+      if (tail_token.first) pass_started <= 1'b1;
+    end
+  end
+
+  logic                                   cell_valid;
+  logic                                   cell_pop;
+  tail_entry_t                            cell_head;
+  logic        [$clog2(CELL_DEPTH+1)-1:0] cell_level;
+
+  msw_fifo #(
+      .WIDTH($bits(tail_entry_t)),
+      .DEPTH(CELL_DEPTH)
+  ) u_cells (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (tail_push),
+      .in_ready (),
+      .in_data  (tail_entry),
+      .out_valid(cell_valid),
+      .out_ready(cell_pop),
+      .out_data (cell_head),
+      .level    (cell_level)
+  );
+  assign space = 4'(CELL_DEPTH) - 4'(cell_level);
+
+  logic row_end;
+  assign row_end = (cell_head.step == band_width - 1'b1);
+
+  // clockwise rows, two cells a flit
+  logic        pair_hold;
+  tail_entry_t pair_first;
+  logic        flit_free;
+  assign flit_free = !row_valid || row_ready;
+
+  // spill row, eight cells a word, flushed at each row end
+  logic        [     21:0] spill_cell;
+  logic        [     21:0] fill_left;
+  sbuf_data_t              word_data;
+  sbuf_lanes_t             word_lanes;
+  logic                    write_free;
+  spill_cell_t             spill_code;
+  logic signed [SCORE_W:0] spill_diff;
+  logic        [      2:0] fill_lane;
+  logic        [      3:0] fill_count;
+  sbuf_lanes_t             fill_lanes;
+
+  assign write_free = !wr_req_valid || wr_req_ready;
+  assign spill_diff = $signed(
+      {cell_head.data.h[SCORE_W-1], cell_head.data.h}
+  ) - $signed(
+      {cell_head.data.f[SCORE_W-1], cell_head.data.f}
+  );
+
+  always_comb begin
+    spill_code.h = cell_head.data.h;
+    spill_code.base = cell_head.data.base;
+    if ((cell_head.data.f == SCORE_NEG_INF) || (cell_head.data.h == SCORE_NEG_INF) ||
+        (spill_diff > 510) || (spill_diff < 0)) begin
+      spill_code.diff = SPILL_DIFF_NO_F;
+    end else begin
+      spill_code.diff = spill_diff[SPILL_DIFF_W-1:0];
+    end
+  end
+
+  // masked cells ahead of the first produced step
+  assign fill_lane = spill_cell[2:0];
+  always_comb begin
+    fill_count = 4'd8 - 4'(fill_lane);
+    if (fill_left < 22'(fill_count)) fill_count = 4'(fill_left);
+    fill_lanes = '0;
+    for (int lane = 0; lane < SBUF_LANES; lane++) begin
+      if (lane >= fill_lane && lane < 4'(fill_lane) + fill_count) fill_lanes[lane] = 1'b1;
+    end
+  end
+  assign filled = (fill_left == 0);
+
+  always_comb begin
+    cell_pop = 1'b0;
+    if (enable && cell_valid && filled) begin
+      if (last_core) cell_pop = write_free;
+      else cell_pop = (pair_hold || row_end) ? flit_free : 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pair_hold    <= 1'b0;
+      row_valid    <= 1'b0;
+      wr_req_valid <= 1'b0;
+      word_lanes   <= '0;
+      spill_cell   <= '0;
+      fill_left    <= '0;
+    end else begin
+      if (row_valid && row_ready) row_valid <= 1'b0;
+      if (wr_req_valid && wr_req_ready) wr_req_valid <= 1'b0;
+
+      if (!enable) begin
+        fill_left <= (last_core && first_step > 0) ? 22'(first_step) : '0;
+      end else if (!filled && write_free) begin
+        wr_req_valid <= 1'b1;
+        fill_left    <= fill_left - 22'(fill_count);
+        spill_cell   <= spill_cell + 22'(fill_count);
+      end
+
+      if (cell_pop && !last_core) begin
+        if (!pair_hold && !row_end) begin
+          pair_hold <= 1'b1;
+        end else begin
+          row_valid <= 1'b1;
+          pair_hold <= 1'b0;
+        end
+      end
+
+      if (cell_pop && last_core) begin
+        spill_cell <= spill_cell + 1'b1;
+        if ((spill_cell[2:0] == 3'd7) || row_end) begin
+          wr_req_valid <= 1'b1;
+          word_lanes   <= '0;
+        end else begin
+          word_lanes[spill_cell[2:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_pop && !last_core) begin
+      if (!pair_hold && !row_end) begin
+        pair_first <= cell_head;
+      end else if (pair_hold) begin
+        row_flit              <= '0;
+        row_flit.first        <= pair_first.data;
+        row_flit.step         <= pair_first.step;
+        row_flit.pass         <= pair_first.pass;
+        row_flit.second       <= cell_head.data;
+        row_flit.second_valid <= 1'b1;
+      end else begin
+        row_flit              <= '0;
+        row_flit.first        <= cell_head.data;
+        row_flit.step         <= cell_head.step;
+        row_flit.pass         <= cell_head.pass;
+        row_flit.second_valid <= 1'b0;
+      end
+    end
+
+    if (enable && !filled && write_free) begin
+      for (int lane = 0; lane < SBUF_LANES; lane++) begin
+        wr_req_data[lane*32+:32] <= {SPILL_DIFF_NO_F, BASE_N, SCORE_NEG_INF};
+      end
+      wr_req_lanes <= fill_lanes;
+      wr_req_addr  <= region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_cell[10:3]);
+    end
+
+    if (cell_pop && last_core) begin
+      word_data[spill_cell[2:0]*32+:32] <= spill_code;
+      if ((spill_cell[2:0] == 3'd7) || row_end) begin
+        wr_req_data <= word_data;
+        wr_req_data[spill_cell[2:0]*32+:32] <= spill_code;
+        wr_req_lanes <= word_lanes;
+        wr_req_lanes[spill_cell[2:0]] <= 1'b1;
+        wr_req_addr <= region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_cell[10:3]);
+      end
+    end
+  end
+
+  assign idle = !cell_valid && !pair_hold && !row_valid && !wr_req_valid && filled;
+
+endmodule

@@ -1,0 +1,319 @@
+module msw_row_source
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  logic                enable,
+    input  logic                first_core,
+    input  mode_e               mode,
+    input  penalty_t            gap_extend,
+    input  tlen_t               target_len,
+    input  sbuf_addr_t          region_base,
+    input  col_t                boundary_col,
+    input  band_width_t         boundary_count,
+    input  score_t              boundary_gap_h,
+    input  logic         [21:0] spill_total,
+    input  band_width_t         band_width,
+    input  band_width_t         ring_first_step,
+    input  logic                target_ready,
+    input  spill_count_t        spill_commit,
+    output logic                rd_req_valid,
+    input  logic                rd_req_ready,
+    output sbuf_addr_t          rd_req_addr,
+    input  logic                rd_rsp_valid,
+    input  sbuf_data_t          rd_rsp_data,
+    input  sbuf_lanes_t         rd_rsp_poison,
+    input  logic                ring_valid,
+    output logic                ring_ready,
+    input  row_flit_t           ring_row,
+    input  logic                advance,
+    input  logic                pop,
+    input  col_t                pop_col,
+    output logic         [ 4:0] level,
+    output score_t              head_h,
+    output score_t              head_f,
+    output wave_col_t           head_col,
+    output logic                poisoned
+);
+
+  localparam int ELEMENT_DEPTH = 16;
+  localparam int RESPONSE_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    SOURCE_IDLE,
+    SOURCE_BOUNDARY,
+    SOURCE_SPILL,
+    SOURCE_RING
+  } source_e;
+
+  source_e                                  source;
+  logic                                     push_valid;
+  logic                                     push_ready;
+  wave_cell_t                               push_cell;
+
+  // element queue in front of PE 0
+  wave_cell_t                               element_head;
+  logic                                     element_valid;
+  logic       [$clog2(ELEMENT_DEPTH+1)-1:0] element_level;
+
+  msw_fifo #(
+      .WIDTH($bits(wave_cell_t)),
+      .DEPTH(ELEMENT_DEPTH)
+  ) u_elements (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (push_valid),
+      .in_ready (push_ready),
+      .in_data  (push_cell),
+      .out_valid(element_valid),
+      .out_ready(advance && pop),
+      .out_data (element_head),
+      .level    (element_level)
+  );
+  assign level = element_level;
+
+  // read responses, space reserved at request
+  logic                                       response_valid;
+  logic                                       response_pop;
+  sbuf_data_t                                 response_data;
+  sbuf_lanes_t                                response_poison;
+  logic        [                         2:0] response_credit;
+  logic        [$clog2(RESPONSE_DEPTH+1)-1:0] response_level;
+
+  msw_fifo #(
+      .WIDTH(SBUF_WORD_W + SBUF_LANES),
+      .DEPTH(RESPONSE_DEPTH)
+  ) u_responses (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (rd_rsp_valid),
+      .in_ready (),
+      .in_data  ({rd_rsp_poison, rd_rsp_data}),
+      .out_valid(response_valid),
+      .out_ready(response_pop),
+      .out_data ({response_poison, response_data}),
+      .level    (response_level)
+  );
+
+  logic request_fire;
+  assign request_fire = rd_req_valid && rd_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) response_credit <= 3'(RESPONSE_DEPTH);
+    else response_credit <= response_credit - 3'(request_fire) + 3'(response_pop);
+  end
+
+  // boundary row: target words from the first valid column onward
+  col_t              boundary_j;
+  band_width_t       boundary_left;
+  score_t            boundary_h;
+  logic        [8:0] target_word;
+  logic        [8:0] target_word_last;
+  logic              target_words_left;
+  col_t              target_first_j;
+  col_t              target_last_j;
+
+  assign target_first_j = (boundary_col < 0) ? '0 : boundary_col;
+  assign target_last_j  = boundary_col + $signed({5'd0, boundary_count}) - 1;
+
+  // spill row: cells in write order, never asking past the end of a row
+  logic [21:0] spill_request;
+  logic [21:0] spill_request_row_end;
+  logic [21:0] spill_consume;
+  logic [21:0] spill_consume_row_end;
+  logic [21:0] spill_request_high;
+  logic        spill_committed;
+
+  always_comb begin
+    spill_request_high = spill_request | 22'd7;
+    if (spill_request_high > spill_request_row_end) spill_request_high = spill_request_row_end;
+  end
+  assign spill_committed = $signed(spill_commit - spill_request_high[15:0] - 16'd1) >= 0;
+
+  always_comb begin
+    rd_req_valid = 1'b0;
+    rd_req_addr  = region_base;
+    if (enable && (response_credit != 0)) begin
+      if (source == SOURCE_BOUNDARY && target_words_left && target_ready) begin
+        rd_req_valid = 1'b1;
+        rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(target_word);
+      end else if (source == SOURCE_SPILL && (spill_request < spill_total) && spill_committed) begin
+        rd_req_valid = 1'b1;
+        rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_request[10:3]);
+      end
+    end
+  end
+
+  // element producers
+  logic              boundary_in_window;
+  logic              boundary_needs_word;
+  logic        [5:0] boundary_nibble;
+  logic        [2:0] spill_lane;
+  spill_cell_t       spill_cell;
+  logic              spill_last_in_word;
+  assign boundary_in_window = (boundary_j >= 0) && (boundary_j < $signed({1'b0, target_len}));
+  assign boundary_nibble = boundary_j[5:0];
+  assign boundary_needs_word = boundary_in_window;
+  assign spill_lane = spill_consume[2:0];
+  assign spill_cell = response_data[spill_lane*32+:32];
+  assign spill_last_in_word = (spill_lane == 3'd7) || (spill_consume == spill_consume_row_end);
+
+  // ring rows, two cells a flit
+  logic        ring_hold;
+  row_flit_t   ring_flit;
+  logic        ring_second;
+  logic        ring_drop;
+  band_width_t ring_step;
+  assign ring_ready = rst_n && !clear && (!ring_hold);
+  assign ring_step  = ring_second ? ring_flit.step + 1'b1 : ring_flit.step;
+  assign ring_drop  = (ring_flit.pass == '0) && (ring_step < ring_first_step);
+
+  always_comb begin
+    push_valid   = 1'b0;
+    push_cell    = '0;
+    response_pop = 1'b0;
+    case (source)
+      SOURCE_BOUNDARY: begin
+        push_cell.f = SCORE_NEG_INF;
+        push_cell.base = boundary_needs_word ? wave_nibble(response_data, boundary_nibble) : BASE_N;
+        if (boundary_j == -1) push_cell.h = '0;
+        else if (!boundary_in_window) push_cell.h = SCORE_NEG_INF;
+        else if (mode == MODE_GLOBAL) push_cell.h = boundary_h;
+        else push_cell.h = '0;
+        push_valid = (boundary_left != 0) && (!boundary_needs_word || response_valid);
+        response_pop = push_valid && push_ready && boundary_needs_word &&
+            ((boundary_nibble == 6'd63) || (boundary_j == target_last_j) ||
+             (boundary_j == $signed({1'b0, target_len}) - 1));
+      end
+      SOURCE_SPILL: begin
+        push_cell.h = spill_cell.h;
+        push_cell.base = spill_cell.base;
+        if ((spill_cell.diff == SPILL_DIFF_NO_F) || (spill_cell.h == SCORE_NEG_INF)) begin
+          push_cell.f = SCORE_NEG_INF;
+        end else begin
+          push_cell.f = spill_cell.h - score_t'(spill_cell.diff);
+        end
+        push_valid   = response_valid && (spill_consume < spill_total);
+        response_pop = push_valid && push_ready && spill_last_in_word;
+      end
+      SOURCE_RING: begin
+        push_cell  = ring_second ? ring_flit.second : ring_flit.first;
+        push_valid = ring_hold && !ring_drop;
+      end
+      default: ;
+    endcase
+  end
+
+  logic push_fire;
+  assign push_fire = push_valid && push_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      source            <= SOURCE_IDLE;
+      boundary_left     <= '0;
+      target_words_left <= 1'b0;
+      spill_request     <= '0;
+      spill_consume     <= '0;
+      ring_hold         <= 1'b0;
+      ring_second       <= 1'b0;
+      poisoned          <= 1'b0;
+    end else begin
+      if (source == SOURCE_IDLE && enable) begin
+        source <= first_core ? SOURCE_BOUNDARY : SOURCE_RING;
+        boundary_left <= boundary_count;
+        target_words_left <= (target_last_j >= target_first_j) && (target_first_j < $signed(
+            {1'b0, target_len}
+        ));
+      end
+
+      // boundary words
+      if (source == SOURCE_BOUNDARY && request_fire) begin
+        if (target_word == target_word_last) target_words_left <= 1'b0;
+      end
+      if (source == SOURCE_BOUNDARY && push_fire) begin
+        boundary_left <= boundary_left - 1'b1;
+        if (boundary_left == 1) source <= SOURCE_SPILL;
+      end
+      if (source == SOURCE_BOUNDARY && boundary_count == 0) source <= SOURCE_SPILL;
+
+      // spill cells
+      if (source == SOURCE_SPILL && request_fire) spill_request <= spill_request_high + 1'b1;
+      if (source == SOURCE_SPILL && push_fire) spill_consume <= spill_consume + 1'b1;
+
+      // ring flits
+      if (ring_valid && ring_ready) begin
+        ring_hold   <= 1'b1;
+        ring_second <= 1'b0;
+      end else if (source == SOURCE_RING && ring_hold && (push_fire || ring_drop)) begin
+        if (!ring_second && ring_flit.second_valid) ring_second <= 1'b1;
+        else ring_hold <= 1'b0;
+      end
+
+      if (response_pop && ((source == SOURCE_BOUNDARY && response_poison[boundary_nibble[5:3]]) ||
+                           (source == SOURCE_SPILL && response_poison[spill_lane]))) begin
+        poisoned <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_valid && ring_ready) ring_flit <= ring_row;
+
+    if (source == SOURCE_IDLE) begin
+      boundary_j <= boundary_col;
+      boundary_h <= boundary_gap_h;
+      target_word <= target_first_j[14:6];
+      target_word_last <= (target_last_j < $signed(
+          {1'b0, target_len}
+      )) ? target_last_j[14:6] : 9'(target_len - 1'b1 >> 6);
+    end else begin
+      if (source == SOURCE_BOUNDARY && request_fire) target_word <= target_word + 1'b1;
+      if (source == SOURCE_BOUNDARY && push_fire) begin
+        boundary_j <= boundary_j + 1'b1;
+        if (boundary_j >= 0) boundary_h <= wave_sub(boundary_h, {1'b0, gap_extend});
+      end
+    end
+
+    if (source == SOURCE_IDLE) begin
+      spill_request_row_end <= 22'(band_width) - 1'b1;
+      spill_consume_row_end <= 22'(band_width) - 1'b1;
+    end else begin
+      if (source == SOURCE_SPILL && request_fire && spill_request_high == spill_request_row_end) begin
+        spill_request_row_end <= spill_request_row_end + 22'(band_width);
+      end
+      if (source == SOURCE_SPILL && push_fire && spill_consume == spill_consume_row_end) begin
+        spill_consume_row_end <= spill_consume_row_end + 22'(band_width);
+      end
+    end
+  end
+
+  // head of the array, PE -1 in effect
+  score_t    next_h;
+  score_t    next_f;
+  wave_col_t next_col;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_h   <= SCORE_NEG_INF;
+      next_f   <= SCORE_NEG_INF;
+      next_col <= '0;
+      head_h   <= SCORE_NEG_INF;
+      head_f   <= SCORE_NEG_INF;
+    end else if (advance) begin
+      head_h <= next_h;
+      head_f <= next_f;
+      if (pop) begin
+        next_h   <= element_head.h;
+        next_f   <= element_head.f;
+        next_col <= wave_column(pop_col, target_len, element_head.base);
+      end else begin
+        next_h   <= SCORE_NEG_INF;
+        next_f   <= SCORE_NEG_INF;
+        next_col <= '0;
+      end
+    end
+  end
+  assign head_col = next_col;
+
+endmodule
