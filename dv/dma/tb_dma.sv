@@ -345,7 +345,7 @@ module tb_dma;
       last_ras_kind = dma_ras.kind;
       if (dma_ras.source != RAS_SRC_DMA) fail("event source");
     end
-    if (rst_n && sbuf_ras.valid) fail("buffer event");
+    if (rst_n && sbuf_ras.valid && sbuf_ras.kind != RAS_UNCORRECTED) fail("buffer event");
   end
 
   task automatic wait_cycles_for(string what, int limit, ref bit flag);
@@ -572,7 +572,7 @@ module tb_dma;
 
   // staged CIGAR drained into the host buffer
   task automatic run_cigar(int slot, int group_log2, longint cigar_addr, int cap, int words,
-                           int epoch);
+                           int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0);
     int unsigned cigar[$];
     int ring_words;
     sbuf_addr_t region;
@@ -603,6 +603,7 @@ module tb_dma;
         lanes[lane] = (w + lane < words);
       end
       buffer_write(slot, region + sbuf_addr_t'(REGION_CIGAR + (w / 8) % ring_words), data, lanes);
+      if (poison && w == 0) flip(region + sbuf_addr_t'(REGION_CIGAR), 0, 2);
       cigar_staged[slot+$urandom_range((1<<group_log2)-1)] = 16'((w + 8 < words) ? w + 8 : words);
     end
 
@@ -627,7 +628,9 @@ module tb_dma;
         if (job.flushed_first != expected_first) begin
           fail($sformatf("flushed first %h, expected %h", job.flushed_first, expected_first));
         end
-        if (job.flushed_resp != AXI_RESP_OKAY) fail("flushed response");
+        if (job.flushed_resp != expect_resp) begin
+          fail($sformatf("flushed response %0d, expected %0d", job.flushed_resp, expect_resp));
+        end
       end
       waited++;
     end
@@ -637,7 +640,7 @@ module tb_dma;
     end
     if (cigar_drained[slot] != 16'(words)) fail("drained count");
 
-    for (int w = 0; w < words && w < cap; w++) begin
+    for (int w = 0; w < words && w < cap && expect_resp == AXI_RESP_OKAY; w++) begin
       longint address;
       int unsigned value;
       address = cigar_addr + 4 * (cap - 1 - w);
@@ -665,6 +668,60 @@ module tb_dma;
       run_cigar(14, 0, 64'hC_0000_0010, 64, 0, 3);
       run_cigar(15, 0, 64'hD_0000_1FFC, 21, 21, 0);
     join
+  endtask
+
+  // a failed CIGAR write and a poisoned staging word
+  task automatic test_cigar_error();
+    write_error[64'hA_0000_2100] = AXI_RESP_SLVERR;
+    fork
+      run_cigar(2, 0, 64'hA_0000_1FF8, 200, 150, 1, AXI_RESP_SLVERR);
+      run_cigar(5, 0, 64'hB_0000_0100, 40, 40, 2, AXI_RESP_SLVERR, 1'b1);
+    join
+    if (fail_count != 2) fail($sformatf("%0d job failures reported", fail_count));
+    // the failing beat is written twice, once for each staging word that reaches it
+    if (ras_count != 2 || last_ras_kind != RAS_DMA_SLVERR) begin
+      fail($sformatf("write error events %0d kind %0d", ras_count, last_ras_kind));
+    end
+  endtask
+
+  // a stop in the middle of a long target fetch, then the slot is used again
+  task automatic test_stop();
+    byte unsigned bases[$];
+    place_sequence(64'h4_0000_0000, 32768, bases);
+    dispatch(8, 0, 0, 64'h3_0000_0000, 100, 64'h4_0000_0000, 32768, 64'h0, 0, 1'b1);
+    repeat (150) @(negedge clk);
+    stop_slot(8);
+    if (target_ready[8]) fail("target ready after the stop");
+    run_fetch(8, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
+  endtask
+
+  // double flip in one lane of the buffer
+  int   flip_bank;
+  int   flip_lane;
+  int   flip_row;
+  int   flip_index;
+  event flip_request;
+
+  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_flip
+    for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_lane
+      always @(flip_request) begin
+        if (flip_bank == b && flip_lane == lane) begin
+          u_sbuf.gen_bank[b].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro.flip_bit(
+              flip_row, flip_index);
+          u_sbuf.gen_bank[b].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro.flip_bit(
+              flip_row, flip_index + 1);
+        end
+      end
+    end
+  end
+
+  task automatic flip(sbuf_addr_t address, int lane, int index);
+    flip_bank  = address[2:0];
+    flip_row   = address[13:3];
+    flip_lane  = lane;
+    flip_index = index;
+    ->flip_request;
+    #0;
   endtask
 
   // completion ring with one failed write
@@ -752,6 +809,8 @@ module tb_dma;
       "desc": test_desc();
       "cigar": test_cigar();
       "cpl": test_cpl();
+      "cigar_error": test_cigar_error();
+      "stop": test_stop();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -27,3 +27,15 @@ dma_cpl.files := dv/dma/dma.f
 dma_cpl.top := tb_dma
 dma_cpl.args := +test=cpl
 dma_cpl.seed := 5
+
+TESTS += dma_cigar_error
+dma_cigar_error.files := dv/dma/dma.f
+dma_cigar_error.top := tb_dma
+dma_cigar_error.args := +test=cigar_error
+dma_cigar_error.seed := 6
+
+TESTS += dma_stop
+dma_stop.files := dv/dma/dma.f
+dma_stop.top := tb_dma
+dma_stop.args := +test=stop
+dma_stop.seed := 7

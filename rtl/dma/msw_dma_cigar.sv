@@ -407,6 +407,17 @@ module msw_dma_cigar
 
       if (rsp_live) drained_slot[tag_index] <= tag_drained;
 
+      // a poisoned staging word fails the job like a slave error, so the CIGAR is never reported good
+      if (rsp_live && (sbuf_rd.rsp_poison & tag_lanes) != '0) begin
+        if (worst[tag_index] == AXI_RESP_OKAY) begin
+          fail_valid <= 1'b1;
+          fail_slot  <= SLOT_W'(tag_index);
+          fail_epoch <= tag_epoch;
+          fail_resp  <= AXI_RESP_SLVERR;
+        end
+        if (worst[tag_index] != AXI_RESP_DECERR) worst[tag_index] <= AXI_RESP_SLVERR;
+      end
+
       if (resp_valid && resp_code != AXI_RESP_OKAY) begin
         if (worst[resp_slot] == AXI_RESP_OKAY) begin
           fail_valid <= 1'b1;
