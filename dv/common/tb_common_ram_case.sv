@@ -135,7 +135,8 @@ module tb_common_ram_case #(
       done = 0;
       write(DEPTH - 1, '1, random_word());
       #1;
-      u_ram.gen_row[LAST_ROW].gen_col[COLUMN].u_macro.flip_bit((DEPTH - 1) % 2048, FLIP_BIT);
+      u_ram.gen_macros.gen_row[LAST_ROW].gen_col[COLUMN].u_macro.flip_bit((DEPTH - 1) % 2048,
+                                                                          FLIP_BIT);
       flipped = shadow[DEPTH-1];
       flipped[(LANES-1)*LANE_W+FLIP_BIT] = ~flipped[(LANES-1)*LANE_W+FLIP_BIT];
       read(DEPTH - 1, word);

@@ -28,72 +28,8 @@ module msw_ram_sp #(
     $error("msw_ram_sp: WIDTH %0d is not a multiple of LANES %0d", WIDTH, LANES);
   end
 
-  // macro tiling, with no rows in a flop build
-  localparam int MACRO_ROWS = USE_MACRO ? ROWS : 0;
-
-  logic [MACRO_ADDR_W-1:0] macro_addr;
-  logic [ROW_W-1:0] row;
-  logic [ROW_W-1:0] row_q;
-  logic [(1<<ROW_W)-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
-  logic [LANES-1:0][LANE_COLS*MACRO_WIDTH-1:0] wdata_padded;
-
-  // address split
-  if (ADDR_W > MACRO_ADDR_W) begin : gen_row_addr
-    assign macro_addr = addr[MACRO_ADDR_W-1:0];
-    assign row = addr[ADDR_W-1:MACRO_ADDR_W];
-  end else begin : gen_one_row
-    assign macro_addr = MACRO_ADDR_W'(addr);
-    assign row = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) row_q <= row;
-  end
-
-  always_comb begin
-    wdata_padded = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      wdata_padded[lane][LANE_W-1:0] = wdata[lane*LANE_W+:LANE_W];
-    end
-  end
-
-  for (genvar r = 0; r < MACRO_ROWS; r++) begin : gen_row
-    for (genvar c = 0; c < COLS; c++) begin : gen_col
-      localparam int LANE = c / LANE_COLS;
-      localparam int LANE_COL = c % LANE_COLS;
-      logic select;
-
-      assign select = en && (row == ROW_W'(r));
-
-      fakeram7_2048x39 u_macro (
-          .clk    (clk),
-          .ce_in  (select),
-          .we_in  (we[LANE]),
-          .addr_in(macro_addr),
-          .wd_in  (wdata_padded[LANE][LANE_COL*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-      );
-    end
-  end
-
-  // spare entries keep the row select inside the array
-  for (genvar r = MACRO_ROWS; r < (1 << ROW_W); r++) begin : gen_spare_row
-    assign row_rdata[r] = '0;
-  end
-
-  if (USE_MACRO) begin : gen_macro_read
-    // drop the padding of each lane
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        rdata[lane*LANE_W+:LANE_W] = row_rdata[row_q][lane*LANE_COLS*MACRO_WIDTH+:LANE_W];
-      end
-    end
-
-  end else begin : gen_flops
+  if (!USE_MACRO) begin : gen_flops
     logic [LANES-1:0][LANE_W-1:0] mem[DEPTH];
-    logic unused_macro_inputs;
-
-    assign unused_macro_inputs = ^{macro_addr, row_q, row_rdata, wdata_padded};
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -101,6 +37,64 @@ module msw_ram_sp #(
           if (we[lane]) mem[addr][lane] <= wdata[lane*LANE_W+:LANE_W];
         end
         rdata <= mem[addr];
+      end
+    end
+
+  end else begin : gen_macros
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] row_q;
+    logic [(1<<ROW_W)-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+    logic [LANES-1:0][LANE_COLS*MACRO_WIDTH-1:0] wdata_padded;
+
+    // address split
+    if (ADDR_W > MACRO_ADDR_W) begin : gen_row_addr
+      assign macro_addr = addr[MACRO_ADDR_W-1:0];
+      assign row = addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : gen_one_row
+      assign macro_addr = MACRO_ADDR_W'(addr);
+      assign row = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (en) row_q <= row;
+    end
+
+    always_comb begin
+      wdata_padded = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        wdata_padded[lane][LANE_W-1:0] = wdata[lane*LANE_W+:LANE_W];
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : gen_row
+      for (genvar c = 0; c < COLS; c++) begin : gen_col
+        localparam int LANE = c / LANE_COLS;
+        localparam int LANE_COL = c % LANE_COLS;
+        logic select;
+
+        assign select = en && (row == ROW_W'(r));
+
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (select),
+            .we_in  (we[LANE]),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[LANE][LANE_COL*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    // spare entries keep the row select inside the array
+    for (genvar r = ROWS; r < (1 << ROW_W); r++) begin : gen_spare_row
+      assign row_rdata[r] = '0;
+    end
+
+    // drop the padding of each lane
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        rdata[lane*LANE_W+:LANE_W] = row_rdata[row_q][lane*LANE_COLS*MACRO_WIDTH+:LANE_W];
       end
     end
   end
