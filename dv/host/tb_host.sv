@@ -311,13 +311,16 @@ module tb_host;
   endfunction
 
   // core models: all cores of a group busy until the last event of the attempt
-  int       result_timer[NUM_CORES];
-  int       walk_timer  [NUM_CORES];
-  int       error_timer [NUM_CORES];
-  int       busy_timer  [NUM_CORES];
-  int       idle_timer  [NUM_CORES];
-  bit       error_poison[NUM_CORES];
-  job_ctx_t model_ctx   [NUM_CORES];
+  int       result_timer [NUM_CORES];
+  int       walk_timer   [NUM_CORES];
+  int       error_timer  [NUM_CORES];
+  int       busy_timer   [NUM_CORES];
+  int       idle_timer   [NUM_CORES];
+  bit       error_poison [NUM_CORES];
+  job_ctx_t model_ctx    [NUM_CORES];
+  job_ctx_t stale_ctx    [NUM_CORES];
+  int       stale_timer  [NUM_CORES];
+  bit       stale_events;
 
   function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
     return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0));
@@ -334,6 +337,7 @@ module tb_host;
         error_timer[core]  = -1;
         busy_timer[core]   = -1;
         idle_timer[core]   = -1;
+        stale_timer[core]  = -1;
       end
     end else begin
       core_evt_valid <= '0;
@@ -354,6 +358,12 @@ module tb_host;
           error_timer[core]  = -1;
           busy_timer[core]   = -1;
           idle_timer[core]   = 3;
+
+          // a late event of the aborted attempt, which must be dropped
+          if (stale_events) begin
+            stale_ctx[core]   = model_ctx[core];
+            stale_timer[core] = $urandom_range(30, 2);
+          end
         end
 
         if (core_start[core]) begin
@@ -454,12 +464,31 @@ module tb_host;
               link_error: !error_poison[core]
           };
         end
+        if (stale_timer[core] == 0 && result_timer[core] != 0 && walk_timer[core] != 0
+            && error_timer[core] != 0) begin
+          core_evt_valid[core] <= 1'b1;
+          core_evt[core] <= '{
+              kind: CORE_EVT_RESULT,
+              slot: stale_ctx[core].slot,
+              epoch: stale_ctx[core].epoch,
+              score: score_t'(7777),
+              query_end: '0,
+              target_end: '0,
+              query_start: '0,
+              target_start: '0,
+              cigar_words: '0,
+              tb_overflow: 1'b0,
+              poisoned: 1'b0,
+              link_error: 1'b0
+          };
+        end
         if (busy_timer[core] == 0 || idle_timer[core] == 0) core_busy[core] <= 1'b0;
         if (result_timer[core] >= 0) result_timer[core]--;
         if (walk_timer[core] >= 0) walk_timer[core]--;
         if (error_timer[core] >= 0) error_timer[core]--;
         if (busy_timer[core] >= 0) busy_timer[core]--;
         if (idle_timer[core] >= 0) idle_timer[core]--;
+        if (stale_timer[core] >= 0) stale_timer[core]--;
       end
     end
   end
@@ -499,6 +528,7 @@ module tb_host;
   int                 cpl_ready_percent = 100;
   int                 stop_count              [NUM_CORES];
   int                 stop_delay;
+  int                 stop_latency = 4;
   bit                 dma_busy_hold;
   logic        [63:0] slot_cigar_addr         [NUM_CORES];
   logic        [15:0] slot_cigar_cap          [NUM_CORES];
@@ -590,7 +620,7 @@ module tb_host;
 
       // stop: answer a few cycles later while the request is held
       if (dma_bus.stop_valid && !dma_bus.stop_done) begin
-        if (stop_delay < 0) stop_delay = 4;
+        if (stop_delay < 0) stop_delay = stop_latency;
         else if (stop_delay == 0) begin
           dma_bus.stop_done <= 1'b1;
           stop_count[dma_bus.stop_slot]++;
@@ -1667,6 +1697,148 @@ module tb_host;
     reg_expect(A_RAS_ISOLATED, 32'h10, "idle core isolated at once");
   endtask
 
+  // a host abort while the group is being stopped for its retry
+  task automatic test_abort_retry();
+    plan_t plan;
+
+    enable_host(0, 1);
+    stop_latency = 200;
+    plan = default_plan();
+    plan.hang_mask = 1;
+    submit(make_desc(71), plan);
+    expected[71].status = STATUS_ABORTED;
+    expected[71].retried = 1'b0;
+    expected[71].score = 0;
+    expected[71].query_start = 0;
+    expected[71].query_end = 0;
+    expected[71].target_start = 0;
+    expected[71].target_end = 0;
+    expected[71].cigar_words = 0;
+    expected[71].cigar_first = 0;
+    while (!abort_cycle.exists(71)) @(posedge clk);
+    wait_cycles(20);
+    reg_write(A_ABORT, 32'd71);
+    wait_completions(1);
+    wait_cycles(300);
+    if (start_count[71] != 1) fail("aborted job was retried");
+    stop_latency = 4;
+    submit(make_desc(72), default_plan());
+    wait_completions(2);
+    wait_cycles(20);
+    check_all();
+  endtask
+
+  // random traffic: groups, failures, back-pressure, invalid descriptors
+  task automatic test_random();
+    int                 jobs;
+    int unsigned        tag;
+    logic        [31:0] value;
+
+    enable_host(1, 16);
+    cpl_ready_percent = 60;
+    stale_events = 1;
+    jobs = 120;
+    for (int index = 0; index < jobs; index++) begin
+      plan_t plan;
+      desc_t desc;
+      int    group_log2;
+      int    roll;
+      mode_e mode;
+
+      tag = 1000 + index;
+      group_log2 = $urandom_range(3);
+      if ($urandom_range(3) != 0) group_log2 = $urandom_range(1);
+      mode = mode_e'($urandom_range(2));
+      desc = make_desc(tag, mode, $urandom_range(3) == 0, group_log2, 32, 32, -8, 24,
+                       $urandom_range(100, 40));
+      if ($urandom_range(19) == 0) desc.band_width = 0;
+      plan = default_plan();
+      plan.run_cycles = $urandom_range(250, 20);
+      plan.walk_cycles = $urandom_range(30, 1);
+      plan.words = $urandom_range(80, 1);
+      plan.score = ($urandom_range(2) == 0) ? 0 : $urandom_range(600) - 100;
+      plan.tb_overflow = ($urandom_range(9) == 0);
+      plan.flush_delay = $urandom_range(40, 1);
+      roll = $urandom_range(99);
+      if (roll < 30) begin
+        int mask;
+        mask = (roll < 6) ? 3 : 1;
+        case ($urandom_range(
+            6
+        ))
+          0: plan.hang_mask = mask;
+          1: plan.poison_mask = mask;
+          2: plan.link_mask = mask;
+          3: plan.fetch_slverr_mask = mask;
+          4: plan.fetch_decerr_mask = mask;
+          5: plan.flush_slverr_mask = mask;
+          default: plan.flush_decerr_mask = mask;
+        endcase
+      end
+      submit(desc, plan);
+    end
+    wait_completions(jobs);
+    wait_cycles(100);
+    check_all();
+    reg_expect(A_PERF_JOBS, 32'(jobs), "jobs completed");
+    reg_read(A_PERF_CYCLES_LO, value);
+    if (value == 0 || 64'(value) > cycle) fail($sformatf("busy cycles %0d", value));
+    reg_expect(A_STATUS, 32'h1, "idle at the end");
+  endtask
+
+  // reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset();
+    plan_t plan;
+
+    enable_host(1, 8);
+    reg_write(A_IRQ_ENABLE, 32'h1F);
+    plan = default_plan();
+    plan.run_cycles = 500;
+    for (int unsigned tag = 81; tag < 89; tag++)
+      submit(make_desc(tag, MODE_GLOBAL, 0, tag % 2), plan);
+    while (cpl_order.size() < 2) @(posedge clk);
+    wait_cycles(37);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    desc_queue.delete();
+    repeat (4) @(negedge clk);
+    if (axil.awready || axil.wready || axil.arready || desc_bus.ready) fail("port open in reset");
+    rst_n = 1'b1;
+    axil.arvalid = 1'b1;
+    axil.araddr = A_WDOG_SCALE;
+    while (!axil.arready) @(negedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    axil.arvalid = 1'b0;
+    while (!axil.rvalid) @(negedge clk);
+    if (axil.rdata != 32'h2) fail($sformatf("first read after reset 0x%08h", axil.rdata));
+    @(posedge clk);
+    if (irq !== 1'b0) fail("irq after reset");
+
+    reg_expect(A_STATUS, 32'h1, "idle after reset");
+    reg_expect(A_CTRL, 32'h0, "disabled after reset");
+    reg_expect(A_PERF_JOBS, 32'h0, "jobs after reset");
+    reg_expect(A_RAS_LOG_COUNT, 32'h0, "log after reset");
+    reg_expect(A_IRQ_STATUS, 32'h0, "interrupts after reset");
+    if (dma_bus.fetch_valid || dma_bus.cpl_valid || dma_bus.stop_valid || dma_bus.flush_valid) begin
+      fail("DMA requests after reset");
+    end
+    if (|core_start) fail("core start after reset");
+
+    expected.delete();
+    completions.delete();
+    completion_count.delete();
+    cpl_order.delete();
+    submit_index = '0;
+    enable_host();
+    for (int unsigned tag = 91; tag < 95; tag++)
+      submit(make_desc(tag, MODE_GLOBAL, 0, 1), default_plan());
+    wait_completions(4);
+    wait_cycles(50);
+    check_all();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -1680,6 +1852,9 @@ module tb_host;
       "abort": test_abort();
       "isolate": test_isolate();
       "ras": test_ras();
+      "abort_retry": test_abort_retry();
+      "random": test_random();
+      "reset": test_reset();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1693,6 +1868,7 @@ module tb_host;
     perf_cells = '0;
     perf_active = '0;
     dma_busy_hold = 1'b0;
+    stale_events = 1'b0;
     dma_sts_drive = '0;
     race_pulse = 1'b0;
     submit_index = '0;

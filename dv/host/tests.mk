@@ -1,4 +1,4 @@
-TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_isolate host_ras
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_random_seed2
 
 host_regs.files := dv/host/host.f
 host_regs.top := tb_host
@@ -45,6 +45,11 @@ host_abort.top := tb_host
 host_abort.args := +test=abort
 host_abort.seed := 1
 
+host_abort_retry.files := dv/host/host.f
+host_abort_retry.top := tb_host
+host_abort_retry.args := +test=abort_retry
+host_abort_retry.seed := 1
+
 host_isolate.files := dv/host/host.f
 host_isolate.top := tb_host
 host_isolate.args := +test=isolate
@@ -54,3 +59,18 @@ host_ras.files := dv/host/host.f
 host_ras.top := tb_host
 host_ras.args := +test=ras
 host_ras.seed := 1
+
+host_reset.files := dv/host/host.f
+host_reset.top := tb_host
+host_reset.args := +test=reset
+host_reset.seed := 1
+
+host_random.files := dv/host/host.f
+host_random.top := tb_host
+host_random.args := +test=random
+host_random.seed := 1
+
+host_random_seed2.files := dv/host/host.f
+host_random_seed2.top := tb_host
+host_random_seed2.args := +test=random
+host_random_seed2.seed := 2

@@ -123,9 +123,6 @@ module msw_host_if
   };
   assign write_any = write_fire && (write_strb != '0);
 
-  function automatic logic hit(input reg_e name);
-    return write_fire && (write_addr == name);
-  endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old_value);
     return (old_value & ~write_mask) | (write_data & write_mask);
@@ -165,21 +162,32 @@ module msw_host_if
       ras_isolate <= '0;
       perf_freeze <= 1'b0;
     end else begin
-      if (hit(REG_CTRL)) {ctrl_drain, ctrl_enable} <= 2'(merge({30'd0, ctrl_drain, ctrl_enable}));
-      if (hit(REG_DQ_BASE_LO)) dq_base[31:6] <= 26'(merge({dq_base[31:6], 6'd0}) >> 6);
-      if (hit(REG_DQ_BASE_HI)) dq_base[63:32] <= merge(dq_base[63:32]);
-      if (hit(REG_DQ_SIZE_LOG2)) dq_size_log2 <= 5'(merge({27'd0, dq_size_log2}));
-      if (hit(REG_DQ_TAIL)) dq_tail <= 16'(merge({16'd0, dq_tail}));
-      if (hit(REG_CQ_BASE_LO)) cq_base[31:5] <= 27'(merge({cq_base[31:5], 5'd0}) >> 5);
-      if (hit(REG_CQ_BASE_HI)) cq_base[63:32] <= merge(cq_base[63:32]);
-      if (hit(REG_CQ_SIZE_LOG2)) cq_size_log2 <= 5'(merge({27'd0, cq_size_log2}));
-      if (hit(REG_CQ_HEAD)) cq_head <= 16'(merge({16'd0, cq_head}));
-      if (hit(REG_IRQ_ENABLE)) irq_enable <= IRQ_W'(merge({27'd0, irq_enable}));
-      if (hit(REG_WDOG_SCALE)) wdog_scale <= 3'(merge({29'd0, wdog_scale}));
-      if (hit(REG_WDOG_LATENCY)) wdog_latency <= 16'(merge({16'd0, wdog_latency}));
-      if (hit(REG_RAS_CORR_THRESH)) ras_corr_thresh <= 16'(merge({16'd0, ras_corr_thresh}));
-      if (hit(REG_RAS_ISOLATE)) ras_isolate <= NUM_CORES'(merge(32'(ras_isolate)));
-      if (hit(REG_PERF_CTRL)) perf_freeze <= 1'(merge({31'd0, perf_freeze}));
+      if ((write_fire && (write_addr == REG_CTRL)))
+        {ctrl_drain, ctrl_enable} <= 2'(merge({30'd0, ctrl_drain, ctrl_enable}));
+      if ((write_fire && (write_addr == REG_DQ_BASE_LO)))
+        dq_base[31:6] <= 26'(merge({dq_base[31:6], 6'd0}) >> 6);
+      if ((write_fire && (write_addr == REG_DQ_BASE_HI))) dq_base[63:32] <= merge(dq_base[63:32]);
+      if ((write_fire && (write_addr == REG_DQ_SIZE_LOG2)))
+        dq_size_log2 <= 5'(merge({27'd0, dq_size_log2}));
+      if ((write_fire && (write_addr == REG_DQ_TAIL))) dq_tail <= 16'(merge({16'd0, dq_tail}));
+      if ((write_fire && (write_addr == REG_CQ_BASE_LO)))
+        cq_base[31:5] <= 27'(merge({cq_base[31:5], 5'd0}) >> 5);
+      if ((write_fire && (write_addr == REG_CQ_BASE_HI))) cq_base[63:32] <= merge(cq_base[63:32]);
+      if ((write_fire && (write_addr == REG_CQ_SIZE_LOG2)))
+        cq_size_log2 <= 5'(merge({27'd0, cq_size_log2}));
+      if ((write_fire && (write_addr == REG_CQ_HEAD))) cq_head <= 16'(merge({16'd0, cq_head}));
+      if ((write_fire && (write_addr == REG_IRQ_ENABLE)))
+        irq_enable <= IRQ_W'(merge({27'd0, irq_enable}));
+      if ((write_fire && (write_addr == REG_WDOG_SCALE)))
+        wdog_scale <= 3'(merge({29'd0, wdog_scale}));
+      if ((write_fire && (write_addr == REG_WDOG_LATENCY)))
+        wdog_latency <= 16'(merge({16'd0, wdog_latency}));
+      if ((write_fire && (write_addr == REG_RAS_CORR_THRESH)))
+        ras_corr_thresh <= 16'(merge({16'd0, ras_corr_thresh}));
+      if ((write_fire && (write_addr == REG_RAS_ISOLATE)))
+        ras_isolate <= NUM_CORES'(merge(32'(ras_isolate)));
+      if ((write_fire && (write_addr == REG_PERF_CTRL)))
+        perf_freeze <= 1'(merge({31'd0, perf_freeze}));
     end
   end
 
@@ -208,13 +216,13 @@ module msw_host_if
     end else begin
       abort_pulse <= write_any && (write_addr == REG_ABORT);
       if (write_any && (write_addr == REG_ABORT)) abort_tag <= write_data & write_mask;
-      abort_all_pulse <= hit(REG_ABORT_ALL) && write_strb[0] && write_data[0];
-      dq_clear_pulse <= hit(REG_DQ_ERROR) && write_strb[0] && write_data[0];
-      cq_clear_pulse <= hit(REG_CQ_ERROR) && write_strb[0] && write_data[0];
+      abort_all_pulse <= (write_fire && (write_addr == REG_ABORT_ALL)) && write_strb[0] && write_data[0];
+      dq_clear_pulse <= (write_fire && (write_addr == REG_DQ_ERROR)) && write_strb[0] && write_data[0];
+      cq_clear_pulse <= (write_fire && (write_addr == REG_CQ_ERROR)) && write_strb[0] && write_data[0];
       corr_clear_pulse <= write_any && (write_addr == REG_RAS_CORR);
       uncorr_clear_pulse <= write_any && (write_addr == REG_RAS_UNCORR);
       log_pop_pulse <= write_any && (write_addr == REG_RAS_LOG_POP);
-      perf_clear_pulse <= hit(REG_PERF_CTRL) && write_strb[0] && write_data[1];
+      perf_clear_pulse <= (write_fire && (write_addr == REG_PERF_CTRL)) && write_strb[0] && write_data[1];
     end
   end
 
@@ -252,7 +260,7 @@ module msw_host_if
     irq_set[IRQ_DRAIN_DONE] = drain_finished && ctrl_drain;
   end
 
-  assign irq_clear = hit(REG_IRQ_STATUS) ? (write_data[IRQ_W-1:0] & write_mask[IRQ_W-1:0]) : '0;
+  assign irq_clear = (write_fire && (write_addr == REG_IRQ_STATUS)) ? (write_data[IRQ_W-1:0] & write_mask[IRQ_W-1:0]) : '0;
 
   // a hardware set wins over a host clear in the same cycle
   always_ff @(posedge clk) begin

@@ -47,6 +47,7 @@ module msw_sched
   );
 
   // per-core signals
+  logic      [NUM_CORES-1:0] busy_in;
   logic      [NUM_CORES-1:0] core_busy;
   logic      [NUM_CORES-1:0] evt_valid_in;
   core_evt_t [NUM_CORES-1:0] evt_in;
@@ -60,7 +61,7 @@ module msw_sched
   logic      [NUM_CORES-1:0] isolated;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_port
-    assign core_busy[core] = job[core].busy;
+    assign busy_in[core] = job[core].busy;
     assign evt_valid_in[core] = job[core].evt_valid;
     assign evt_in[core] = job[core].evt;
     assign job[core].start = start_q[core];
@@ -70,8 +71,13 @@ module msw_sched
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) evt_valid_q <= '0;
-    else evt_valid_q <= evt_valid_in;
+    if (!rst_n) begin
+      evt_valid_q <= '0;
+      core_busy   <= '0;
+    end else begin
+      evt_valid_q <= evt_valid_in;
+      core_busy   <= busy_in;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -100,6 +106,7 @@ module msw_sched
   logic        [NUM_CORES-1:0]       cores_idle;
   logic        [NUM_CORES-1:0]       slot_free;
   logic        [NUM_CORES-1:0]       slot_retry;
+  logic        [NUM_CORES-1:0]       retry_ready;
 
   // head of dispatch, a pending retry first
   logic                              retry_any;
@@ -126,12 +133,14 @@ module msw_sched
     assign slot_retry[slot] = (slot_state[slot] == SLOT_RETRY);
   end
 
-  assign retry_any = |slot_retry;
+  // a retry aborted by the host in this cycle completes instead
+  assign retry_ready = slot_retry & ~host_abort;
+  assign retry_any   = |retry_ready;
 
   always_comb begin
     retry_slot = '0;
     for (int slot = NUM_CORES - 1; slot >= 0; slot--) begin
-      if (slot_retry[slot]) retry_slot = slot_t'(slot);
+      if (retry_ready[slot]) retry_slot = slot_t'(slot);
     end
   end
 

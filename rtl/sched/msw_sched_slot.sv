@@ -96,9 +96,11 @@ module msw_sched_slot
   logic result_final;
   logic result_empty;
   logic cigar_overflow;
+  logic traceback_lost;
 
   assign result_empty   = (mode == MODE_LOCAL) && (result_evt.score == '0);
   assign result_final   = score_only || result_evt.tb_overflow || result_empty;
+  assign traceback_lost = result_evt.tb_overflow && !score_only && !result_empty;
   assign cigar_overflow = cigar_words > 28'(info.cigar_cap);
 
   always_ff @(posedge clk) begin
@@ -126,8 +128,8 @@ module msw_sched_slot
               SLOT_RUN: begin
                 if (result_valid) begin
                   if (result_final) begin
-                    status <= result_evt.tb_overflow && !result_empty ? STATUS_TB_OVERFLOW : STATUS_OK;
-                    state <= SLOT_COMPLETE;
+                    status <= traceback_lost ? STATUS_TB_OVERFLOW : STATUS_OK;
+                    state  <= SLOT_COMPLETE;
                   end else if (walk_seen || walk_valid) begin
                     state <= SLOT_FLUSH;
                   end else begin
