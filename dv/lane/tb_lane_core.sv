@@ -25,11 +25,24 @@ module tb_lane_core;
   logic         [PERF_PE_COUNT_W-1:0] perf_cells   [NUM_CORES];
   logic         [PERF_PE_COUNT_W-1:0] perf_active  [NUM_CORES];
 
+  // test knobs
+  logic                               score_only;
+  logic                               overflow;
+  logic                               poison_spill;
+  logic                               checking;
+  logic                               error_seen;
+
   msw_sbuf_rd_if sbuf_rd[NUM_CORES] ();
   msw_sbuf_wr_if sbuf_wr[NUM_CORES] ();
   msw_flit_stream_if cw_tx[NUM_CORES] ();
   msw_flit_stream_if cw_rx[NUM_CORES] ();
   msw_ptr_if #(.PES(PES)) ptr[NUM_CORES] ();
+
+  int                   group;
+  logic [NUM_CORES-1:0] start_core;
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) start_core[c] = start && (c < group);
+  end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     msw_pass_ctrl #(
@@ -38,7 +51,7 @@ module tb_lane_core;
     ) u_pass (
         .clk             (clk),
         .rst_n           (rst_n),
-        .start           (start),
+        .start           (start_core[c]),
         .abort           (abort),
         .ctx             (ctx[c]),
         .core_id         (core_id_t'(c)),
@@ -54,7 +67,7 @@ module tb_lane_core;
         .cw_tx           (cw_tx[c]),
         .cw_rx           (cw_rx[c]),
         .ptr             (ptr[c]),
-        .tb_overflow     (1'b0),
+        .tb_overflow     (overflow),
         .walk_start_valid(walk_valid[c]),
         .walk_start      (walk_start[c]),
         .perf_cells      (perf_cells[c]),
@@ -82,17 +95,21 @@ module tb_lane_core;
     longint      write_time   [$];
     longint      now = 0;
 
-    assign sbuf_rd[c].rsp_poison = '0;
+    logic        read_poison  [$];
 
     always @(posedge clk) begin
       now++;
       if (sbuf_rd[c].req_valid && sbuf_rd[c].req_ready) begin
         read_address.push_back(sbuf_rd[c].req_addr);
+        read_poison.push_back(
+            poison_spill && sbuf_rd[c].req_addr >= REGION_SPILL &&
+                              sbuf_rd[c].req_addr < REGION_QUERY);
         read_time.push_back(now + $urandom_range(2, read_latency_max));
       end
       if (sbuf_rd[c].rsp_valid && sbuf_rd[c].rsp_ready) begin
         void'(read_address.pop_front());
         void'(read_time.pop_front());
+        void'(read_poison.pop_front());
       end
       if (sbuf_wr[c].req_valid && sbuf_wr[c].req_ready) begin
         write_address.push_back(sbuf_wr[c].req_addr);
@@ -101,12 +118,13 @@ module tb_lane_core;
         write_spill.push_back(sbuf_wr[c].req_spill);
         write_time.push_back(now + $urandom_range(2, 10));
       end
+      sbuf_wr[c].ack <= 1'b0;
       if (write_time.size() > 0 && write_time[0] <= now) begin
         sbuf_data_t word;
+        sbuf_wr[c].ack <= 1'b1;
         word = read_word(write_address[0]);
         for (int lane = 0; lane < SBUF_LANES; lane++) begin
           if (write_lanes[0][lane]) word[lane*32+:32] = write_data[0][lane*32+:32];
-          if (write_lanes[0][lane] && write_spill[0]) spill_commit <= spill_commit + 1'b1;
         end
         if (write_spill[0]) spill_commit <= spill_commit + 16'($countones(write_lanes[0]));
         memory[write_address[0]] = word;
@@ -121,10 +139,10 @@ module tb_lane_core;
     always @(negedge clk) begin
       sbuf_rd[c].req_ready <= rst_n && ($urandom_range(0, 999) >= busy_permille);
       sbuf_wr[c].req_ready <= rst_n && ($urandom_range(0, 999) >= busy_permille);
-      sbuf_wr[c].ack <= 1'b0;
       if (read_time.size() > 0 && read_time[0] <= now) begin
-        sbuf_rd[c].rsp_valid <= 1'b1;
-        sbuf_rd[c].rsp_data  <= read_word(read_address[0]);
+        sbuf_rd[c].rsp_valid  <= 1'b1;
+        sbuf_rd[c].rsp_data   <= read_word(read_address[0]);
+        sbuf_rd[c].rsp_poison <= read_poison[0] ? 8'hFF : 8'h00;
       end else begin
         sbuf_rd[c].rsp_valid <= 1'b0;
       end
@@ -170,7 +188,6 @@ module tb_lane_core;
   ref_job_t    job;
   ref_dp_t     dp;
   ref_result_t expect_result;
-  int          group;
   int          group_rows;
   int          period;
   int          passes;
@@ -193,8 +210,8 @@ module tb_lane_core;
     always @(negedge clk) begin
       if (rst_n && ptr[c].valid && c < group)
         check_pointers(c, ptr[c].step, ptr[c].word, ptr[c].mask);
-      if (rst_n && evt_valid[c] && c < group) check_event(c, evt[c]);
-      if (rst_n && walk_valid[c] && c < group) check_walk(c, walk_start[c]);
+      if (rst_n && checking && evt_valid[c] && c < group) check_event(c, evt[c]);
+      if (rst_n && checking && walk_valid[c] && c < group) check_walk(c, walk_start[c]);
     end
   end
 
@@ -248,10 +265,17 @@ module tb_lane_core;
   endtask
 
   task automatic check_event(input int core, input core_evt_t event_seen);
+    if (event_seen.kind == CORE_EVT_ERROR && poison_spill && event_seen.poisoned) begin
+      error_seen = 1;
+      return;
+    end
     if (event_seen.kind != CORE_EVT_RESULT) begin
       fail($sformatf("core %0d: event kind %0d", core, event_seen.kind));
       return;
     end
+    if (event_seen.tb_overflow !== (overflow && !score_only))
+      fail($sformatf("overflow flag %b in the result, %p", event_seen.tb_overflow, event_seen));
+    if (event_seen.poisoned !== error_seen) fail("poisoned flag in the result");
     if (core != group - 1) fail($sformatf("result from core %0d", core));
     result_seen = 1;
     if (int'($signed(
@@ -274,6 +298,7 @@ module tb_lane_core;
 
   task automatic check_walk(input int core, input walk_start_t walk);
     walk_seen = 1;
+    if (score_only || overflow) fail("walk start in a score-only or overflowed job");
     if (expect_result.empty || int'(walk.end_row) != expect_result.end_row ||
         int'(walk.end_col) != expect_result.end_col || walk.epoch != epoch) begin
       fail($sformatf(
@@ -317,8 +342,10 @@ module tb_lane_core;
     end
   end
 
-  task automatic run_job(input ref_job_t new_job, input int group_log2, input string name);
-    int guard;
+  task automatic run_job(input ref_job_t new_job, input int group_log2, input string name,
+                         input int abort_after = -1);
+    int   guard;
+    logic idle;
     job = new_job;
     group = 1 << group_log2;
     group_rows = group * PES;
@@ -331,6 +358,8 @@ module tb_lane_core;
     cells_seen = 0;
     result_seen = 0;
     walk_seen = 0;
+    error_seen = 0;
+    checking = (abort_after < 0);
     epoch = epoch + 1'b1;
 
     memory.delete();
@@ -356,23 +385,52 @@ module tb_lane_core;
       ctx[c].epoch = epoch;
       ctx[c].period = period_t'(period);
       ctx[c].passes = pass_t'(passes);
+      ctx[c].score_only = score_only;
     end
     @(negedge clk);
     start = 1;
     @(negedge clk);
     start = 0;
     guard = 0;
+    if (abort_after >= 0) begin
+      repeat (abort_after) @(negedge clk);
+      abort = 1;
+      @(negedge clk);
+      abort = 0;
+      idle  = 0;
+      while (!idle) begin
+        @(negedge clk);
+        idle = 1;
+        for (int c = 0; c < NUM_CORES; c++) if (busy[c]) idle = 0;
+        guard++;
+        if (guard > 2000) begin
+          fail("cores still busy after the abort");
+          break;
+        end
+      end
+      total_errors += errors;
+      return;
+    end
     while (!(result_seen && !busy[group-1])) begin
       @(negedge clk);
       guard++;
       if (guard > 40 * passes * period + 20000) begin
         fail("no result");
+        $display("core 1: state %0d step %0d end %0d loaded %0d level %0d space %0d tag %0b",
+                 gen_core[1].u_pass.state, gen_core[1].u_pass.step, gen_core[1].u_pass.step_end,
+                 gen_core[1].u_pass.passes_loaded, gen_core[1].u_pass.element_level,
+                 gen_core[1].u_pass.sink_space, gen_core[1].u_pass.tag_valid);
+        $display("core 0: state %0d step %0d end %0d loaded %0d level %0d space %0d",
+                 gen_core[0].u_pass.state, gen_core[0].u_pass.step, gen_core[0].u_pass.step_end,
+                 gen_core[0].u_pass.passes_loaded, gen_core[0].u_pass.element_level,
+                 gen_core[0].u_pass.sink_space);
         break;
       end
     end
     repeat (5) @(negedge clk);
-    if (!expect_result.empty && !walk_seen) fail("no walk start");
-    if (cells_seen != ref_computed_cells(job)) begin
+    if (!expect_result.empty && !walk_seen && !score_only && !overflow) fail("no walk start");
+    if (poison_spill && passes > 1 && !error_seen) fail("no error event on poisoned data");
+    if (!score_only && cells_seen != ref_computed_cells(job)) begin
       fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, ref_computed_cells(job)));
     end
     for (int c = 0; c < group; c++) if (busy[c]) fail($sformatf("core %0d still busy", c));
@@ -432,8 +490,64 @@ module tb_lane_core;
     end
   endtask
 
+  task automatic abort_jobs(input int count, input int group_log2);
+    ref_job_t new_job;
+    int query_len;
+    for (int n = 0; n < count; n++) begin
+      query_len = $urandom_range(PES, 4 * PES * (1 << group_log2));
+      new_job   = make_job(n % 3, query_len, query_len, -10, 40);
+      run_job(new_job, group_log2, $sformatf("aborted %0d", n), $urandom_range(0, 600));
+      new_job = make_job((n + 1) % 3, query_len, query_len + 5, -8, 50);
+      run_job(new_job, group_log2, $sformatf("after abort %0d", n));
+    end
+  endtask
+
+  task automatic directed_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+
+    for (int mode = 0; mode < 3; mode++) begin
+      new_job = make_job(mode, 8, 6, -4, 10);
+      new_job.query = {0, 1, 2, 3, 0, 1, 2, 3};
+      new_job.target = {2, 3, 0, 1, 2, 3};
+      run_job(new_job, group_log2, $sformatf("leading insertion mode %0d", mode));
+      new_job = make_job(mode, 2, 5, -1, 6);
+      new_job.query = {2, 3};
+      new_job.target = {0, 1, 2, 3, 0};
+      run_job(new_job, group_log2, $sformatf("leading deletion mode %0d", mode));
+    end
+    new_job = make_job(0, 3 * rows, 3 * rows, 5, 3);
+    new_job.target = new_job.query;
+    run_job(new_job, group_log2, "optimum on the band edge");
+    new_job = make_job(0, 3 * rows, 30, -3 * rows - 20, 3 * rows);
+    run_job(new_job, group_log2, "band left of the window at the top");
+    new_job = make_job(2, 2 * rows + 3, 300, -20, 2048);
+    run_job(new_job, group_log2, "band width 2048");
+    new_job = make_job(1, 2 * rows + 1, 2 * rows + 1, -4, 9);
+    run_job(new_job, group_log2, "partial last pass");
+    new_job = make_job(1, 3 * rows, 3 * rows, -8, 17);
+    new_job.gap_open = 255;
+    new_job.gap_extend = 255;
+    for (int k = 0; k < 25; k++) new_job.matrix[k] = -32;
+    new_job.target = new_job.query;
+    run_job(new_job, group_log2, "global at the floor across a pass wrap");
+    new_job = make_job(0, 2 * rows, 2 * rows, -10, 30);
+    foreach (new_job.query[k]) new_job.query[k] = 4;
+    run_job(new_job, group_log2, "all-N query local");
+    new_job = make_job(1, 2 * rows, 2 * rows + 4, 0, 12);
+    foreach (new_job.query[k]) new_job.query[k] = 4 + (k % 12);
+    foreach (new_job.target[k]) new_job.target[k] = 4 + (k % 12);
+    run_job(new_job, group_log2, "N codes everywhere");
+  endtask
+
   string test;
   initial begin
+    score_only = 0;
+    overflow = 0;
+    poison_spill = 0;
+    checking = 1;
+    error_seen = 0;
     start = 0;
     abort = 0;
     epoch = '0;
@@ -451,6 +565,24 @@ module tb_lane_core;
       "core1": random_jobs(12, 0);
       "core2": random_jobs(8, 1);
       "core4": random_jobs(6, 2);
+      "core_directed": begin
+        directed_jobs(0);
+        directed_jobs(1);
+      end
+      "core_abort": abort_jobs(6, 1);
+      "core_score_only": begin
+        score_only = 1;
+        random_jobs(6, 0);
+        random_jobs(4, 1);
+      end
+      "core_overflow": begin
+        overflow = 1;
+        random_jobs(4, 0);
+      end
+      "core_poison": begin
+        poison_spill = 1;
+        random_jobs(4, 0);
+      end
       default: begin
         $display("TEST lane_%s FAIL unknown test", test);
         $fatal(1);

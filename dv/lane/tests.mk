@@ -39,3 +39,33 @@ lane_core4.files := dv/lane/lane_core.f
 lane_core4.top := tb_lane_core
 lane_core4.args := +test=core4
 lane_core4.seed := 3
+
+TESTS += lane_core_directed
+lane_core_directed.files := dv/lane/lane_core.f
+lane_core_directed.top := tb_lane_core
+lane_core_directed.args := +test=core_directed
+lane_core_directed.seed := 1
+
+TESTS += lane_core_abort
+lane_core_abort.files := dv/lane/lane_core.f
+lane_core_abort.top := tb_lane_core
+lane_core_abort.args := +test=core_abort
+lane_core_abort.seed := 1
+
+TESTS += lane_core_score_only
+lane_core_score_only.files := dv/lane/lane_core.f
+lane_core_score_only.top := tb_lane_core
+lane_core_score_only.args := +test=core_score_only
+lane_core_score_only.seed := 1
+
+TESTS += lane_core_overflow
+lane_core_overflow.files := dv/lane/lane_core.f
+lane_core_overflow.top := tb_lane_core
+lane_core_overflow.args := +test=core_overflow
+lane_core_overflow.seed := 1
+
+TESTS += lane_core_poison
+lane_core_poison.files := dv/lane/lane_core.f
+lane_core_poison.top := tb_lane_core
+lane_core_poison.args := +test=core_poison
+lane_core_poison.seed := 1

@@ -70,9 +70,14 @@ module msw_best_reduce
   assign done = (state == REDUCE_DONE);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       state            <= REDUCE_IDLE;
       tx_valid         <= 1'b0;
+      evt_valid        <= 1'b0;
+      walk_start_valid <= 1'b0;
+    end else if (clear) begin
+      if (tx_ready) tx_valid <= 1'b0;
+      state            <= REDUCE_IDLE;
       evt_valid        <= 1'b0;
       walk_start_valid <= 1'b0;
     end else begin

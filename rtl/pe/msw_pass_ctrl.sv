@@ -50,7 +50,8 @@ module msw_pass_ctrl
   logic       generation;
   logic       clear;
   assign clear = abort;
-  assign busy  = (state != JOB_IDLE);
+  logic traffic;
+  assign busy = (state != JOB_IDLE) || traffic;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -334,11 +335,27 @@ module msw_pass_ctrl
   logic             source_rsp_valid;
   logic             load_rsp_valid;
 
-  assign sbuf_rd.req_valid = tag_in_ready && (source_req_valid || load_req_valid);
-  assign sbuf_rd.req_addr = source_req_valid ? source_req_addr : load_req_addr;
-  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready;
-  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !source_req_valid;
+  logic             read_hold;
+  sbuf_addr_t       read_hold_addr;
+  logic             read_pending;
+  assign read_pending = tag_in_ready && (source_req_valid || load_req_valid) && !read_hold;
+  assign sbuf_rd.req_valid = read_hold || read_pending;
+  assign sbuf_rd.req_addr = read_hold ? read_hold_addr :
+                            source_req_valid ? source_req_addr : load_req_addr;
+  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold;
+  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !source_req_valid && !read_hold;
   assign sbuf_rd.rsp_ready = rst_n;
+
+  // a read offered when the job stops is kept until taken, its data then dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_hold <= 1'b0;
+    else if (read_hold && sbuf_rd.req_ready) read_hold <= 1'b0;
+    else if (clear && read_pending && !sbuf_rd.req_ready) read_hold <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear && read_pending && !read_hold) read_hold_addr <= sbuf_rd.req_addr;
+  end
 
   msw_fifo #(
       .WIDTH(2),
@@ -348,7 +365,7 @@ module msw_pass_ctrl
       .rst_n    (rst_n),
       .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
       .in_ready (tag_in_ready),
-      .in_data  ({generation, !source_req_valid}),
+      .in_data  ({generation, read_hold || !source_req_valid}),
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid),
       .out_data (tag_head),
@@ -364,7 +381,7 @@ module msw_pass_ctrl
   logic         reduce_hold;
   reduce_flit_t reduce_in;
   logic         reduce_taken;
-  assign flit_ours = busy && (cw_rx.hdr.slot == job.slot) && (cw_rx.hdr.epoch == job.epoch);
+  assign flit_ours = (state != JOB_IDLE) && (cw_rx.hdr.slot == job.slot) && (cw_rx.hdr.epoch == job.epoch);
   always_comb begin
     cw_rx.ready = rst_n;
     if (flit_ours && cw_rx.hdr.ftype == FLIT_ROW) cw_rx.ready = ring_ready;
@@ -586,6 +603,15 @@ module msw_pass_ctrl
       evt <= result_evt;
     end
   end
+
+  // stopped jobs wait for their reads, writes and flits to leave
+  logic [5:0] writes_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) writes_open <= '0;
+    else writes_open <= writes_open + 6'(sbuf_wr.req_valid && sbuf_wr.req_ready) - 6'(sbuf_wr.ack);
+  end
+  assign traffic = tag_valid || read_hold || sbuf_wr.req_valid || (writes_open != '0) ||
+      cw_tx.valid;
 
   // job sequence
   logic last_step_done;

@@ -143,13 +143,21 @@ module msw_row_sink
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       pair_hold    <= 1'b0;
       row_valid    <= 1'b0;
       wr_req_valid <= 1'b0;
       word_lanes   <= '0;
       spill_cell   <= '0;
       fill_left    <= '0;
+    end else if (clear) begin
+      // a request on the way out is still held until taken
+      if (row_valid && row_ready) row_valid <= 1'b0;
+      if (wr_req_valid && wr_req_ready) wr_req_valid <= 1'b0;
+      pair_hold  <= 1'b0;
+      word_lanes <= '0;
+      spill_cell <= '0;
+      fill_left  <= '0;
     end else begin
       if (row_valid && row_ready) row_valid <= 1'b0;
       if (wr_req_valid && wr_req_ready) wr_req_valid <= 1'b0;
