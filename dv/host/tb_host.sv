@@ -1839,6 +1839,36 @@ module tb_host;
     check_all();
   endtask
 
+  // a retry that no healthy run can hold completes with its failure
+  task automatic test_retry_refused();
+    plan_t plan;
+
+    enable_host();
+    plan = default_plan();
+    plan.run_cycles = 400;
+    plan.poison_mask = 1;
+    submit(make_desc(75, MODE_GLOBAL, 0, 3), plan);
+    while (!start_count.exists(75)) @(posedge clk);
+    reg_write(A_RAS_ISOLATE, 32'h1);
+    wait_completions(1);
+    wait_cycles(20);
+    if (start_count[75] != 1) fail("retry dispatched onto an isolated core");
+    expected[75].retried = 1'b0;
+    expected[75].status = STATUS_MEM_ERROR;
+    expected[75].score = 0;
+    expected[75].query_start = 0;
+    expected[75].query_end = 0;
+    expected[75].target_start = 0;
+    expected[75].target_end = 0;
+    expected[75].cigar_words = 0;
+    expected[75].cigar_first = 0;
+    reg_write(A_RAS_ISOLATE, 32'h0);
+    submit(make_desc(76, MODE_GLOBAL, 0, 3), default_plan());
+    wait_completions(2);
+    wait_cycles(20);
+    check_all();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -1855,6 +1885,7 @@ module tb_host;
       "abort_retry": test_abort_retry();
       "random": test_random();
       "reset": test_reset();
+      "retry_refused": test_retry_refused();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

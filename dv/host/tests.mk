@@ -1,4 +1,4 @@
-TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_random_seed2
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_random_seed2
 
 host_regs.files := dv/host/host.f
 host_regs.top := tb_host
@@ -74,3 +74,8 @@ host_random_seed2.files := dv/host/host.f
 host_random_seed2.top := tb_host
 host_random_seed2.args := +test=random
 host_random_seed2.seed := 2
+
+host_retry_refused.files := dv/host/host.f
+host_retry_refused.top := tb_host
+host_retry_refused.args := +test=retry_refused
+host_retry_refused.seed := 1

@@ -110,12 +110,18 @@ module msw_sched
 
   // head of dispatch, a pending retry first
   logic                              retry_any;
+  logic                              retry_waiting;
+  logic                              retry_held;
   slot_t                             retry_slot;
+  job_info_t                         retry_info;
+  job_ctx_t                          retry_ctx;
+  logic        [NUM_CORES-1:0]       retry_group;
+  logic                              retry_load;
+  slot_t                             retry_pick;
   logic                              first_allowed;
   logic                              head_valid;
   logic                              head_retry;
   job_rec_t                          head_rec;
-  logic        [NUM_CORES-1:0]       retry_group;
   logic        [NUM_CORES-1:0]       target_isolated;
   logic        [NUM_CORES-1:0]       available;
   logic                              alloc_found;
@@ -133,32 +139,53 @@ module msw_sched
     assign slot_retry[slot] = (slot_state[slot] == SLOT_RETRY);
   end
 
-  // a retry aborted by the host in this cycle completes instead
+  // A pending retry is copied into its own register before it dispatches. The
+  // copy stays valid only while its slot waits and the host has not aborted it.
   assign retry_ready = slot_retry & ~host_abort;
-  assign retry_any   = |retry_ready;
+  assign retry_waiting = |slot_retry;
+  assign retry_any = retry_held && retry_ready[retry_slot];
+  assign retry_load = !retry_any && (|retry_ready);
 
   always_comb begin
-    retry_slot = '0;
+    retry_pick = '0;
     for (int slot = NUM_CORES - 1; slot >= 0; slot--) begin
-      if (retry_ready[slot]) retry_slot = slot_t'(slot);
+      if (retry_ready[slot]) retry_pick = slot_t'(slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_held <= 1'b0;
+      retry_slot <= '0;
+    end else if (retry_load) begin
+      retry_held <= 1'b1;
+      retry_slot <= retry_pick;
+    end else if (!retry_any || dispatch || !alloc_fits) begin
+      retry_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retry_load) begin
+      retry_info <= slot_info[retry_pick];
+      retry_ctx  <= ctx_q[retry_pick];
+      for (int core = 0; core < NUM_CORES; core++) begin
+        retry_group[core] <= owned[core] && (owner[core] == retry_pick);
+      end
     end
   end
 
   assign first_allowed = cfg.enable && !cfg.drain;
   assign head_retry = retry_any;
-  assign head_valid = retry_any || (check_valid && first_allowed);
+  assign head_valid = retry_any || (check_valid && first_allowed && !retry_waiting);
 
   always_comb begin
     head_rec = check_rec;
     if (retry_any) begin
       head_rec.invalid = 1'b0;
-      head_rec.info = slot_info[retry_slot];
-      head_rec.ctx = ctx_q[retry_slot];
+      head_rec.info = retry_info;
+      head_rec.ctx = retry_ctx;
     end
-  end
-
-  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_retry_group
-    assign retry_group[core] = owned[core] && (owner[core] == retry_slot);
   end
 
   assign target_isolated = isolate_request[NUM_CORES-1:0] | cfg.ras_isolate[NUM_CORES-1:0];
@@ -182,7 +209,8 @@ module msw_sched
 
   assign fetch_free = !fetch_valid_q || dma.fetch_ready;
   assign dispatch = head_valid && !head_rec.invalid && alloc_fits && alloc_found && fetch_free;
-  assign head_complete = !retry_any && check_valid && first_allowed && (check_rec.invalid || !alloc_fits);
+  assign head_complete = !retry_waiting && check_valid && first_allowed
+      && (check_rec.invalid || !alloc_fits);
   assign check_ready = (!retry_any && first_allowed && dispatch) || head_cpl_grant;
   assign dispatch_epoch = slot_epoch[alloc_first] + epoch_t'(head_retry);
 
