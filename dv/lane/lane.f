@@ -1,7 +1,7 @@
-rtl/pkg/msw_pkg.sv
-rtl/pe/msw_wave_pkg.sv
-rtl/pe/msw_pe.sv
-rtl/pe/msw_lane_array.sv
+-f rtl/pe/pe.f
 dv/ref/msw_ref_pkg.sv
+dv/checkers/msw_pe_chk.sv
+dv/checkers/msw_pass_ctrl_chk.sv
 dv/lane/lane_harness.sv
 dv/lane/tb_lane.sv
+dv/lane/lane_bind.sv

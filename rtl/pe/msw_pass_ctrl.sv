@@ -51,7 +51,7 @@ module msw_pass_ctrl
   logic       clear;
   assign clear = abort;
   logic traffic;
-  assign busy = (state != JOB_IDLE) || traffic;
+  assign busy = (state != JOB_IDLE) || traffic || evt_valid;
 
   always_ff @(posedge clk) begin
     if (start) begin

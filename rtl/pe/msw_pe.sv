@@ -197,6 +197,7 @@ module msw_pe
       token_current <= '0;
       cell_computed <= 1'b0;
       computed      <= 1'b0;
+      ptr           <= '0;
       shadow_full   <= 1'b0;
       pass_count    <= '0;
     end else if (init) begin
@@ -204,6 +205,7 @@ module msw_pe
       token_current <= init_current;
       cell_computed <= 1'b0;
       computed      <= 1'b0;
+      ptr           <= '0;
       shadow_full   <= 1'b0;
       pass_count    <= '0;
     end else begin
@@ -212,6 +214,7 @@ module msw_pe
         token_current <= token_next;
         cell_computed <= computed_next;
         computed      <= cell_computed;
+        ptr           <= ptr_new;
         if (token_next.turn) pass_count <= pass_count + 1'b1;
       end
       if (load_shadow) shadow_full <= 1'b1;
@@ -236,7 +239,6 @@ module msw_pe
       diag_sum    <= SCORE_NEG_INF;
       f_open_edge <= SCORE_NEG_INF;
       col_current <= '0;
-      ptr         <= '0;
       step_count  <= init_step;
     end else if (advance) begin
       h_out       <= h_new;
@@ -246,7 +248,6 @@ module msw_pe
       diag_sum    <= diag_next;
       f_open_edge <= wave_sub(edge_h, gap_open_extend);
       col_current <= col_next;
-      ptr         <= ptr_new;
       step_count  <= token_next.first ? '0 : step_count + 1'b1;
     end
   end

@@ -1,0 +1,93 @@
+module msw_pass_ctrl_chk
+  import msw_pkg::*;
+#(
+    parameter int PES = 64
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             start,
+    input logic                             busy,
+    input logic                             evt_valid,
+    input logic                             tx_valid,
+    input logic                             tx_ready,
+    input flit_hdr_t                        tx_hdr,
+    input logic        [FLIT_PAYLOAD_W-1:0] tx_payload,
+    input logic                             rd_valid,
+    input logic                             rd_ready,
+    input sbuf_addr_t                       rd_addr,
+    input logic                             wr_valid,
+    input logic                             wr_ready,
+    input sbuf_addr_t                       wr_addr,
+    input sbuf_data_t                       wr_data,
+    input sbuf_lanes_t                      wr_lanes,
+    input logic                             ptr_valid,
+    input step_t                            ptr_step,
+    input logic                             advance,
+    input logic                             pop,
+    input logic        [               4:0] element_level,
+    input logic signed [          STEP_W:0] executing_step,
+    input logic signed [          STEP_W:0] step_end
+);
+
+  logic reset_seen;
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
+  // requests out of the controller
+  quiet_in_reset :
+  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !(tx_valid || rd_valid || wr_valid))
+  else $error("%m: request raised in reset");
+
+  flit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_valid && !tx_ready) |=> (tx_valid && $stable(
+      tx_hdr
+  ) && $stable(
+      tx_payload
+  )))
+  else $error("%m: flit changed before it was taken");
+
+  read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+      rd_addr
+  )))
+  else $error("%m: read request changed before it was taken");
+
+  write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_valid && !wr_ready) |=> (wr_valid && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_lanes
+  )))
+  else $error("%m: write request changed before it was taken");
+
+  // schedule
+  pop_from_element :
+  assert property (@(posedge clk) disable iff (!rst_n) (advance && pop) |-> (element_level != 0))
+  else $error("%m: PE 0 stepped without its input");
+
+  no_step_past_end :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> (executing_step <= step_end))
+  else $error("%m: step past the end of the job");
+
+  event_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> busy)
+  else $error("%m: event outside a job");
+
+  // pointer words leave in step order
+  logic  word_seen;
+  step_t last_step;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) word_seen <= 1'b0;
+    else if (ptr_valid) word_seen <= 1'b1;
+    if (ptr_valid) last_step <= ptr_step;
+  end
+
+  steps_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) (ptr_valid && word_seen) |-> (ptr_step > last_step))
+  else $error("%m: pointer word out of step order");
+
+endmodule

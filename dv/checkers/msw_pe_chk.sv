@@ -1,0 +1,49 @@
+module msw_pe_chk
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input logic   advance,
+    input mode_e  mode,
+    input token_t token_next,
+    input token_t token_current,
+    input logic   shadow_full,
+    input logic   load_shadow,
+    input logic   cell_computed,
+    input logic   computed,
+    input ptr_t   ptr,
+    input score_t h_out
+);
+
+  // cell outputs are checked in the cycle after their step, while the job settings still hold
+  logic stepped;
+  always_ff @(posedge clk) stepped <= rst_n && advance;
+
+  turn_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) (advance && token_next.turn) |-> shadow_full)
+  else $error("%m: turn to a pass that was never loaded");
+
+  load_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) load_shadow |-> !shadow_full)
+  else $error("%m: shadow written while still holding the next pass");
+
+  computed_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_computed |-> token_current.in_band)
+  else $error("%m: computed cell outside the band");
+
+  masked_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) (stepped && !computed) |-> (ptr == '0))
+  else $error("%m: pointer on a masked cell");
+
+  zero_only_local :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stepped && computed && mode != MODE_LOCAL) |-> (ptr.src != SRC_ZERO))
+  else $error("%m: zero source outside local mode");
+
+  local_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stepped && computed && mode == MODE_LOCAL) |-> !h_out[SCORE_W-1])
+  else $error("%m: negative score in local mode");
+
+endmodule
