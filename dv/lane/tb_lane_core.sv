@@ -189,6 +189,7 @@ module tb_lane_core;
   ref_dp_t     dp;
   ref_result_t expect_result;
   int          group_rows;
+  int          margin;
   int          period;
   int          passes;
   int          width;
@@ -350,7 +351,8 @@ module tb_lane_core;
     group = 1 << group_log2;
     group_rows = group * PES;
     width = job.band_width;
-    period = ref_max(width, 2 * group_rows + wrap_margin(group_log2));
+    if (!$value$plusargs("margin=%d", margin)) margin = wrap_margin(group_log2);
+    period = ref_max(width, 2 * group_rows + margin);
     passes = (job.query.size() + group_rows - 1) / group_rows;
     ref_fill(job, dp);
     ref_best(job, dp, expect_result);
@@ -490,6 +492,112 @@ module tb_lane_core;
     end
   endtask
 
+  // steps against cycles once the cores run, with a quiet memory and ring
+  longint run_cycles[NUM_CORES];
+  longint run_steps [NUM_CORES];
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_rate
+    logic counting = 0;
+    always @(posedge clk) begin
+      if (gen_core[c].u_pass.state != 3'd4) counting <= 0;
+      else if (gen_core[c].u_pass.advance_next && gen_core[c].u_pass.pop_next) counting <= 1;
+      if (gen_core[c].u_pass.state == 3'd4 && counting) begin
+        run_cycles[c]++;
+        if (gen_core[c].u_pass.advance_next) run_steps[c]++;
+        else if ($test$plusargs("verbose"))
+          $display(
+              "%0t core %0d stall: element %0b turn %0b sink %0b step %0d ph2 %0d pass2 %0d",
+              $time,
+              c,
+              gen_core[c].u_pass.element_ready,
+              gen_core[c].u_pass.turn_ready,
+              gen_core[c].u_pass.sink_ready,
+              gen_core[c].u_pass.step,
+              gen_core[c].u_pass.phase2,
+              gen_core[c].u_pass.pass2
+          );
+      end
+    end
+  end
+
+  // hop and spill latency: from the step that produced a last-row cell to the step that uses it
+  longint produced        [string];
+  longint cycle_count = 0;
+  int     hop_max;
+  int     spill_max;
+  always @(posedge clk) cycle_count++;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_latency
+    int tail_pass = 0;
+    int tail_step = 0;
+    always @(negedge clk) begin
+      if (rst_n && gen_core[c].u_pass.u_sink.tail_push) begin
+        produced[$sformatf(
+            "%0d/%0d/%0d",
+            c,
+            gen_core[c].u_pass.u_sink.tail_entry.pass,
+            gen_core[c].u_pass.u_sink.tail_entry.step
+        )] = cycle_count - 1;
+      end
+      if (rst_n && gen_core[c].u_pass.u_source.push_fire && gen_core[c].u_pass.element_level == 0) begin
+        int pass;
+        int element;
+        string key;
+        if (gen_core[c].u_pass.u_source.source == 2'd3) begin
+          pass = gen_core[c].u_pass.u_source.ring_current.pass;
+          element = gen_core[c].u_pass.u_source.ring_step;
+          key = $sformatf("%0d/%0d/%0d", c - 1, pass, element);
+        end else begin
+          pass = gen_core[c].u_pass.u_source.spill_consume / width;
+          element = gen_core[c].u_pass.u_source.spill_consume % width;
+          key = $sformatf("%0d/%0d/%0d", group - 1, pass, element);
+        end
+        if (produced.exists(key)) begin
+          if (gen_core[c].u_pass.u_source.source == 2'd3) begin
+            if (cycle_count + 2 - produced[key] > hop_max)
+              hop_max = cycle_count + 2 - produced[key];
+          end else if (cycle_count + 2 - produced[key] > spill_max) begin
+            spill_max = cycle_count + 2 - produced[key];
+          end
+        end
+      end
+    end
+  end
+
+  task automatic rate_jobs();
+    ref_job_t new_job;
+    int rows;
+    busy_permille = 0;
+    read_latency_max = 8;
+    for (int group_log2 = 0; group_log2 < 3; group_log2++) begin
+      rows = PES << group_log2;
+      for (int n = 0; n < 2; n++) begin
+        new_job = make_job(n, 4 * rows, 4 * rows, -16, 32 + 96 * n);
+        for (int c = 0; c < NUM_CORES; c++) begin
+          run_cycles[c] = 0;
+          run_steps[c]  = 0;
+        end
+        hop_max   = 0;
+        spill_max = 0;
+        produced.delete();
+        run_job(new_job, group_log2, $sformatf(
+                "rate %0d cores band %0d", 1 << group_log2, new_job.band_width));
+        $display(
+            "core: %0d-core group, band %0d: hop latency at most %0d, spill latency at most %0d",
+            1 << group_log2, new_job.band_width, hop_max, spill_max);
+        for (int c = 0; c < (1 << group_log2); c++) begin
+          $display("core: %0d-core group, band %0d, period %0d: core %0d %0d steps in %0d cycles",
+                   1 << group_log2, new_job.band_width, period, c, run_steps[c], run_cycles[c]);
+          if (run_cycles[c] > run_steps[c] + run_steps[c] / 50 + 8) begin
+            fail($sformatf("core %0d stalled %0d cycles", c, run_cycles[c] - run_steps[c]));
+            total_errors++;
+          end
+        end
+      end
+    end
+    busy_permille = 200;
+    read_latency_max = 12;
+  endtask
+
   task automatic abort_jobs(input int count, input int group_log2);
     ref_job_t new_job;
     int query_len;
@@ -570,6 +678,7 @@ module tb_lane_core;
         directed_jobs(1);
       end
       "core_abort": abort_jobs(6, 1);
+      "core_rate": rate_jobs();
       "core_score_only": begin
         score_only = 1;
         random_jobs(6, 0);

@@ -69,3 +69,9 @@ lane_core_poison.files := dv/lane/lane_core.f
 lane_core_poison.top := tb_lane_core
 lane_core_poison.args := +test=core_poison
 lane_core_poison.seed := 1
+
+TESTS += lane_core_rate
+lane_core_rate.files := dv/lane/lane_core.f
+lane_core_rate.top := tb_lane_core
+lane_core_rate.args := +test=core_rate
+lane_core_rate.seed := 1

@@ -139,7 +139,8 @@ module msw_lane_array
 
   assign tail_cell.h    = pe_h[PES-1];
   assign tail_cell.f    = pe_f[PES-1];
-  assign tail_cell.base = tail_col.base;
+  // the base sent with a cell is that of the next column, which PE 0 downstream wants a step early
+  assign tail_cell.base = pe_col[PES-1].base;
 
   // activity counts
   function automatic logic [PERF_PE_COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);

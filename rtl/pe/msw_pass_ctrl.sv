@@ -126,7 +126,7 @@ module msw_pass_ctrl
     end
     if (state == JOB_PLAN) begin
       step_end <= pass_span + STEP_SW'(2 * (PES - 1)) + STEP_SW'(width) - 1;
-      element_first <= (step_begin + 3 > 0) ? row_t'(step_begin + 3) : '0;
+      element_first <= (step_begin + 2 > 0) ? row_t'(step_begin + 2) : '0;
       gap_edge <= -(26'(job.gap_open) + 26'(edge_j + 1) * 26'(job.gap_extend));
     end
   end
@@ -143,12 +143,12 @@ module msw_pass_ctrl
     else edge_h = '0;
   end
 
-  // step counters: x for the step issued next, and its lead phases
+  // step counters: x for the step issued next, and the phases of x+2 and x+1.
+  // Element e of the row above is taken into the head at the end of step pT+e-2 and carries
+  // the target base of element e+1, so element_j is the column of e+1.
   logic signed [  STEP_W:0] step;
-  logic signed [PERIOD_W:0] phase3;
   logic signed [PERIOD_W:0] phase2;
   logic signed [PERIOD_W:0] phase1;
-  pass_t                    pass3;
   pass_t                    pass2;
   pass_t                    pass1;
   col_t                     element_j;
@@ -158,23 +158,24 @@ module msw_pass_ctrl
   assign period_last = $signed({1'b0, job.period}) - 1;
   assign width_phase = $signed({1'b0, job.band_width});
 
-  logic pop_next;
-  token_t token_next;
-  logic turn_ready;
-  logic element_ready;
-  logic sink_ready;
-  logic advance_next;
-  logic advance;
-  logic pop;
-  col_t pop_col;
-  token_t head_token;
-  score_t head_edge_h;
+  logic                   pop_next;
+  token_t                 token_next;
+  logic                   turn_ready;
+  logic                   element_ready;
+  logic                   sink_ready;
+  logic                   advance_next;
+  logic                   advance;
+  logic                   pop;
+  col_t                   pop_col;
+  token_t                 head_token;
+  score_t                 head_edge_h;
   logic signed [STEP_W:0] executing_step;
-  pass_t passes_loaded;
-  logic [4:0] element_level;
-  logic [3:0] sink_space;
+  pass_t                  passes_loaded;
+  logic        [     4:0] element_level;
+  logic                   element_arriving;
+  logic        [     3:0] sink_space;
 
-  assign pop_next = (phase3 >= 0) && (phase3 < width_phase) && (pass3 < job.passes);
+  assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < job.passes);
   always_comb begin
     token_next = '0;
     if (phase2 >= 0 && pass2 < job.passes) begin
@@ -189,7 +190,8 @@ module msw_pass_ctrl
   // no PE turns to a pass that is not loaded, PE 0 never runs dry, the row out never overflows
   assign turn_ready = !((phase1 == 0) && (pass1 != '0) && (pass1 < job.passes)) ||
       (passes_loaded > pass1);
-  assign element_ready = !pop_next || ({1'b0, element_level} > 6'(advance && pop));
+  assign element_ready = !pop_next ||
+      (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = (state == JOB_RUN) && (step <= step_end) && turn_ready &&
       element_ready && sink_ready;
@@ -202,21 +204,17 @@ module msw_pass_ctrl
   always_ff @(posedge clk) begin
     if (state == JOB_PLAN) begin
       step           <= step_begin;
-      phase3         <= PERIOD_W'(step_begin + 3);
       phase2         <= PERIOD_W'(step_begin + 2);
       phase1         <= PERIOD_W'(step_begin + 1);
-      pass3          <= '0;
       pass2          <= '0;
       pass1          <= '0;
-      element_pass_j <= core_row - 1 + band_lo;
-      element_j      <= core_row - 1 + band_lo + col_t'(step_begin + 3);
+      element_pass_j <= core_row + band_lo;
+      element_j      <= core_row + band_lo + col_t'(step_begin + 2);
     end else if (advance_next) begin
       step   <= step + 1'b1;
-      phase3 <= phase_step(phase3, period_last);
       phase2 <= phase_step(phase2, period_last);
       phase1 <= phase_step(phase1, period_last);
-      if (phase3 == period_last) begin
-        pass3          <= pass3 + 1'b1;
+      if (phase2 == period_last) begin
         element_pass_j <= element_pass_j + (col_t'(1) <<< rows_log2);
         element_j      <= element_pass_j + (col_t'(1) <<< rows_log2);
       end else begin
@@ -433,6 +431,7 @@ module msw_pass_ctrl
       .pop            (pop),
       .pop_col        (pop_col),
       .level          (element_level),
+      .arriving       (element_arriving),
       .head_h         (head_h),
       .head_f         (head_f),
       .head_col       (head_col),

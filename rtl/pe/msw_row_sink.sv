@@ -62,10 +62,20 @@ module msw_row_sink
     end
   end
 
+  // cell queue, passed by when empty so a cell leaves in the cycle it arrives
+  logic                                   queue_valid;
+  logic                                   queue_pop;
+  tail_entry_t                            queue_head;
+  logic        [$clog2(CELL_DEPTH+1)-1:0] cell_level;
   logic                                   cell_valid;
   logic                                   cell_pop;
   tail_entry_t                            cell_head;
-  logic        [$clog2(CELL_DEPTH+1)-1:0] cell_level;
+  logic                                   bypass;
+
+  assign bypass     = !queue_valid && tail_push;
+  assign cell_valid = queue_valid || tail_push;
+  assign cell_head  = queue_valid ? queue_head : tail_entry;
+  assign queue_pop  = queue_valid && cell_pop;
 
   msw_fifo #(
       .WIDTH($bits(tail_entry_t)),
@@ -73,12 +83,12 @@ module msw_row_sink
   ) u_cells (
       .clk      (clk),
       .rst_n    (rst_n && !clear),
-      .in_valid (tail_push),
+      .in_valid (tail_push && !(bypass && cell_pop)),
       .in_ready (),
       .in_data  (tail_entry),
-      .out_valid(cell_valid),
-      .out_ready(cell_pop),
-      .out_data (cell_head),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_head),
       .level    (cell_level)
   );
   assign space = 4'(CELL_DEPTH) - 4'(cell_level);
@@ -231,6 +241,6 @@ module msw_row_sink
     end
   end
 
-  assign idle = !cell_valid && !pair_hold && !row_valid && !wr_req_valid && filled;
+  assign idle = !queue_valid && !pair_hold && !row_valid && !wr_req_valid && filled;
 
 endmodule

@@ -32,6 +32,7 @@ module msw_row_source
     input  logic                pop,
     input  col_t                pop_col,
     output logic         [ 4:0] level,
+    output logic                arriving,
     output score_t              head_h,
     output score_t              head_f,
     output wave_col_t           head_col,
@@ -115,8 +116,9 @@ module msw_row_source
   col_t              target_first_j;
   col_t              target_last_j;
 
-  assign target_first_j = (boundary_col < 0) ? '0 : boundary_col;
-  assign target_last_j  = boundary_col + $signed({5'd0, boundary_count}) - 1;
+  // each element carries the target base of the element after it
+  assign target_first_j = (boundary_col + 1 < 0) ? '0 : boundary_col + 1;
+  assign target_last_j  = boundary_col + $signed({5'd0, boundary_count});
 
   // spill row: cells in write order, never asking past the end of a row
   logic [21:0] spill_request;
@@ -153,22 +155,34 @@ module msw_row_source
   logic        [2:0] spill_lane;
   spill_cell_t       spill_cell;
   logic              spill_last_in_word;
+  col_t              base_j;
+  assign base_j = boundary_j + 1;
   assign boundary_in_window = (boundary_j >= 0) && (boundary_j < $signed({1'b0, target_len}));
-  assign boundary_nibble = boundary_j[5:0];
-  assign boundary_needs_word = boundary_in_window;
+  assign boundary_nibble = base_j[5:0];
+  assign boundary_needs_word = (base_j >= 0) && (base_j < $signed({1'b0, target_len}));
   assign spill_lane = spill_consume[2:0];
   assign spill_cell = response_data[spill_lane*32+:32];
   assign spill_last_in_word = (spill_lane == 3'd7) || (spill_consume == spill_consume_row_end);
 
-  // ring rows, two cells a flit
+  // ring rows, two cells a flit; the first cell goes straight in when there is room
   logic        ring_hold;
   row_flit_t   ring_flit;
   logic        ring_second;
+  row_flit_t   ring_current;
+  logic        ring_current_second;
+  logic        ring_current_valid;
   logic        ring_drop;
+  logic        ring_moved;
   band_width_t ring_step;
-  assign ring_ready = rst_n && !clear && (!ring_hold);
-  assign ring_step  = ring_second ? ring_flit.step + 1'b1 : ring_flit.step;
-  assign ring_drop  = (ring_flit.pass == '0) && (ring_step < ring_first_step);
+  logic        push_fire;
+  assign push_fire = push_valid && push_ready;
+  assign ring_ready = rst_n && !clear && !ring_hold;
+  assign ring_current = ring_hold ? ring_flit : ring_row;
+  assign ring_current_second = ring_hold && ring_second;
+  assign ring_current_valid = (source == SOURCE_RING) && (ring_hold || ring_valid);
+  assign ring_step = ring_current.step + band_width_t'(ring_current_second);
+  assign ring_drop = (ring_current.pass == '0) && (ring_step < ring_first_step);
+  assign ring_moved = ring_current_valid && (push_fire || ring_drop);
 
   always_comb begin
     push_valid   = 1'b0;
@@ -184,8 +198,8 @@ module msw_row_source
         else push_cell.h = '0;
         push_valid = (boundary_left != 0) && (!boundary_needs_word || response_valid);
         response_pop = push_valid && push_ready && boundary_needs_word &&
-            ((boundary_nibble == 6'd63) || (boundary_j == target_last_j) ||
-             (boundary_j == $signed({1'b0, target_len}) - 1));
+                        ((boundary_nibble == 6'd63) || (base_j == target_last_j) ||
+             (base_j == $signed({1'b0, target_len}) - 1));
       end
       SOURCE_SPILL: begin
         push_cell.h = spill_cell.h;
@@ -199,15 +213,13 @@ module msw_row_source
         response_pop = push_valid && push_ready && spill_last_in_word;
       end
       SOURCE_RING: begin
-        push_cell  = ring_second ? ring_flit.second : ring_flit.first;
-        push_valid = ring_hold && !ring_drop;
+        push_cell  = ring_current_second ? ring_current.second : ring_current.first;
+        push_valid = ring_current_valid && !ring_drop;
       end
       default: ;
     endcase
   end
 
-  logic push_fire;
-  assign push_fire = push_valid && push_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -244,9 +256,9 @@ module msw_row_source
 
       // ring flits
       if (ring_valid && ring_ready) begin
-        ring_hold   <= 1'b1;
-        ring_second <= 1'b0;
-      end else if (source == SOURCE_RING && ring_hold && (push_fire || ring_drop)) begin
+        ring_hold   <= !ring_moved || ring_row.second_valid;
+        ring_second <= ring_moved;
+      end else if (ring_hold && ring_moved) begin
         if (!ring_second && ring_flit.second_valid) ring_second <= 1'b1;
         else ring_hold <= 1'b0;
       end
@@ -289,31 +301,24 @@ module msw_row_source
     end
   end
 
-  // head of the array, PE -1 in effect
-  score_t    next_h;
-  score_t    next_f;
-  wave_col_t next_col;
+  // head of the array, the outputs of a PE -1 in effect
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      next_h   <= SCORE_NEG_INF;
-      next_f   <= SCORE_NEG_INF;
-      next_col <= '0;
       head_h   <= SCORE_NEG_INF;
       head_f   <= SCORE_NEG_INF;
+      head_col <= '0;
     end else if (advance) begin
-      head_h <= next_h;
-      head_f <= next_f;
       if (pop) begin
-        next_h   <= element_head.h;
-        next_f   <= element_head.f;
-        next_col <= wave_column(pop_col, target_len, element_head.base);
+        head_h   <= element_head.h;
+        head_f   <= element_head.f;
+        head_col <= wave_column(pop_col, target_len, element_head.base);
       end else begin
-        next_h   <= SCORE_NEG_INF;
-        next_f   <= SCORE_NEG_INF;
-        next_col <= '0;
+        head_h   <= SCORE_NEG_INF;
+        head_f   <= SCORE_NEG_INF;
+        head_col <= '0;
       end
     end
   end
-  assign head_col = next_col;
+  assign arriving = push_fire;
 
 endmodule
