@@ -30,7 +30,6 @@ module lane_harness
   logic                               load_ready;
   logic                               tail_valid;
   wave_cell_t                         tail_cell;
-  wave_col_t                          tail_col;
   token_t                             tail_token;
   logic         [      PES*PTR_W-1:0] ptr_word;
   logic         [            PES-1:0] ptr_mask;
@@ -64,7 +63,6 @@ module lane_harness
       .load_ready     (load_ready),
       .tail_valid     (tail_valid),
       .tail_cell      (tail_cell),
-      .tail_col       (tail_col),
       .tail_token     (tail_token),
       .ptr_word       (ptr_word),
       .ptr_mask       (ptr_mask),

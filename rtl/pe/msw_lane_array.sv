@@ -25,7 +25,6 @@ module msw_lane_array
     output logic                               load_ready,
     output logic                               tail_valid,
     output wave_cell_t                         tail_cell,
-    output wave_col_t                          tail_col,
     output token_t                             tail_token,
     output logic         [      PES*PTR_W-1:0] ptr_word,
     output logic         [            PES-1:0] ptr_mask,
@@ -133,9 +132,6 @@ module msw_lane_array
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance_tail) tail_col <= pe_col[PES-1];
-  end
 
   assign tail_cell.h    = pe_h[PES-1];
   assign tail_cell.f    = pe_f[PES-1];

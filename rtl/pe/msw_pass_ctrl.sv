@@ -81,7 +81,6 @@ module msw_pass_ctrl
   assign region_base = sbuf_addr_t'(job.slot) << SLOT_WORDS_LOG2;
 
   // first step of this core with a computed cell, capped at the band width
-  row_t first_row;
   row_t last_row;
   row_t top_row;
   row_t lead_row;
@@ -93,7 +92,7 @@ module msw_pass_ctrl
                                                                   target_cols - 1 - band_lo;
   assign lead_row = (core_row > top_row) ? core_row : top_row;
   assign lead_offset = (-lead_row - band_lo > 0) ? -lead_row - band_lo : '0;
-  assign has_rows = (lead_row <= last_row) && (lead_row <= core_row + PES - 1);
+  assign has_rows = (lead_row <= last_row) && (lead_row <= core_row + row_t'(PES - 1));
   assign first_band_step = has_rows ? ((lead_row - core_row) <<< 1) + lead_offset : width;
 
   logic signed [STEP_W:0] step_begin;
@@ -118,7 +117,7 @@ module msw_pass_ctrl
 
   always_ff @(posedge clk) begin
     if (state == JOB_SETUP) begin
-      step_begin <= STEP_SW'(((first_band_step < width) ? first_band_step : width) - 5);
+      step_begin <= STEP_SW'((first_band_step < width) ? first_band_step : width) - STEP_SW'(5);
       pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
       spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
       gap_column <= -(26'(job.gap_open) + 26'(core_row + 1) * 26'(job.gap_extend));
@@ -126,14 +125,14 @@ module msw_pass_ctrl
     end
     if (state == JOB_PLAN) begin
       step_end <= pass_span + STEP_SW'(2 * (PES - 1)) + STEP_SW'(width) - 1;
-      element_first <= (step_begin + 2 > 0) ? row_t'(step_begin + 2) : '0;
+      element_first <= (step_begin + STEP_SW'(2) > 0) ? row_t'(step_begin + STEP_SW'(2)) : '0;
       gap_edge <= -(26'(job.gap_open) + 26'(edge_j + 1) * 26'(job.gap_extend));
     end
   end
 
   assign boundary_col = band_lo - 1 + element_first;
   assign gap_row = -(26'(job.gap_open) +
-      26'((boundary_col > 0 ? boundary_col : col_t'(0)) + 1) * 26'(job.gap_extend));
+      26'((boundary_col > 0) ? boundary_col + col_t'(1) : col_t'(1)) * 26'(job.gap_extend));
   assign boundary_h = clamp_gap(gap_row);
   assign column_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_column);
   always_comb begin
@@ -204,12 +203,12 @@ module msw_pass_ctrl
   always_ff @(posedge clk) begin
     if (state == JOB_PLAN) begin
       step           <= step_begin;
-      phase2         <= PERIOD_W'(step_begin + 2);
-      phase1         <= PERIOD_W'(step_begin + 1);
+      phase2         <= (PERIOD_W + 1)'(step_begin + STEP_SW'(2));
+      phase1         <= (PERIOD_W + 1)'(step_begin + STEP_SW'(1));
       pass2          <= '0;
       pass1          <= '0;
       element_pass_j <= core_row + band_lo;
-      element_j      <= core_row + band_lo + col_t'(step_begin + 2);
+      element_j      <= core_row + band_lo + col_t'(step_begin + STEP_SW'(2));
     end else if (advance_next) begin
       step   <= step + 1'b1;
       phase2 <= phase_step(phase2, period_last);
@@ -257,7 +256,6 @@ module msw_pass_ctrl
   logic                       load_ready;
   logic                       tail_valid;
   wave_cell_t                 tail_cell;
-  wave_col_t                  tail_col;
   token_t                     tail_token;
   logic       [PES*PTR_W-1:0] ptr_word;
   logic       [      PES-1:0] ptr_mask;
@@ -291,7 +289,6 @@ module msw_pass_ctrl
       .load_ready     (load_ready),
       .tail_valid     (tail_valid),
       .tail_cell      (tail_cell),
-      .tail_col       (tail_col),
       .tail_token     (tail_token),
       .ptr_word       (ptr_word),
       .ptr_mask       (ptr_mask),

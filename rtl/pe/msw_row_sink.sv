@@ -139,7 +139,8 @@ module msw_row_sink
     if (fill_left < 22'(fill_count)) fill_count = 4'(fill_left);
     fill_lanes = '0;
     for (int lane = 0; lane < SBUF_LANES; lane++) begin
-      if (lane >= fill_lane && lane < 4'(fill_lane) + fill_count) fill_lanes[lane] = 1'b1;
+      if ((4'(lane) >= {1'b0, fill_lane}) && (4'(lane) < {1'b0, fill_lane} + fill_count))
+        fill_lanes[lane] = 1'b1;
     end
   end
   assign filled = (fill_left == 0);
