@@ -1,0 +1,21 @@
+rtl/pkg/msw_pkg.sv
+rtl/if/msw_ptr_if.sv
+rtl/if/msw_flit_stream_if.sv
+rtl/if/msw_sbuf_wr_if.sv
+rtl/common/msw_ram_sp.sv
+rtl/common/msw_ecc_enc.sv
+rtl/common/msw_ecc_dec.sv
+rtl/common/msw_fifo.sv
+dv/models/fakeram7_2048x39.sv
+rtl/tb_walk/msw_trace_pkg.sv
+rtl/tb_store/msw_tb_enc.sv
+rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_store.sv
+rtl/tb_walk/msw_tb_rec_dec.sv
+rtl/tb_walk/msw_tb_fetch.sv
+rtl/tb_walk/msw_tb_path.sv
+rtl/tb_walk/msw_tb_stage.sv
+rtl/tb_walk/msw_tb_walk.sv
+dv/ref/msw_ref_pkg.sv
++incdir+dv/walk
+dv/walk/tb_walk.sv

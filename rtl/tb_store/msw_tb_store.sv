@@ -1,0 +1,293 @@
+module msw_tb_store
+  import msw_pkg::*;
+  import msw_trace_pkg::*;
+#(
+    parameter int PES = 64,
+    parameter int TB_STORE_KIB = 128,
+    localparam int STORE_LANES = TB_STORE_KIB / 8,
+    localparam int WORD_W = STORE_LANES * LANE_W
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+           msw_ptr_if.sink                     ptr,
+    input  logic                               start,
+    /* verilator lint_off SYMRSVDWORD */
+    input  logic                               abort,
+    /* verilator lint_on SYMRSVDWORD */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_ctx_t                           ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  core_id_t                           core_id,
+    output logic                               tb_overflow,
+    input  logic                               index_req_valid,
+    output logic                               index_req_ready,
+    input  logic           [BLOCK_INDEX_W-1:0] index_req_addr,
+    output logic                               index_rsp_valid,
+    output index_entry_t                       index_rsp_data,
+    output logic                               index_rsp_error,
+    input  logic                               word_req_valid,
+    output logic                               word_req_ready,
+    input  logic           [ STORE_ADDR_W-1:0] word_req_addr,
+    output logic                               word_rsp_valid,
+    output logic           [       WORD_W-1:0] word_rsp_data,
+    output logic                               word_rsp_error,
+    output logic                               info_done,
+    output step_t                              info_first_step,
+    output logic           [  BLOCK_INDEX_W:0] info_blocks,
+    output logic           [LANE_ADDR_MAX_W:0] info_end_lane,
+    output ras_evt_t                           ras
+);
+
+  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
+  localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int CODE_W = STORE_LANES * ECC_CODE_W;
+
+  // job control
+  logic clear;
+  logic enabled;
+  logic first_seen;
+
+  assign clear = start || abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      enabled <= 1'b0;
+      first_seen <= 1'b0;
+    end else if (start) begin
+      enabled <= !ctx.score_only;
+      first_seen <= 1'b0;
+    end else if (ptr.valid && enabled) begin
+      first_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) info_first_step <= '0;
+    else if (ptr.valid && enabled && !first_seen) info_first_step <= ptr.step;
+  end
+
+  // encoder and packer
+  logic                                enc_valid;
+  logic         [RECORD_NIBBLES*4-1:0] enc_record;
+  logic         [       NIBBLES_W-1:0] enc_nibbles;
+  logic                                enc_last;
+  logic                                store_write;
+  logic         [    STORE_ADDR_W-1:0] store_addr;
+  logic         [          WORD_W-1:0] store_data;
+  logic                                index_write;
+  logic         [   BLOCK_INDEX_W-1:0] index_addr;
+  index_entry_t                        index_data;
+  logic                                pack_overflow;
+  logic                                pack_done;
+
+  msw_tb_enc #(
+      .PES(PES)
+  ) u_enc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .in_valid   (ptr.valid && enabled),
+      .in_word    (ptr.word),
+      .in_mask    (ptr.mask),
+      .in_last    (ptr.last),
+      .out_valid  (enc_valid),
+      .out_record (enc_record),
+      .out_nibbles(enc_nibbles),
+      .out_last   (enc_last)
+  );
+
+  msw_tb_pack #(
+      .PES        (PES),
+      .STORE_LANES(STORE_LANES)
+  ) u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .rec_valid  (enc_valid),
+      .rec_data   (enc_record),
+      .rec_nibbles(enc_nibbles),
+      .rec_last   (enc_last),
+      .store_write(store_write),
+      .store_addr (store_addr),
+      .store_data (store_data),
+      .index_write(index_write),
+      .index_addr (index_addr),
+      .index_data (index_data),
+      .overflow   (pack_overflow),
+      .done       (pack_done),
+      .blocks     (info_blocks),
+      .end_lane   (info_end_lane)
+  );
+
+  assign tb_overflow = pack_overflow;
+  assign info_done   = pack_done && !pack_overflow;
+
+  // store array, SECDED on every lane
+  logic [CODE_W-1:0] store_code_in;
+  logic [CODE_W-1:0] store_code_out;
+  logic              word_read;
+
+  for (genvar lane = 0; lane < STORE_LANES; lane++) begin : gen_store_enc
+    msw_ecc_enc u_enc (
+        .data(store_data[lane*LANE_W+:LANE_W]),
+        .code(store_code_in[lane*ECC_CODE_W+:ECC_CODE_W])
+    );
+  end
+
+  assign word_req_ready = rst_n && !store_write;
+  assign word_read = word_req_valid && word_req_ready;
+
+  msw_ram_sp #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(CODE_W),
+      .LANES(STORE_LANES)
+  ) u_store (
+      .clk  (clk),
+      .en   (rst_n && (store_write || word_read)),
+      .we   ({STORE_LANES{store_write}}),
+      .addr (store_write ? store_addr : word_req_addr),
+      .wdata(store_code_in),
+      .rdata(store_code_out)
+  );
+
+  // block index
+  logic [ECC_CODE_W-1:0] index_code_in;
+  logic [ECC_CODE_W-1:0] index_code_out;
+  logic                  index_read;
+
+  msw_ecc_enc u_index_enc (
+      .data({1'b0, index_data}),
+      .code(index_code_in)
+  );
+
+  assign index_req_ready = rst_n && !index_write;
+  assign index_read = index_req_valid && index_req_ready;
+
+  msw_ram_sp #(
+      .DEPTH(TB_INDEX_DEPTH),
+      .WIDTH(ECC_CODE_W),
+      .LANES(1)
+  ) u_index (
+      .clk  (clk),
+      .en   (rst_n && (index_write || index_read)),
+      .we   (index_write),
+      .addr (index_write ? index_addr : index_req_addr),
+      .wdata(index_code_in),
+      .rdata(index_code_out)
+  );
+
+  // read decode, one registered stage after the array
+  logic                     word_read_q;
+  logic                     index_read_q;
+  logic [ STORE_ADDR_W-1:0] word_addr_q;
+  logic [BLOCK_INDEX_W-1:0] index_addr_q;
+  logic [       WORD_W-1:0] word_data;
+  logic [  STORE_LANES-1:0] word_corrected;
+  logic [  STORE_LANES-1:0] word_uncorrectable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   ECC_DATA_W-1:0] index_data_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     index_corrected;
+  logic                     index_uncorrectable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_read_q  <= 1'b0;
+      index_read_q <= 1'b0;
+    end else begin
+      word_read_q  <= word_read;
+      index_read_q <= index_read;
+    end
+    if (word_read) word_addr_q <= word_req_addr;
+    if (index_read) index_addr_q <= index_req_addr;
+  end
+
+  for (genvar lane = 0; lane < STORE_LANES; lane++) begin : gen_store_dec
+    msw_ecc_dec u_dec (
+        .code         (store_code_out[lane*ECC_CODE_W+:ECC_CODE_W]),
+        .data         (word_data[lane*LANE_W+:LANE_W]),
+        .corrected    (word_corrected[lane]),
+        .uncorrectable(word_uncorrectable[lane])
+    );
+  end
+
+  msw_ecc_dec u_index_dec (
+      .code         (index_code_out),
+      .data         (index_data_out),
+      .corrected    (index_corrected),
+      .uncorrectable(index_uncorrectable)
+  );
+
+  logic word_corrected_q;
+  logic index_corrected_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_rsp_valid  <= 1'b0;
+      index_rsp_valid <= 1'b0;
+    end else begin
+      word_rsp_valid  <= word_read_q;
+      index_rsp_valid <= index_read_q;
+    end
+    word_rsp_data <= word_data;
+    word_rsp_error <= |word_uncorrectable;
+    word_corrected_q <= |word_corrected;
+    index_rsp_data <= index_entry_t'(index_data_out[$bits(index_entry_t)-1:0]);
+    index_rsp_error <= index_uncorrectable;
+    index_corrected_q <= index_corrected;
+  end
+
+  // error reports, a second one in the same cycle waits a cycle
+  logic [STORE_ADDR_W-1:0] word_addr_r;
+  logic [BLOCK_INDEX_W-1:0] index_addr_r;
+  logic index_pending;
+  ras_evt_t index_event;
+  ras_evt_t word_event;
+
+  always_ff @(posedge clk) begin
+    word_addr_r  <= word_addr_q;
+    index_addr_r <= index_addr_q;
+  end
+
+  always_comb begin
+    word_event = '0;
+    word_event.valid = word_rsp_valid && (word_rsp_error || word_corrected_q);
+    word_event.kind = word_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED;
+    word_event.source = RAS_SRC_TB_STORE;
+    word_event.core = core_id;
+    word_event.info = 16'(word_addr_r);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      index_pending <= 1'b0;
+      ras <= '0;
+    end else begin
+      if (index_rsp_valid && (index_rsp_error || index_corrected_q)) begin
+        index_event.valid  <= 1'b1;
+        index_event.kind   <= index_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED;
+        index_event.source <= RAS_SRC_TB_INDEX;
+        index_event.core   <= core_id;
+        index_event.info   <= 16'(index_addr_r);
+      end
+      if (word_event.valid) begin
+        ras <= word_event;
+        index_pending <= index_pending || (index_rsp_valid && (index_rsp_error || index_corrected_q));
+      end else if (index_pending) begin
+        ras <= index_event;
+        index_pending <= index_rsp_valid && (index_rsp_error || index_corrected_q);
+      end else if (index_rsp_valid && (index_rsp_error || index_corrected_q)) begin
+        ras <= '{
+            valid: 1'b1,
+            kind: index_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED,
+            source: RAS_SRC_TB_INDEX,
+            core: core_id,
+            info: 16'(index_addr_r)
+        };
+      end else begin
+        ras <= '0;
+      end
+    end
+  end
+
+endmodule

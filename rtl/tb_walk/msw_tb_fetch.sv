@@ -1,0 +1,447 @@
+module msw_tb_fetch
+  import msw_pkg::*;
+  import msw_trace_pkg::*;
+#(
+    parameter int PES = 64,
+    parameter int STORE_LANES = 16,
+    parameter int LOOKUPS = 6,
+    parameter int WANTS = 2,
+    localparam int WORD_W = STORE_LANES * LANE_W
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                clear,
+    output logic                                                index_req_valid,
+    input  logic                                                index_req_ready,
+    output logic         [BLOCK_INDEX_W-1:0]                    index_req_addr,
+    input  logic                                                index_rsp_valid,
+    input  index_entry_t                                        index_rsp_data,
+    input  logic                                                index_rsp_error,
+    output logic                                                word_req_valid,
+    input  logic                                                word_req_ready,
+    output logic         [ STORE_ADDR_W-1:0]                    word_req_addr,
+    input  logic                                                word_rsp_valid,
+    input  logic         [       WORD_W-1:0]                    word_rsp_data,
+    input  logic                                                word_rsp_error,
+    input  logic         [  BLOCK_INDEX_W:0]                    blocks,
+    input  logic         [LANE_ADDR_MAX_W:0]                    end_lane,
+    input  logic         [        WANTS-1:0]                    want_valid,
+    input  logic         [        WANTS-1:0][BLOCK_INDEX_W-1:0] want_block,
+    input  logic         [      LOOKUPS-1:0]                    keep_valid,
+    input  logic         [      LOOKUPS-1:0]                    keep_required,
+    input  logic         [      LOOKUPS-1:0][BLOCK_INDEX_W-1:0] look_block,
+    input  logic         [      LOOKUPS-1:0][ BLOCK_STEP_W-1:0] look_row,
+    input  logic         [      LOOKUPS-1:0][  $clog2(PES)-1:0] look_pe,
+    output logic         [      LOOKUPS-1:0]                    look_hit,
+    output logic         [      LOOKUPS-1:0][        PTR_W-1:0] look_ptr,
+    output logic                                                error
+);
+
+  localparam int BUFFERS = 3;
+  localparam int BUFFER_W = $clog2(BUFFERS);
+  localparam int PE_W = $clog2(PES);
+  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
+  localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int SPLIT_W = $clog2(PES + 1);
+  localparam int COUNT_W = $clog2(PES + 1);
+  localparam int WORD_NIBBLES = STORE_LANES * LANE_NIBBLES;
+  localparam int WORD_NIB_W = $clog2(WORD_NIBBLES);
+  localparam int LANE_SHIFT = $clog2(STORE_LANES);
+  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * RECORD_NIBBLES + LANE_NIBBLES - 1) / LANE_NIBBLES + SEGMENTS;
+  localparam int BUF_WORDS = (BLOCK_MAX_LANES + STORE_LANES - 1) / STORE_LANES + 1;
+  localparam int BUF_WORD_W = $clog2(BUF_WORDS + 1);
+  localparam int BUF_NIBBLES = BUF_WORDS * WORD_NIBBLES;
+  localparam int POS_W = $clog2(BUF_NIBBLES + RECORD_NIBBLES + 1);
+  localparam int WINDOW_NIBBLES = HEADER_NIBBLES + PES / 2;
+  localparam int WIN_WORDS = (WINDOW_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES + 1;
+
+  typedef enum logic [1:0] {
+    BUF_FREE,
+    BUF_LOADING,
+    BUF_PARSING,
+    BUF_READY
+  } buf_state_e;
+
+  // buffers
+  buf_state_e [      BUFFERS-1:0]                               buf_state;
+  logic       [      BUFFERS-1:0][BLOCK_INDEX_W-1:0]            buf_block;
+  logic       [      BUFFERS-1:0]                               buf_planned;
+  logic       [      BUFFERS-1:0][   BUF_WORD_W-1:0]            buf_words;
+  logic       [      BUFFERS-1:0][    BUF_WORDS-1:0]            buf_arrived;
+  logic       [      BUFFERS-1:0][     SEGMENTS-1:0][POS_W-1:0] buf_seg_start;
+  logic       [    BUF_WORDS-1:0][       WORD_W-1:0]            buf_data      [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][          PES-1:0]            row_miss      [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][          PES-1:0]            row_literal   [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][      SPLIT_W-1:0]            row_split     [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][    PALETTE_W-1:0]            row_low       [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][    PALETTE_W-1:0]            row_high      [BUFFERS];
+  logic       [  BLOCK_STEPS-1:0][        POS_W-1:0]            row_base      [BUFFERS];
+
+  // block choice and victim
+  logic                                                         start_fetch;
+  logic       [BLOCK_INDEX_W-1:0]                               start_block;
+  logic       [     BUFFER_W-1:0]                               start_buffer;
+
+  function automatic logic resident(input logic [BLOCK_INDEX_W-1:0] block,
+                                    input buf_state_e [BUFFERS-1:0] states,
+                                    input logic [BUFFERS-1:0][BLOCK_INDEX_W-1:0] ids);
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (states[b] != BUF_FREE && ids[b] == block) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  typedef enum logic [2:0] {
+    READ_IDLE,
+    READ_INDEX,
+    READ_INDEX_NEXT,
+    READ_INDEX_WAIT,
+    READ_PLAN,
+    READ_WORDS
+  } read_state_e;
+
+  read_state_e                                   read_state;
+  logic         [BLOCK_INDEX_W-1:0]              read_block;
+  logic         [     BUFFER_W-1:0]              read_buffer;
+  logic         [              1:0]              index_pending;
+  logic                                          index_second;
+  index_entry_t                                  entry;
+  logic         [LANE_ADDR_MAX_W:0]              entry_end;
+  logic         [ STORE_ADDR_W-1:0]              word_next;
+  logic         [   BUF_WORD_W-1:0]              word_count;
+
+  logic         [        WANTS-1:0][BUFFERS-1:0] victim_ok;
+
+  always_comb begin
+    for (int w = 0; w < WANTS; w++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        victim_ok[w][b] = (buf_state[b] == BUF_FREE) || (buf_state[b] == BUF_READY);
+        for (int q = 0; q < LOOKUPS; q++) begin
+          if (keep_valid[q] && look_block[q] == buf_block[b] && buf_state[b] != BUF_FREE &&
+              (keep_required[q] || w != 0))
+            victim_ok[w][b] = 1'b0;
+        end
+        for (int v = 0; v < WANTS; v++) begin
+          if (want_valid[v] && want_block[v] == buf_block[b] && buf_state[b] != BUF_FREE)
+            victim_ok[w][b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // the first wanted block that is missing, into a free buffer if there is one
+  always_comb begin
+    start_fetch  = 1'b0;
+    start_block  = '0;
+    start_buffer = '0;
+    if (read_state == READ_IDLE) begin
+      for (int w = WANTS - 1; w >= 0; w--) begin
+        if (want_valid[w] && {1'b0, want_block[w]} < blocks && !resident(
+                want_block[w], buf_state, buf_block
+            ) && |victim_ok[w]) begin
+          start_fetch = 1'b1;
+          start_block = want_block[w];
+          for (int b = BUFFERS - 1; b >= 0; b--) begin
+            if (victim_ok[w][b] && buf_state[b] != BUF_FREE) start_buffer = BUFFER_W'(b);
+          end
+          for (int b = BUFFERS - 1; b >= 0; b--) begin
+            if (victim_ok[w][b] && buf_state[b] == BUF_FREE) start_buffer = BUFFER_W'(b);
+          end
+        end
+      end
+    end
+  end
+
+  // reader: index entries, then the block's words
+  logic                     plan_done;
+  logic [ STORE_ADDR_W-1:0] first_word;
+  logic [LANE_ADDR_MAX_W:0] words_span;
+
+  assign first_word = STORE_ADDR_W'(entry.seg0_lane >> LANE_SHIFT);
+  assign words_span = ((entry_end - 1'b1) >> LANE_SHIFT) - (LANE_ADDR_MAX_W + 1)'(first_word) + 1'b1;
+  assign plan_done = (read_state == READ_PLAN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_state <= READ_IDLE;
+      index_pending <= '0;
+    end else begin
+      index_pending <= index_pending + 2'(index_req_valid && index_req_ready) - 2'(index_rsp_valid);
+      case (read_state)
+        READ_IDLE: begin
+          if (start_fetch) begin
+            read_state  <= READ_INDEX;
+            read_block  <= start_block;
+            read_buffer <= start_buffer;
+          end
+        end
+        READ_INDEX: begin
+          if (index_req_ready) read_state <= READ_INDEX_NEXT;
+        end
+        READ_INDEX_NEXT: begin
+          if (!({1'b0, read_block} + 1'b1 < blocks) || index_req_ready)
+            read_state <= READ_INDEX_WAIT;
+        end
+        READ_INDEX_WAIT: begin
+          if (index_pending == '0 && !index_rsp_valid) read_state <= READ_PLAN;
+        end
+        READ_PLAN: begin
+          read_state <= READ_WORDS;
+          word_next  <= first_word;
+          word_count <= '0;
+        end
+        READ_WORDS: begin
+          if (word_req_ready) begin
+            word_next  <= word_next + 1'b1;
+            word_count <= word_count + 1'b1;
+            if (word_count + 1'b1 == buf_words[read_buffer]) read_state <= READ_IDLE;
+          end
+        end
+        default: read_state <= READ_IDLE;
+      endcase
+    end
+  end
+
+  // first response is the block's own entry, the second gives its end
+  always_ff @(posedge clk) begin
+    if (read_state == READ_INDEX) entry_end <= end_lane;
+    if (index_rsp_valid) begin
+      if (!index_second) entry <= index_rsp_data;
+      else entry_end <= {1'b0, index_rsp_data.seg0_lane};
+      index_second <= 1'b1;
+    end
+    if (read_state == READ_IDLE && start_fetch) index_second <= 1'b0;
+  end
+
+  always_comb begin
+    index_req_valid = 1'b0;
+    index_req_addr  = read_block;
+    if (read_state == READ_INDEX) index_req_valid = 1'b1;
+    if (read_state == READ_INDEX_NEXT && {1'b0, read_block} + 1'b1 < blocks) begin
+      index_req_valid = 1'b1;
+      index_req_addr  = read_block + 1'b1;
+    end
+  end
+
+  assign word_req_valid = (read_state == READ_WORDS);
+  assign word_req_addr  = word_next;
+
+  // responses return two cycles after the request
+  logic [1:0]                 tag_valid;
+  logic [1:0][  BUFFER_W-1:0] tag_buffer;
+  logic [1:0][BUF_WORD_W-1:0] tag_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[0], word_req_valid && word_req_ready};
+    end
+    tag_buffer <= {tag_buffer[0], read_buffer};
+    tag_word   <= {tag_word[0], word_count};
+  end
+
+  // parsers, one per segment
+  logic                                      parse_active;
+  logic [BUFFER_W-1:0]                       parse_buffer;
+  logic [SEGMENTS-1:0][           POS_W-1:0] parse_pos;
+  logic [SEGMENTS-1:0][      BLOCK_STEP_W:0] parse_count;
+  logic [SEGMENTS-1:0]                       parse_step;
+  logic [SEGMENTS-1:0]                       parse_end;
+  logic [SEGMENTS-1:0][WINDOW_NIBBLES*4-1:0] parse_window;
+  logic [SEGMENTS-1:0][       NIBBLES_W-1:0] dec_length;
+  logic [SEGMENTS-1:0][       NIBBLES_W-1:0] dec_offset;
+  logic [SEGMENTS-1:0][             PES-1:0] dec_miss;
+  logic [SEGMENTS-1:0][             PES-1:0] dec_literal;
+  logic [SEGMENTS-1:0][         SPLIT_W-1:0] dec_split;
+  logic [SEGMENTS-1:0][       PALETTE_W-1:0] dec_low;
+  logic [SEGMENTS-1:0][       PALETTE_W-1:0] dec_high;
+  logic                                      parse_pick;
+  logic [BUFFER_W-1:0]                       parse_pick_buffer;
+
+  function automatic int segment_first(input int seg);
+    return (seg == 0) ? 0 : (seg == 1) ? SEG1_FIRST : SEG2_FIRST;
+  endfunction
+
+  function automatic int segment_steps(input int seg);
+    return (seg == SEGMENTS - 1) ? BLOCK_STEPS - SEG2_FIRST :
+        segment_first(seg + 1) - segment_first(seg);
+  endfunction
+
+  for (genvar seg = 0; seg < SEGMENTS; seg++) begin : gen_parse
+    logic [POS_W-WORD_NIB_W-1:0] word_first;
+    logic [WIN_WORDS*WORD_W-1:0] words;
+    logic                        words_ready;
+
+    assign word_first = parse_pos[seg][POS_W-1:WORD_NIB_W];
+
+    always_comb begin
+      words = '0;
+      words_ready = 1'b1;
+      for (int x = 0; x < WIN_WORDS; x++) begin
+        if (32'(word_first) + x < BUF_WORDS) begin
+          words[x*WORD_W+:WORD_W] = buf_data[parse_buffer][32'(word_first)+x];
+          if (32'(word_first) + x < 32'(buf_words[parse_buffer]) &&
+              !buf_arrived[parse_buffer][32'(word_first)+x])
+            words_ready = 1'b0;
+        end
+      end
+    end
+
+    assign parse_window[seg] = (WINDOW_NIBBLES * 4)'(words >> (4 * parse_pos[seg][WORD_NIB_W-1:0]));
+    assign parse_end[seg] = (parse_count[seg] == (BLOCK_STEP_W + 1)'(segment_steps(seg)));
+    assign parse_step[seg] = parse_active && !parse_end[seg] && words_ready;
+
+    msw_tb_rec_dec #(
+        .PES(PES)
+    ) u_dec (
+        .window        (parse_window[seg]),
+        .length        (dec_length[seg]),
+        .literal_offset(dec_offset[seg]),
+        .miss          (dec_miss[seg]),
+        .literal       (dec_literal[seg]),
+        .split         (dec_split[seg]),
+        .low_palette   (dec_low[seg]),
+        .high_palette  (dec_high[seg])
+    );
+  end
+
+  always_comb begin
+    parse_pick = 1'b0;
+    parse_pick_buffer = '0;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (buf_state[b] == BUF_LOADING && buf_planned[b]) begin
+        parse_pick = 1'b1;
+        parse_pick_buffer = BUFFER_W'(b);
+      end
+    end
+  end
+
+  // buffer bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      buf_state <= {BUFFERS{BUF_FREE}};
+      buf_planned <= '0;
+      parse_active <= 1'b0;
+      error <= 1'b0;
+    end else begin
+      if ((index_rsp_valid && index_rsp_error) || (word_rsp_valid && word_rsp_error)) error <= 1'b1;
+
+      if (read_state == READ_IDLE && start_fetch) begin
+        buf_state[start_buffer]   <= BUF_LOADING;
+        buf_block[start_buffer]   <= start_block;
+        buf_planned[start_buffer] <= 1'b0;
+        buf_arrived[start_buffer] <= '0;
+      end
+
+      if (plan_done) begin
+        buf_planned[read_buffer] <= 1'b1;
+        if (words_span > (LANE_ADDR_MAX_W + 1)'(BUF_WORDS))
+          buf_words[read_buffer] <= BUF_WORD_W'(BUF_WORDS);
+        else if (words_span == '0) buf_words[read_buffer] <= BUF_WORD_W'(1);
+        else buf_words[read_buffer] <= BUF_WORD_W'(words_span);
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          logic [LANE_ADDR_MAX_W:0] lane;
+          lane = {1'b0, entry.seg0_lane};
+          if (seg == 1) lane += (LANE_ADDR_MAX_W + 1)'(entry.seg1_offset);
+          if (seg == 2) lane += (LANE_ADDR_MAX_W + 1)'(entry.seg2_offset);
+          buf_seg_start[read_buffer][seg] <=
+              POS_W'((lane - ((LANE_ADDR_MAX_W + 1)'(first_word) << LANE_SHIFT)) << 3);
+        end
+      end
+
+      if (tag_valid[1] && word_rsp_valid) begin
+        buf_arrived[tag_buffer[1]][tag_word[1]] <= 1'b1;
+      end
+
+      if (!parse_active && parse_pick) begin
+        parse_active <= 1'b1;
+        parse_buffer <= parse_pick_buffer;
+        buf_state[parse_pick_buffer] <= BUF_PARSING;
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          parse_pos[seg]   <= buf_seg_start[parse_pick_buffer][seg];
+          parse_count[seg] <= '0;
+        end
+      end
+
+      if (parse_active) begin
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          if (parse_step[seg]) begin
+            parse_pos[seg]   <= parse_pos[seg] + POS_W'(dec_length[seg]);
+            parse_count[seg] <= parse_count[seg] + 1'b1;
+          end
+        end
+        if (&parse_end) begin
+          parse_active <= 1'b0;
+          buf_state[parse_buffer] <= BUF_READY;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_valid[1] && word_rsp_valid) buf_data[tag_buffer[1]][tag_word[1]] <= word_rsp_data;
+  end
+
+  // decoded rows
+  always_ff @(posedge clk) begin
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      if (parse_step[seg]) begin
+        logic [BLOCK_STEP_W-1:0] row;
+        row = BLOCK_STEP_W'(segment_first(seg)) + BLOCK_STEP_W'(parse_count[seg]);
+        row_miss[parse_buffer][row] <= dec_miss[seg];
+        row_literal[parse_buffer][row] <= dec_literal[seg];
+        row_split[parse_buffer][row] <= dec_split[seg];
+        row_low[parse_buffer][row] <= dec_low[seg];
+        row_high[parse_buffer][row] <= dec_high[seg];
+        row_base[parse_buffer][row] <= parse_pos[seg] + POS_W'(dec_offset[seg]);
+      end
+    end
+  end
+
+  // lookups, each buffer answers and the one holding the block is taken
+  for (genvar q = 0; q < LOOKUPS; q++) begin : gen_look
+    logic [BUFFERS-1:0] buffer_hit;
+    logic [BUFFERS-1:0][PTR_W-1:0] buffer_ptr;
+
+    for (genvar b = 0; b < BUFFERS; b++) begin : gen_buffer
+      logic [PES-1:0] miss;
+      logic [PES-1:0] literal;
+      logic [PALETTE_W-1:0] palette;
+      logic [COUNT_W-1:0] rank;
+      logic [POS_W-1:0] address;
+
+      assign buffer_hit[b] = (buf_state[b] == BUF_READY) && (buf_block[b] == look_block[q]);
+      assign miss = row_miss[b][look_row[q]];
+      assign literal = row_literal[b][look_row[q]];
+      assign palette = ({1'b0, look_pe[q]} < (PE_W + 1)'(row_split[b][look_row[q]])) ?
+          row_low[b][look_row[q]] : row_high[b][look_row[q]];
+
+      always_comb begin
+        rank = '0;
+        for (int pe = 0; pe < PES; pe++) begin
+          if (PE_W'(pe) < look_pe[q]) rank += COUNT_W'(literal[pe]);
+        end
+      end
+
+      assign address = row_base[b][look_row[q]] + POS_W'(rank);
+
+      always_comb begin
+        buffer_ptr[b] = '0;
+        if (!miss[look_pe[q]]) buffer_ptr[b] = PALETTE_PRIMARY[palette];
+        else if (!literal[look_pe[q]]) buffer_ptr[b] = PALETTE_SECONDARY[palette];
+        else if (32'(address[POS_W-1:WORD_NIB_W]) < BUF_WORDS)
+          buffer_ptr[b] = buf_data[b][address[POS_W-1:WORD_NIB_W]][4*address[WORD_NIB_W-1:0]+:4];
+      end
+    end
+
+    always_comb begin
+      look_hit[q] = |buffer_hit;
+      look_ptr[q] = '0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (buffer_hit[b]) look_ptr[q] = buffer_ptr[b];
+      end
+    end
+  end
+
+endmodule

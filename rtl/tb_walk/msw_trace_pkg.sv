@@ -1,0 +1,82 @@
+package msw_trace_pkg;
+  import msw_pkg::*;
+
+  // block and segment geometry
+  localparam int BLOCK_STEPS = TB_BLOCK_STEPS;
+  localparam int BLOCK_STEP_W = $clog2(BLOCK_STEPS);
+  localparam int SEGMENTS = 3;
+  localparam int SEG1_FIRST = 11;
+  localparam int SEG2_FIRST = 22;
+  localparam int BLOCK_INDEX_W = $clog2(TB_INDEX_DEPTH);
+
+  // store geometry
+  localparam int LANE_W = 32;
+  localparam int LANE_NIBBLES = LANE_W / 4;
+  localparam int STORE_DEPTH = 2048;
+  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int LANE_ADDR_MAX_W = 15;
+  localparam int SEG_OFFSET_W = 8;
+
+  // step record header
+  localparam int HEADER_NIBBLES = 3;
+  localparam logic [7:0] SPLIT_RAW = 8'hFF;
+  localparam int PALETTES = 4;
+  localparam int PALETTE_W = 2;
+
+  // palettes as primary and secondary pointer
+  localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_PRIMARY = {4'd1, 4'd0, 4'd11, 4'd6};
+  localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_SECONDARY = {4'd5, 4'd1, 4'd9, 4'd5};
+
+  // block index entry
+  typedef struct packed {
+    logic [SEG_OFFSET_W-1:0]    seg2_offset;
+    logic [SEG_OFFSET_W-1:0]    seg1_offset;
+    logic [LANE_ADDR_MAX_W-1:0] seg0_lane;
+  } index_entry_t;
+
+  // walker states
+  typedef enum logic [1:0] {
+    WALK_H = 2'd0,
+    WALK_E = 2'd1,
+    WALK_F = 2'd2
+  } walk_state_e;
+
+  // run operation carried between cores
+  typedef enum logic [1:0] {
+    RUN_NONE = 2'd0,
+    RUN_M    = 2'd1,
+    RUN_I    = 2'd2,
+    RUN_D    = 2'd3
+  } run_op_e;
+
+  localparam int RUN_LEN_W = 16;
+  localparam int CIGAR_COUNT_W = 16;
+
+  // flit payloads, zero-extended to FLIT_PAYLOAD_W
+  typedef struct packed {
+    score_t score;
+    qlen_t  end_row;
+    tlen_t  end_col;
+  } walk_start_payload_t;
+
+  typedef struct packed {
+    score_t                   score;
+    qlen_t                    query_end;
+    tlen_t                    target_end;
+    qlen_t                    row;
+    tlen_t                    col;
+    walk_state_e              state;
+    run_op_e                  run_op;
+    logic [RUN_LEN_W-1:0]     run_len;
+    logic [CIGAR_COUNT_W-1:0] staged;
+  } handoff_payload_t;
+
+  function automatic cigar_op_e run_to_cigar(input run_op_e op);
+    case (op)
+      RUN_I:   return CIGAR_I;
+      RUN_D:   return CIGAR_D;
+      default: return CIGAR_M;
+    endcase
+  endfunction
+
+endpackage
