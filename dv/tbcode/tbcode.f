@@ -1,0 +1,12 @@
+rtl/pkg/msw_pkg.sv
+rtl/if/msw_ptr_if.sv
+rtl/common/msw_ram_sp.sv
+rtl/common/msw_ecc_enc.sv
+rtl/common/msw_ecc_dec.sv
+dv/models/fakeram7_2048x39.sv
+rtl/tb_walk/msw_trace_pkg.sv
+rtl/tb_store/msw_tb_enc.sv
+rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_store.sv
+dv/ref/msw_ref_pkg.sv
+dv/tbcode/tb_tbcode.sv
