@@ -164,11 +164,12 @@ package msw_ref_pkg;
     return 0;
   endfunction
 
-  // A descriptor that is well formed but whose group exceeds the build is
-  // treated as not valid here, because it completes with NO_CORES.
-  function automatic bit ref_valid(input ref_job_t job, input int num_cores, input int group_log2);
-    if (ref_job_invalid(job, group_log2)) return 0;
+  function automatic bit ref_group_fits(input int num_cores, input int group_log2);
     return (1 << group_log2) <= num_cores;
+  endfunction
+
+  function automatic bit ref_valid(input ref_job_t job, input int num_cores, input int group_log2);
+    return !ref_job_invalid(job, group_log2) && ref_group_fits(num_cores, group_log2);
   endfunction
 
   // one computed cell
@@ -283,8 +284,6 @@ package msw_ref_pkg;
     end
   endfunction
 
-  // The best cell is kept in end_row and end_col even for an empty local
-  // result, so that unit benches can compare the tracked cell.
   function automatic void ref_result_from_best(input ref_job_t job, input ref_best_t best,
                                                output ref_result_t res);
     res.cigar.delete();

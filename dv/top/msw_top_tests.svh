@@ -1,0 +1,802 @@
+process monitor_process;
+
+task automatic start_monitor();
+  fork
+    begin
+      monitor_process = process::self();
+      monitor_loop();
+    end
+  join_none
+  #0;
+endtask
+
+task automatic stop_monitor();
+  if (monitor_process != null) monitor_process.kill();
+  monitor_process = null;
+endtask
+
+task automatic start(input int dq_size_log2, input int cq_size_log2);
+  apply_reset(8);
+  setup_rings(dq_size_log2, cq_size_log2);
+  monitor_on = 1;
+  start_monitor();
+endtask
+
+function automatic int plusarg_int(input string name, input int default_value);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return default_value;
+endfunction
+
+function automatic void bases_of(input string text, output byte unsigned bases[$]);
+  bases.delete();
+  foreach (text[k]) begin
+    case (text[k])
+      "A": bases.push_back(0);
+      "C": bases.push_back(1);
+      "G": bases.push_back(2);
+      "T": bases.push_back(3);
+      default: bases.push_back(4);
+    endcase
+  end
+endfunction
+
+function automatic void random_bases(input int length, output byte unsigned bases[$]);
+  bases.delete();
+  repeat (length) bases.push_back(byte'($urandom_range(0, 3)));
+endfunction
+
+task automatic set_random_traffic(input int latency_max, input int permille);
+  u_mem.latency_min = 1;
+  u_mem.latency_max = latency_max;
+  u_mem.ready_permille = permille;
+  u_mem.valid_gap_permille = permille;
+  u_mem.interleave = 1;
+endtask
+
+task automatic submit_random(input int count, input int max_group_log2, input int max_rows,
+                             input int max_cols, input int max_width, input int score_only_permille);
+  tb_job_t t;
+  int rows;
+  int cols;
+  for (int n = 0; n < count; n++) begin
+    rows = $urandom_range(1, max_rows);
+    cols = $urandom_range(1, max_cols);
+    random_job(t, $urandom_range(0, 2), $urandom_range(0, max_group_log2),
+               $urandom_range(0, 999) < score_only_permille, rows, cols, max_width);
+    submit(t);
+  end
+endtask
+
+// registers after reset
+
+task automatic test_regs();
+  logic [31:0] value;
+
+  // an access in the first cycle after reset
+  rst_n <= 0;
+  repeat (6) @(posedge clk);
+  rst_n <= 1;
+  @(posedge clk);
+  fork
+    reg_read(REG_ID, value);
+    reg_write(REG_IRQ_ENABLE, 32'h15);
+  join
+  if (value !== MSW_ID) fail($sformatf("ID in the first cycle after reset reads %08h", value));
+  reg_expect(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h15, "IRQ_ENABLE after a first-cycle write");
+
+  apply_reset(3);
+  reg_expect(REG_ID, 32'hFFFF_FFFF, MSW_ID, "ID");
+  reg_expect(REG_VERSION, 32'hFFFF_FFFF, MSW_VERSION, "VERSION");
+  reg_expect(REG_BUILD, 32'hFFFF_FFFF, {8'd0, 8'(TB_STORE_KIB), 8'(PES_PER_CORE), 8'(NUM_CORES)},
+             "BUILD");
+  reg_expect(REG_CTRL, 32'hFFFF_FFFF, 0, "CTRL");
+  reg_expect(REG_STATUS, 32'hFFFF_FFFF, 1, "STATUS");
+  reg_expect(REG_DQ_HEAD, 32'hFFFF_FFFF, 0, "DQ_HEAD");
+  reg_expect(REG_CQ_TAIL, 32'hFFFF_FFFF, 0, "CQ_TAIL");
+  reg_expect(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 0, "IRQ_ENABLE after reset");
+  reg_expect(REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS");
+  reg_expect(REG_WDOG_SCALE, 32'hFFFF_FFFF, 2, "WDOG_SCALE");
+  reg_expect(REG_WDOG_LATENCY, 32'hFFFF_FFFF, 512, "WDOG_LATENCY");
+  reg_expect(REG_RAS_CORR_THRESH, 32'hFFFF_FFFF, 32'hFFFF, "RAS_CORR_THRESH");
+  reg_expect(REG_RAS_LOG_COUNT, 32'hFFFF_FFFF, 0, "RAS_LOG_COUNT");
+  reg_expect(REG_PERF_JOBS, 32'hFFFF_FFFF, 0, "PERF_JOBS");
+
+  // read-write fields
+  reg_write(REG_DQ_BASE_LO, 32'hFFFF_FFFF);
+  reg_expect(REG_DQ_BASE_LO, 32'hFFFF_FFFF, 32'hFFFF_FFC0, "DQ_BASE_LO");
+  reg_write(REG_CQ_BASE_LO, 32'hFFFF_FFFF);
+  reg_expect(REG_CQ_BASE_LO, 32'hFFFF_FFFF, 32'hFFFF_FFE0, "CQ_BASE_LO");
+  reg_write(REG_DQ_BASE_HI, 32'h1234_5678);
+  reg_expect(REG_DQ_BASE_HI, 32'hFFFF_FFFF, 32'h1234_5678, "DQ_BASE_HI");
+  reg_write(REG_DQ_SIZE_LOG2, 32'hFFFF_FFFF);
+  reg_expect(REG_DQ_SIZE_LOG2, 32'hFFFF_FFFF, 32'h1F, "DQ_SIZE_LOG2");
+  reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  reg_expect(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h1F, "IRQ_ENABLE");
+  reg_write(REG_WDOG_SCALE, 32'hFFFF_FFFF);
+  reg_expect(REG_WDOG_SCALE, 32'hFFFF_FFFF, 7, "WDOG_SCALE");
+  reg_write(REG_WDOG_LATENCY, 32'hFFFF_FFFF);
+  reg_expect(REG_WDOG_LATENCY, 32'hFFFF_FFFF, 32'hFFFF, "WDOG_LATENCY");
+
+  // read-only, write-only and unmapped addresses
+  reg_write(REG_ID, 0);
+  reg_expect(REG_ID, 32'hFFFF_FFFF, MSW_ID, "ID after a write");
+  reg_write(REG_DQ_HEAD, 32'h55);
+  reg_expect(REG_DQ_HEAD, 32'hFFFF_FFFF, 0, "DQ_HEAD after a write");
+  reg_expect(REG_ABORT, 32'hFFFF_FFFF, 0, "ABORT");
+  reg_expect(REG_ABORT_ALL, 32'hFFFF_FFFF, 0, "ABORT_ALL");
+  reg_expect(REG_RAS_LOG_POP, 32'hFFFF_FFFF, 0, "RAS_LOG_POP");
+  reg_write(12'h100, 32'hFFFF_FFFF);
+  reg_expect(12'h100, 32'hFFFF_FFFF, 0, "unmapped 0x100");
+  reg_expect(12'hFFC, 32'hFFFF_FFFF, 0, "unmapped 0xFFC");
+  reg_write(REG_PERF_CTRL, 32'h3);
+  reg_expect(REG_PERF_CTRL, 32'h2, 0, "PERF_CTRL.clear");
+  reg_write(REG_IRQ_STATUS, 32'h1F);
+  reg_expect(REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS after a clear");
+  if (irq !== 1'b0) fail("irq set with no event");
+endtask
+
+// one job, then several, on a two-core group
+
+task automatic test_smoke();
+  tb_job_t t;
+  start(6, 6);
+  random_job(t, 0, 1, 0, 100, 150, 64);
+  submit(t);
+  wait_all(100000);
+  wait_idle(2000);
+endtask
+
+task automatic test_two_core();
+  tb_job_t t;
+  start(6, 6);
+  for (int n = 0; n < plusarg_int("jobs", 8); n++) begin
+    random_job(t, n % 3, 1, n % 4 == 3, $urandom_range(20, 300), $urandom_range(20, 400), 200);
+    submit(t);
+  end
+  wait_all(400000);
+  wait_idle(2000);
+endtask
+
+task automatic test_one_core();
+  tb_job_t t;
+  start(5, 5);
+  for (int n = 0; n < plusarg_int("jobs", 12); n++) begin
+    random_job(t, n % 3, 0, n % 5 == 4, $urandom_range(20, 200), $urandom_range(20, 300), 160);
+    queue_job(t);
+  end
+  ring_tail();
+  wait_all(400000);
+  wait_idle(2000);
+endtask
+
+task automatic test_groups();
+  tb_job_t t;
+  start(6, 6);
+  for (int g = 0; g <= 4 && (1 << g) <= NUM_CORES; g++) begin
+    for (int n = 0; n < 2; n++) begin
+      random_job(t, (g + n) % 3, g, n == 1, $urandom_range(1, 2 * PES_PER_CORE << g),
+                 $urandom_range(40, 300), 96);
+      submit(t);
+    end
+  end
+  wait_all(600000);
+  wait_idle(2000);
+endtask
+
+task automatic test_modes();
+  tb_job_t t;
+  start(6, 6);
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int g = 0; g < 2; g++) begin
+      for (int score_only = 0; score_only < 2; score_only++) begin
+        random_job(t, mode, g, score_only, 3 * PES_PER_CORE + 7, 250, 128);
+        submit(t);
+      end
+    end
+  end
+  wait_all(600000);
+  wait_idle(2000);
+endtask
+
+task automatic test_random();
+  start(5, 4);
+  set_random_traffic(80, 150);
+  u_host.stall_permille = 300;
+  submit_random(plusarg_int("jobs", 24), 2, 260, 400, 300, 200);
+  wait_all(1000000);
+  wait_idle(5000);
+endtask
+
+// directed corner cases
+
+task automatic corner_job(input string query, input string target, input int mode,
+                          input int group_log2, input int band_lo, input int band_width,
+                          output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  bases_of(query, q);
+  bases_of(target, s);
+  t = new_job(mode, group_log2, 0, q, s, band_lo, band_width);
+endtask
+
+task automatic test_corner();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  string text;
+  start(6, 6);
+
+  // column -1 and row -1 starts
+  corner_job("CA", "AG", 0, 0, -2, 4, t);
+  place_job(t, -1);
+  submit(t);
+  corner_job("ACGT", "CGT", 1, 1, -1, 3, t);
+  place_job(t, -1);
+  submit(t);
+  corner_job("CGT", "ACGT", 1, 0, 0, 2, t);
+  place_job(t, -1);
+  submit(t);
+  corner_job("ACG", "TTACGTT", 2, 0, 0, 5, t);
+  place_job(t, -1);
+  submit(t);
+
+  // all-N local query, with and without traceback
+  text = "";
+  repeat (2 * PES_PER_CORE + 3) text = {text, "N"};
+  random_bases(300, s);
+  bases_of(text, q);
+  t = new_job(0, 1, 0, q, s, -20, 200);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 0, 1, q, s, -20, 200);
+  place_job(t, -1);
+  submit(t);
+
+  // optimum on the left and right band edges
+  random_bases(400, s);
+  q = s[37:37+3*PES_PER_CORE];
+  t = new_job(0, 0, 0, q, s, 37, 64);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(2, 1, 0, q, s, 37 - 63, 64);
+  place_job(t, -1);
+  submit(t);
+
+  // optimum in the last row of a pass, which is the spill row
+  random_bases(500, s);
+  q = s[10:10+PES_PER_CORE-1];
+  repeat (PES_PER_CORE + 20) q.push_back(byte'($urandom_range(0, 3)));
+  t = new_job(0, 0, 0, q, s, 0, 96);
+  place_job(t, -1);
+  submit(t);
+  q = s[10:10+2*PES_PER_CORE-1];
+  repeat (2 * PES_PER_CORE + 20) q.push_back(byte'($urandom_range(0, 3)));
+  t = new_job(0, 1, 0, q, s, 0, 96);
+  place_job(t, -1);
+  submit(t);
+
+  // global job at the saturation floor across pass wraps
+  random_bases(2 * PES_PER_CORE + 40, q);
+  random_bases(2300, s);
+  t = new_job(1, 0, 0, q, s, 2300 - q.size() - 2047, 2048);
+  t.job.gap_open = 255;
+  t.job.gap_extend = 255;
+  place_job(t, -1);
+  submit(t);
+  t = new_job(1, 0, 1, q, s, 2300 - q.size() - 2047, 2048);
+  t.job.gap_open = 255;
+  t.job.gap_extend = 255;
+  place_job(t, -1);
+  submit(t);
+
+  // CIGAR longer than its buffer
+  random_bases(200, s);
+  q.delete();
+  for (int k = 0; k < 150; k++) if (k % 10 != 5) q.push_back(s[k]);
+  t = new_job(1, 0, 0, q, s, -10, 80);
+  place_job(t, 6);
+  submit(t);
+
+  // invalid descriptors
+  random_bases(100, q);
+  random_bases(120, s);
+  t = new_job(3, 0, 0, q, s, 0, 64);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 0, 0, q, s, 0, 0);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 0, 0, q, s, 0, 2049);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 5, 0, q, s, 0, 64);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(1, 0, 0, q, s, 0, 10);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(2, 0, 0, q, s, 200, 10);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 0, 0, q, s, -300, 10);
+  place_job(t, -1);
+  submit(t);
+  t = new_job(0, 0, 0, q, s, 0, 64);
+  place_job(t, -1);
+  t.cigar_addr += 2;
+  plan_job(t);
+  submit(t);
+  q.delete();
+  t = new_job(0, 0, 0, q, s, 0, 64);
+  place_job(t, -1);
+  submit(t);
+  wait_all(600000);
+
+  // no healthy run long enough
+  reg_write(REG_RAS_ISOLATE, 32'h1 << (NUM_CORES / 2));
+  isolated_cores = 16'h1 << (NUM_CORES / 2);
+  repeat (50) @(posedge clk);
+  reg_expect(REG_RAS_ISOLATED, 32'hFFFF, isolated_cores, "RAS_ISOLATED");
+  random_job(t, 0, $clog2(NUM_CORES), 0, 60, 80, 40);
+  submit(t);
+  random_job(t, 0, $clog2(NUM_CORES) - 1, 0, 60, 80, 40);
+  submit(t);
+  wait_all(300000);
+  reg_write(REG_RAS_ISOLATE, 0);
+  isolated_cores = 0;
+  repeat (50) @(posedge clk);
+  reg_expect(REG_RAS_ISOLATED, 32'hFFFF, 0, "RAS_ISOLATED after restore");
+  wait_idle(2000);
+endtask
+
+// spill wrap with the buffer busy and memory slow
+
+task automatic test_spill_stall();
+  tb_job_t t;
+  start(6, 6);
+  set_random_traffic(120, 200);
+  for (int n = 0; n < 3; n++) begin
+    random_job(t, n, 1, 0, 5 * 2 * PES_PER_CORE + 11, 700, 256);
+    t.job.band_width = 256;
+    plan_job(t);
+    queue_job(t);
+  end
+  for (int n = 0; n < NUM_CORES - 6; n++) begin
+    random_job(t, n % 3, 0, 1, 60, 4000, 64);
+    queue_job(t);
+  end
+  ring_tail();
+  wait_all(1000000);
+  wait_idle(5000);
+endtask
+
+task automatic test_query_latency();
+  tb_job_t t;
+  start(5, 5);
+  set_random_traffic(300, 300);
+  for (int n = 0; n < 4; n++) begin
+    random_job(t, n % 3, n % 2, n == 3, 12 * PES_PER_CORE + 5, 12 * PES_PER_CORE + 100, 96);
+    queue_job(t);
+  end
+  ring_tail();
+  wait_all(1500000);
+  wait_idle(5000);
+endtask
+
+// error responses
+
+task automatic test_err_desc();
+  tb_job_t t;
+  logic [31:0] value;
+  for (int pass = 0; pass < 2; pass++) begin
+    logic [1:0] resp;
+    resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    start(4, 4);
+    u_mem.errors_by_range.delete();
+    u_mem.add_error(DQ_BASE + 64 * 2, DQ_BASE + 64 * 2 + 63, 0, resp, 1);
+    for (int n = 0; n < 4; n++) begin
+      random_job(t, n % 3, 0, 0, 60, 90, 48);
+      queue_job(t);
+    end
+    ring_tail();
+    repeat (3000) @(posedge clk);
+    if (!irq_seen[IRQ_DQ_ERROR]) fail("no dq_error interrupt");
+    reg_read(REG_STATUS, value);
+    if (!value[2]) fail("STATUS.dq_error not set");
+    reg_expect(REG_DQ_ERROR, 32'hFFFF_0007, {16'd2, 13'd0, resp, 1'b1}, "DQ_ERROR");
+    reg_expect(REG_DQ_HEAD, 32'hFFFF, 2, "DQ_HEAD at the failed entry");
+    if (pending.size() != 2) fail($sformatf("%0d jobs pending, expected 2", pending.size()));
+    reg_write(REG_DQ_ERROR, 1);
+    wait_all(200000);
+    reg_expect(REG_DQ_ERROR, 32'h1, 0, "DQ_ERROR after the clear");
+    wait_idle(2000);
+    irq_seen = 0;
+    stop_monitor();
+  end
+endtask
+
+task automatic test_err_seq();
+  tb_job_t t;
+  start(5, 5);
+  u_mem.latency_max = 40;
+
+  // one failure, then a good retry
+  random_job(t, 0, 0, 0, 80, 150, 64);
+  u_mem.add_error(t.target_addr, t.target_addr, 0, AXI_RESP_SLVERR, 1);
+  submit(t);
+  pending[t.tag].retried = 1;
+
+  // two failures
+  random_job(t, 1, 1, 0, 80, 150, 64);
+  u_mem.add_error(t.query_addr, t.query_addr, 0, AXI_RESP_SLVERR, -1);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_DMA_SLVERR;
+  pending[t.tag].retried = 1;
+
+  // no retry after DECERR
+  random_job(t, 2, 0, 1, 80, 150, 64);
+  u_mem.add_error(t.target_addr, t.target_addr, 0, AXI_RESP_DECERR, -1);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_DMA_DECERR;
+  pending[t.tag].retried = 0;
+
+  // a clean job alongside
+  random_job(t, 0, 0, 0, 80, 150, 64);
+  submit(t);
+  wait_all(400000);
+  wait_idle(3000);
+endtask
+
+task automatic test_err_cigar();
+  tb_job_t t;
+  start(5, 5);
+  u_mem.latency_max = 40;
+  random_job(t, 1, 0, 0, 90, 120, 64);
+  u_mem.add_error(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1, 1, AXI_RESP_SLVERR, 1);
+  submit(t);
+  pending[t.tag].retried = 1;
+  random_job(t, 1, 1, 0, 90, 120, 64);
+  u_mem.add_error(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1, 1, AXI_RESP_SLVERR, -1);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_DMA_SLVERR;
+  pending[t.tag].retried = 1;
+  random_job(t, 1, 0, 0, 90, 120, 64);
+  u_mem.add_error(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1, 1, AXI_RESP_DECERR, -1);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_DMA_DECERR;
+  pending[t.tag].retried = 0;
+  wait_all(400000);
+  wait_idle(3000);
+endtask
+
+task automatic test_err_cpl();
+  tb_job_t t;
+  logic [31:0] value;
+  for (int pass = 0; pass < 2; pass++) begin
+    logic [1:0] resp;
+    resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    start(4, 4);
+    u_mem.errors_by_range.delete();
+    u_mem.add_error(CQ_BASE + 32 * 1, CQ_BASE + 32 * 1 + 31, 1, resp, 1);
+    for (int n = 0; n < 4; n++) begin
+      random_job(t, n % 3, 0, n == 2, 40, 60, 32);
+      queue_job(t);
+    end
+    ring_tail();
+    repeat (4000) @(posedge clk);
+    if (!irq_seen[IRQ_CQ_ERROR]) fail("no cq_error interrupt");
+    reg_read(REG_STATUS, value);
+    if (!value[3]) fail("STATUS.cq_error not set");
+    reg_expect(REG_CQ_ERROR, 32'hFFFF_0007, {16'd1, 13'd0, resp, 1'b1}, "CQ_ERROR");
+    reg_expect(REG_CQ_TAIL, 32'hFFFF, 1, "CQ_TAIL before the failed entry");
+    if (pending.size() != 3) fail($sformatf("%0d jobs pending, expected 3", pending.size()));
+    reg_write(REG_CQ_ERROR, 1);
+    wait_all(100000);
+    reg_expect(REG_CQ_TAIL, 32'hFFFF, 4, "CQ_TAIL after the rewrite");
+    wait_idle(2000);
+    irq_seen = 0;
+    stop_monitor();
+  end
+endtask
+
+// watchdog with a memory that does not answer
+
+task automatic test_watchdog();
+  tb_job_t t;
+  start(5, 5);
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, 16);
+  random_job(t, 0, 0, 0, 64, 100, 64);
+  u_mem.add_hold(t.target_addr, t.target_addr + 50, 0);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_WATCHDOG;
+  pending[t.tag].retried = 1;
+  repeat (8000) @(posedge clk);
+  u_mem.release_holds();
+  wait_all(100000);
+  wait_idle(3000);
+
+  // the cores come back
+  reg_write(REG_WDOG_SCALE, 2);
+  reg_write(REG_WDOG_LATENCY, 512);
+  random_job(t, 1, 0, 0, 64, 100, 64);
+  submit(t);
+  wait_all(100000);
+  wait_idle(3000);
+endtask
+
+// abort, drain and reset under traffic
+
+task automatic test_abort();
+  tb_job_t t;
+  int unsigned victim;
+  start(5, 5);
+  random_job(t, 0, 0, 0, 40 * PES_PER_CORE, 40 * PES_PER_CORE + 200, 200);
+  victim = t.tag;
+  submit(t);
+  pending[victim].allowed = 1 << STATUS_ABORTED;
+  random_job(t, 1, 0, 0, 60, 90, 64);
+  submit(t);
+  repeat (1500) @(posedge clk);
+  reg_write(REG_ABORT, 32'hDEAD_BEEF);
+  reg_write(REG_ABORT, victim);
+  wait_all(200000);
+
+  for (int n = 0; n < 3; n++) begin
+    random_job(t, n, n % 2, n == 2, 40 * PES_PER_CORE, 40 * PES_PER_CORE + 200, 200);
+    submit(t);
+    pending[t.tag].allowed = 1 << STATUS_ABORTED;
+  end
+  repeat (1500) @(posedge clk);
+  reg_write(REG_ABORT_ALL, 1);
+  wait_all(200000);
+  wait_idle(3000);
+
+  random_job(t, 2, 1, 0, 90, 120, 64);
+  submit(t);
+  wait_all(200000);
+endtask
+
+task automatic test_drain();
+  tb_job_t t;
+  logic [31:0] value;
+  int held;
+  start(6, 6);
+  for (int n = 0; n < 3 * NUM_CORES / 2; n++) begin
+    random_job(t, n % 3, 1, n % 2, 4 * PES_PER_CORE, 4 * PES_PER_CORE + 64, 64);
+    queue_job(t);
+  end
+  ring_tail();
+  repeat (400) @(posedge clk);
+  reg_write(REG_CTRL, 32'h3);
+  reg_read(REG_STATUS, value);
+  if (!value[1]) fail("STATUS.draining not set");
+  do begin
+    repeat (50) @(posedge clk);
+    reg_read(REG_STATUS, value);
+  end while (value[1]);
+  if (!irq_seen[IRQ_DRAIN_DONE]) begin
+    repeat (300) @(posedge clk);
+    if (!irq_seen[IRQ_DRAIN_DONE]) fail("no drain_done interrupt");
+  end
+  held = pending.size();
+  if (held == 0) fail("drain held back no descriptor");
+  repeat (2000) @(posedge clk);
+  if (pending.size() != held) fail("a job completed after the drain was done");
+  reg_write(REG_CTRL, 32'h1);
+  wait_all(600000);
+  wait_idle(3000);
+endtask
+
+task automatic test_reset();
+  tb_job_t t;
+  logic [31:0] value;
+  start(5, 5);
+  set_random_traffic(40, 100);
+  submit_random(10, 1, 200, 300, 128, 300);
+  repeat (1200) @(posedge clk);
+
+  monitor_on = 0;
+  stop_monitor();
+  apply_reset(4);
+  pending.delete();
+  reg_read(REG_ID, value);
+  if (value !== MSW_ID) fail($sformatf("ID in the first cycle after reset reads %08h", value));
+  reg_expect(REG_DQ_HEAD, 32'hFFFF, 0, "DQ_HEAD after reset");
+  reg_expect(REG_CQ_TAIL, 32'hFFFF, 0, "CQ_TAIL after reset");
+  setup_rings(5, 5);
+  monitor_on = 1;
+  start_monitor();
+  submit_random(6, 1, 200, 300, 128, 300);
+  wait_all(600000);
+  wait_idle(3000);
+endtask
+
+// ring-link CRC errors
+
+task automatic test_crc();
+  logic [31:0] value;
+  start(5, 5);
+  crc_period = plusarg_int("crc_period", 300);
+  crc_on = 1;
+  submit_random(plusarg_int("jobs", 8), 3, 400, 500, 200, 300);
+  wait_all(1000000);
+  crc_on = 0;
+  wait_idle(3000);
+  $display("%0d flits corrupted", crc_injected);
+  reg_read(REG_RAS_LOG_COUNT, value);
+  if (crc_injected > 0 && value[4:0] == 0 && !value[8]) fail("no ring error in the RAS log");
+endtask
+
+// shared-buffer upsets
+
+task automatic test_sram(input int bits_per_word);
+  tb_job_t t;
+  logic [31:0] value;
+  int used[int];
+  int word;
+  int first_bit;
+  start(5, 5);
+  for (int n = 0; n < 2; n++) begin
+    random_job(t, n, 1, n == 1, 8 * PES_PER_CORE, 1800, 128);
+    if (bits_per_word > 1) begin
+      t.retried = -1;
+      t.allowed |= 1 << STATUS_MEM_ERROR;
+    end
+    submit(t);
+    used.delete();
+    repeat (600) @(posedge clk);
+    for (int k = 0; k < 12 && pending.size() > 0; k++) begin
+      do word = $urandom_range(0, (t.job.target.size() - 1) / 64); while (used.exists(word));
+      used[word] = 1;
+      first_bit = $urandom_range(0, 38 - bits_per_word);
+      for (int b = 0; b < bits_per_word; b++) flip_sbuf(word, $urandom_range(0, 7), first_bit + b);
+      repeat (400) @(posedge clk);
+    end
+    wait_all(600000);
+  end
+  wait_idle(3000);
+  if (bits_per_word == 1) begin
+    reg_read(REG_RAS_CORR, value);
+    $display("RAS_CORR %0d", value);
+    if (value == 0) fail("RAS_CORR did not count the flips");
+  end else begin
+    reg_read(REG_RAS_UNCORR, value);
+    $display("RAS_UNCORR %0d", value);
+    if (value == 0) fail("RAS_UNCORR did not count the flips");
+  end
+endtask
+
+// targets
+
+task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
+                         output longint unsigned active);
+  read_counter(REG_PERF_CYCLES_LO, cycles);
+  read_counter(REG_PERF_CELLS_LO, cells);
+  read_counter(REG_PERF_ACTIVE_LO, active);
+endtask
+
+task automatic score16_job(input int query_len, output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  ref_random_pair(query_len, query_len + 2047, 50, 10, q, s);
+  t = new_job(0, 4, 1, q, s, 0, 2048);
+  t.query_addr = allocate((query_len + 1) / 2, 1, 63);
+  t.target_addr = allocate((s.size() + 1) / 2, 1, 63);
+  store_sequence(t.query_addr, q, 0);
+  store_sequence(t.target_addr, s, 0);
+  t.cigar_addr = 0;
+  plan_job(t);
+endtask
+
+task automatic run_score16(input tb_job_t t, output longint unsigned cycles,
+                           output longint unsigned cells, output longint unsigned active);
+  tb_job_t copy;
+  copy = t;
+  copy.tag = 32'h5A00_0000 + serial++;
+  reg_write(REG_PERF_CTRL, 2);
+  submit(copy);
+  wait_all(4000000);
+  wait_idle(3000);
+  read_perf(cycles, cells, active);
+endtask
+
+task automatic test_perf_score16();
+  tb_job_t t;
+  longint unsigned cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  real active_ratio;
+  real job_ratio;
+  start(4, 4);
+  u_mem.set_fixed_latency(200);
+  score16_job(plusarg_int("query_len", 8192), t);
+  run_score16(t, cycles, cells, active);
+  if (cells != ref_computed_cells(t.job))
+    fail($sformatf("PERF_CELLS %0d, expected %0d", cells, ref_computed_cells(t.job)));
+  active_ratio = 100.0 * cells / active;
+  job_ratio = 100.0 * cells / (cycles * 1024.0);
+  $display("16-core score-only job, %0d-base query, 2,048-column band: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
+           t.job.query.size(), active_ratio, job_ratio, cells, active, cycles);
+  if (active_ratio < 90.0) fail($sformatf("active-PE ratio %.2f%% misses the 90%% target", active_ratio));
+endtask
+
+task automatic test_perf_onecore16();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  longint cells;
+  longint span;
+  real utilization;
+  start(5, 5);
+  u_mem.set_fixed_latency(200);
+  quiet_monitor = 1;
+  cells = 0;
+  for (int n = 0; n < 16; n++) begin
+    ref_random_pair(300, 1024, 50, 10, q, s);
+    t = new_job(0, 0, 0, q, s, -150, 1024);
+    place_job(t, 64);
+    cells += ref_computed_cells(t.job);
+    queue_job(t);
+  end
+  u_mem.first_read_cycle = -1;
+  ring_tail();
+  wait_all(2000000);
+  span = u_mem.last_b_cycle - u_mem.first_read_cycle;
+  utilization = 100.0 * cells / (span * 1024.0);
+  $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency: lane utilization %.2f%% (%0d cells in %0d cycles)",
+           utilization, cells, span);
+  if (utilization < 65.0) fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
+endtask
+
+task automatic test_crc_cost();
+  tb_job_t t;
+  longint unsigned clean_cycles;
+  longint unsigned noisy_cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  real cost;
+  start(4, 4);
+  u_mem.set_fixed_latency(200);
+  score16_job(plusarg_int("query_len", 8192), t);
+  run_score16(t, clean_cycles, cells, active);
+  crc_period = 10000;
+  crc_on = 1;
+  run_score16(t, noisy_cycles, cells, active);
+  crc_on = 0;
+  cost = 100.0 * (real'(noisy_cycles) - real'(clean_cycles)) / clean_cycles;
+  $display("CRC errors at one per 10,000 flits on every link: %0d flits corrupted, %0d cycles against %0d, cost %.2f%%",
+           crc_injected, noisy_cycles, clean_cycles, cost);
+  if (cost > 3.0) fail($sformatf("CRC cost %.2f%% exceeds 3%%", cost));
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "regs": test_regs();
+    "smoke": test_smoke();
+    "two_core": test_two_core();
+    "one_core": test_one_core();
+    "groups": test_groups();
+    "modes": test_modes();
+    "random": test_random();
+    "corner": test_corner();
+    "spill_stall": test_spill_stall();
+    "query_latency": test_query_latency();
+    "err_desc": test_err_desc();
+    "err_seq": test_err_seq();
+    "err_cigar": test_err_cigar();
+    "err_cpl": test_err_cpl();
+    "watchdog": test_watchdog();
+    "abort": test_abort();
+    "drain": test_drain();
+    "reset": test_reset();
+    "crc": test_crc();
+    "sram_single": test_sram(1);
+    "sram_double": test_sram(2);
+    "perf_score16": test_perf_score16();
+    "perf_onecore16": test_perf_onecore16();
+    "crc_cost": test_crc_cost();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
