@@ -15,7 +15,7 @@ module msw_host_counter #(
   logic        carry;
   logic [32:0] low_sum;
 
-  // The carry out of the low half is registered and added to the high half one
+  // the carry out of the low half is registered and added to the high half one
   // cycle later, so the two halves are only consistent as low and high + carry.
   assign low_sum = {1'b0, low} + 33'(step);
 

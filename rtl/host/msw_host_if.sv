@@ -116,7 +116,7 @@ module msw_host_if
     end
   end
 
-  // The register write takes effect on the edge that raises BVALID.
+  // the register write takes effect on the edge that raises BVALID.
   assign write_fire = aw_held && w_held;
   assign write_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
@@ -234,7 +234,7 @@ module msw_host_if
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
 
-  // The scheduler reports the drain done once its last completion entry is queued,
+  // the scheduler reports the drain done once its last completion entry is queued,
   // so the interrupt also waits for the DMA to finish writing it.
   assign drain_finished = (drain_waiting || sched_sts.drain_done) && !dma_sts.busy;
 

@@ -41,7 +41,7 @@ module msw_ras
     else cycle_stamp <= cycle_stamp + 1'b1;
   end
 
-  // Events of one cycle form a batch, and batches are logged in arrival order,
+  // events of one cycle form a batch, and batches are logged in arrival order,
   // so the log stays oldest first although each source holds only one event.
   logic                             batch_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -180,7 +180,7 @@ module msw_ras
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
-  // A clear restarts the count from the events of the same cycle.
+  // a clear restarts the count from the events of the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corr_count   <= '0;

@@ -139,8 +139,8 @@ module msw_sched
     assign slot_retry[slot] = (slot_state[slot] == SLOT_RETRY);
   end
 
-  // A pending retry is copied into its own register before it dispatches. The
-  // copy stays valid only while its slot waits and the host has not aborted it.
+  // a pending retry is copied into its own register before it dispatches, and
+  // the copy stays valid only while its slot waits and the host has not aborted it
   assign retry_ready = slot_retry & ~host_abort;
   assign retry_waiting = |slot_retry;
   assign retry_any = retry_held && retry_ready[retry_slot];
@@ -189,7 +189,7 @@ module msw_sched
   end
 
   assign target_isolated = isolate_request[NUM_CORES-1:0] | cfg.ras_isolate[NUM_CORES-1:0];
-  // A core that still reports busy is never handed a new job.
+  // a core that still reports busy is never handed a new job.
   assign available = (~owned | (retry_any ? retry_group : '0)) & ~target_isolated & ~isolated
       & ~core_busy;
 
@@ -494,9 +494,9 @@ module msw_sched
 
   assign dma.flush_valid = flush_valid_q;
 
-  // Stops go out one at a time. A slot whose fetch or flush request still waits
-  // in its output register is held back, so the DMA never sees a request after
-  // the stop of its slot.
+  // stops go out one at a time, and a slot whose fetch or flush request still
+  // waits in its output register is held back because the DMA must never see a
+  // request after the stop of its slot
   logic                  stop_valid_q;
   slot_t                 stop_slot_q;
   logic  [NUM_CORES-1:0] stop_ready;

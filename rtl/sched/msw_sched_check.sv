@@ -27,7 +27,7 @@ module msw_sched_check
 
   typedef logic signed [SIGNED_W-1:0] wide_t;
 
-  // The stages move together, so a stall at the head holds the whole pipeline.
+  // the stages move together, so a stall at the head holds the whole pipeline.
   logic advance;
 
   assign advance  = !out_valid || out_ready;
