@@ -127,6 +127,13 @@ module tb_lane;
     for (int k = 0; k < 25; k++) job.matrix[k] = -32;
     run(job, "global at the floor, window wider");
 
+    // row -1 reaches the floor near column 2055, so the last passes run at the floor
+    job = make_job(1, 2 * pes + 8, 2 * pes + 2068, 2068 - 2047, 2048);
+    job.gap_open = 255;
+    job.gap_extend = 255;
+    for (int k = 0; k < 25; k++) job.matrix[k] = -32;
+    run(job, "global at the floor, long window");
+
     // N bases
     job = make_job(0, 50, 50, -10, 30);
     foreach (job.query[k]) job.query[k] = 4;

@@ -390,6 +390,8 @@ module tb_lane_core;
       ctx[c].score_only = score_only;
     end
     @(negedge clk);
+    perf_cells_total = 0;
+    perf_active_total = 0;
     start = 1;
     @(negedge clk);
     start = 0;
@@ -432,6 +434,10 @@ module tb_lane_core;
     repeat (5) @(negedge clk);
     if (!expect_result.empty && !walk_seen && !score_only && !overflow) fail("no walk start");
     if (poison_spill && passes > 1 && !error_seen) fail("no error event on poisoned data");
+    if (perf_cells_total != ref_computed_cells(job)) begin
+      fail($sformatf("%0d cells counted, %0d computed", perf_cells_total, ref_computed_cells(job)));
+    end
+    if (perf_active_total < perf_cells_total) fail("fewer active PE cycles than cells");
     if (!score_only && cells_seen != ref_computed_cells(job)) begin
       fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, ref_computed_cells(job)));
     end
@@ -516,6 +522,16 @@ module tb_lane_core;
               gen_core[c].u_pass.pass2
           );
       end
+    end
+  end
+
+  // activity counts
+  longint perf_cells_total;
+  longint perf_active_total;
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      perf_cells_total += perf_cells[c];
+      perf_active_total += perf_active[c];
     end
   end
 
@@ -640,6 +656,11 @@ module tb_lane_core;
     for (int k = 0; k < 25; k++) new_job.matrix[k] = -32;
     new_job.target = new_job.query;
     run_job(new_job, group_log2, "global at the floor across a pass wrap");
+    new_job = make_job(1, 2 * rows + 8, 2 * rows + 2068, 2068 - 2047, 2048);
+    new_job.gap_open = 255;
+    new_job.gap_extend = 255;
+    for (int k = 0; k < 25; k++) new_job.matrix[k] = -32;
+    run_job(new_job, group_log2, "global at the floor, long window");
     new_job = make_job(0, 2 * rows, 2 * rows, -10, 30);
     foreach (new_job.query[k]) new_job.query[k] = 4;
     run_job(new_job, group_log2, "all-N query local");

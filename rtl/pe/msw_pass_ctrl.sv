@@ -192,7 +192,7 @@ module msw_pass_ctrl
   assign element_ready = !pop_next ||
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
-  assign advance_next = (state == JOB_RUN) && (step <= step_end) && turn_ready &&
+  assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
       element_ready && sink_ready;
 
   function automatic logic signed [PERIOD_W:0] phase_step(input logic signed [PERIOD_W:0] phase,
@@ -333,13 +333,28 @@ module msw_pass_ctrl
   logic             read_hold;
   sbuf_addr_t       read_hold_addr;
   logic             read_pending;
-  assign read_pending = tag_in_ready && (source_req_valid || load_req_valid) && !read_hold;
+  logic             read_waiting;
+  logic             read_waiting_load;
+  logic             pick_load;
+
+  // a request left waiting keeps its requester, so the address never changes under it
+  assign pick_load = read_waiting ? read_waiting_load : !source_req_valid;
+  assign read_pending = tag_in_ready && !read_hold &&
+      (pick_load ? load_req_valid : source_req_valid);
   assign sbuf_rd.req_valid = read_hold || read_pending;
-  assign sbuf_rd.req_addr = read_hold ? read_hold_addr :
-                            source_req_valid ? source_req_addr : load_req_addr;
-  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold;
-  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !source_req_valid && !read_hold;
+  assign sbuf_rd.req_addr = read_hold ? read_hold_addr : (pick_load ? load_req_addr : source_req_addr);
+  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold && !pick_load;
+  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold && pick_load;
   assign sbuf_rd.rsp_ready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_waiting <= 1'b0;
+    end else begin
+      read_waiting      <= read_pending && !sbuf_rd.req_ready;
+      read_waiting_load <= pick_load;
+    end
+  end
 
   // a read offered when the job stops is kept until taken, its data then dropped
   always_ff @(posedge clk) begin
@@ -360,7 +375,7 @@ module msw_pass_ctrl
       .rst_n    (rst_n),
       .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
       .in_ready (tag_in_ready),
-      .in_data  ({generation, read_hold || !source_req_valid}),
+      .in_data  ({generation, read_hold || pick_load}),
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid),
       .out_data (tag_head),
