@@ -52,7 +52,7 @@ module tb_lane_core;
         .clk             (clk),
         .rst_n           (rst_n),
         .start           (start_core[c]),
-        .abort           (abort),
+        .job_abort       (abort),
         .ctx             (ctx[c]),
         .core_id         (core_id_t'(c)),
         .busy            (busy[c]),

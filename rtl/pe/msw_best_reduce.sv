@@ -45,12 +45,14 @@ module msw_best_reduce
   reduce_flit_t  merged;
 
   // the earlier cores hold the smaller rows of a pass, not of the job
-  function automatic logic earlier_wins(input reduce_flit_t a, input reduce_flit_t b);
-    if (!b.found) return a.found;
-    if (!a.found) return 1'b0;
-    if (a.score != b.score) return $signed(a.score) > $signed(b.score);
-    if (a.row != b.row) return a.row < b.row;
-    return a.col < b.col;
+  function automatic logic earlier_wins(
+      input logic a_found, input score_t a_score, input qlen_t a_row, input tlen_t a_col,
+      input logic b_found, input score_t b_score, input qlen_t b_row, input tlen_t b_col);
+    if (!b_found) return a_found;
+    if (!a_found) return 1'b0;
+    if (a_score != b_score) return $signed(a_score) > $signed(b_score);
+    if (a_row != b_row) return a_row < b_row;
+    return a_col < b_col;
   endfunction
 
   always_comb begin
@@ -93,7 +95,18 @@ module msw_best_reduce
         end
         REDUCE_WAIT: begin
           if (reduce_valid) begin
-            if (earlier_wins(reduce_in, merged)) merged <= reduce_in;
+            if (earlier_wins(
+                    reduce_in.found,
+                    reduce_in.score,
+                    reduce_in.row,
+                    reduce_in.col,
+                    merged.found,
+                    merged.score,
+                    merged.row,
+                    merged.col
+                )) begin
+              merged <= reduce_in;
+            end
             merged.tb_overflow <= reduce_in.tb_overflow || merged.tb_overflow;
             merged.poisoned    <= reduce_in.poisoned || merged.poisoned;
             state <= REDUCE_MERGE;

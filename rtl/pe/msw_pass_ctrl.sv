@@ -8,7 +8,7 @@ module msw_pass_ctrl
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic                                           start,
-    input  logic                                           abort,
+    input  logic                                           job_abort,
     input  job_ctx_t                                       ctx,
     input  core_id_t                                       core_id,
     output logic                                           busy,
@@ -44,13 +44,16 @@ module msw_pass_ctrl
     JOB_REDUCE
   } job_state_e;
 
-  job_state_e state;
-  job_ctx_t   job;
-  core_id_t   core;
-  logic       generation;
-  logic       clear;
-  assign clear = abort;
+  job_state_e       state;
+  job_ctx_t         job;
+  core_id_t         core;
+  logic             generation;
+  logic       [3:0] unused_tag_level;
+  core_id_t         unused_first_core;
+  logic             clear;
+  assign clear = job_abort;
   logic traffic;
+  assign unused_first_core = job.first_core;
   assign busy = (state != JOB_IDLE) || traffic || evt_valid;
 
   always_ff @(posedge clk) begin
@@ -132,7 +135,7 @@ module msw_pass_ctrl
 
   assign boundary_col = band_lo - 1 + element_first;
   assign gap_row = -(26'(job.gap_open) +
-      26'((boundary_col > 0) ? boundary_col + col_t'(1) : col_t'(1)) * 26'(job.gap_extend));
+      (26'((boundary_col > 0) ? boundary_col : col_t'(0)) + 26'd1) * 26'(job.gap_extend));
   assign boundary_h = clamp_gap(gap_row);
   assign column_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_column);
   always_comb begin
@@ -142,9 +145,9 @@ module msw_pass_ctrl
     else edge_h = '0;
   end
 
-  // step counters: x for the step issued next, and the phases of x+2 and x+1.
-  // Element e of the row above is taken into the head at the end of step pT+e-2 and carries
-  // the target base of element e+1, so element_j is the column of e+1.
+  // step counters for the step issued next (x) and the phases of x+2 and x+1.
+  // element e of the row above enters the head at the end of step pT+e-2 together with the
+  // target base of element e+1, and element_j is the column of that base.
   logic signed [  STEP_W:0] step;
   logic signed [PERIOD_W:0] phase2;
   logic signed [PERIOD_W:0] phase1;
@@ -379,7 +382,7 @@ module msw_pass_ctrl
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid),
       .out_data (tag_head),
-      .level    ()
+      .level    (unused_tag_level)
   );
 
   assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b0});

@@ -110,7 +110,15 @@ module msw_pass_load
 
   row_load_t row_values;
   always_comb begin
-    for (int t = 0; t < NUM_SYMBOLS; t++) row_values.profile[t] = matrix[query_base*NUM_SYMBOLS+t];
+    for (int t = 0; t < NUM_SYMBOLS; t++) begin
+      case (query_base)
+        BASE_A:  row_values.profile[t] = matrix[BASE_A*NUM_SYMBOLS+t];
+        BASE_C:  row_values.profile[t] = matrix[BASE_C*NUM_SYMBOLS+t];
+        BASE_G:  row_values.profile[t] = matrix[BASE_G*NUM_SYMBOLS+t];
+        BASE_T:  row_values.profile[t] = matrix[BASE_T*NUM_SYMBOLS+t];
+        default: row_values.profile[t] = matrix[BASE_N*NUM_SYMBOLS+t];
+      endcase
+    end
     row_values.edge_col  = wave_column(edge_j, target_len, edge_base);
     row_values.row_valid = row < $signed({1'b0, query_len});
     row_values.row_last  = row == $signed({1'b0, query_len}) - 1;

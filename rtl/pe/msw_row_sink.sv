@@ -71,11 +71,14 @@ module msw_row_sink
   logic                                   cell_pop;
   tail_entry_t                            cell_head;
   logic                                   bypass;
+  logic                                   unused_cell_ready;
+  logic                                   unused_tail_bits;
 
-  assign bypass     = !queue_valid && tail_push;
+  assign bypass = !queue_valid && tail_push;
+  assign unused_tail_bits = ^{tail_token.last, tail_token.turn, tail_token.job_end, tail_step[BAND_W_W]};
   assign cell_valid = queue_valid || tail_push;
-  assign cell_head  = queue_valid ? queue_head : tail_entry;
-  assign queue_pop  = queue_valid && cell_pop;
+  assign cell_head = queue_valid ? queue_head : tail_entry;
+  assign queue_pop = queue_valid && cell_pop;
 
   msw_fifo #(
       .WIDTH($bits(tail_entry_t)),
@@ -84,7 +87,7 @@ module msw_row_sink
       .clk      (clk),
       .rst_n    (rst_n && !clear),
       .in_valid (tail_push && !(bypass && cell_pop)),
-      .in_ready (),
+      .in_ready (unused_cell_ready),
       .in_data  (tail_entry),
       .out_valid(queue_valid),
       .out_ready(queue_pop),

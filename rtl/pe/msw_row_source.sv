@@ -56,7 +56,7 @@ module msw_row_source
 
   // element queue in front of PE 0
   wave_cell_t                               element_head;
-  logic                                     element_valid;
+  logic                                     unused_element_valid;
   logic       [$clog2(ELEMENT_DEPTH+1)-1:0] element_level;
 
   msw_fifo #(
@@ -68,7 +68,7 @@ module msw_row_source
       .in_valid (push_valid),
       .in_ready (push_ready),
       .in_data  (push_cell),
-      .out_valid(element_valid),
+      .out_valid(unused_element_valid),
       .out_ready(advance && pop),
       .out_data (element_head),
       .level    (element_level)
@@ -76,12 +76,13 @@ module msw_row_source
   assign level = element_level;
 
   // read responses, space reserved at request
+  logic                                       unused_response_ready;
   logic                                       response_valid;
   logic                                       response_pop;
   sbuf_data_t                                 response_data;
   sbuf_lanes_t                                response_poison;
   logic        [                         2:0] response_credit;
-  logic        [$clog2(RESPONSE_DEPTH+1)-1:0] response_level;
+  logic        [$clog2(RESPONSE_DEPTH+1)-1:0] unused_response_level;
 
   msw_fifo #(
       .WIDTH(SBUF_WORD_W + SBUF_LANES),
@@ -90,12 +91,12 @@ module msw_row_source
       .clk      (clk),
       .rst_n    (rst_n && !clear),
       .in_valid (rd_rsp_valid),
-      .in_ready (),
+      .in_ready (unused_response_ready),
       .in_data  ({rd_rsp_poison, rd_rsp_data}),
       .out_valid(response_valid),
       .out_ready(response_pop),
       .out_data ({response_poison, response_data}),
-      .level    (response_level)
+      .level    (unused_response_level)
   );
 
   logic request_fire;
@@ -164,7 +165,7 @@ module msw_row_source
   assign spill_cell = response_data[spill_lane*32+:32];
   assign spill_last_in_word = (spill_lane == 3'd7) || (spill_consume == spill_consume_row_end);
 
-  // ring rows, two cells a flit; the first cell goes straight in when there is room
+  // ring rows, two cells a flit, the first one taken straight in when there is room
   logic        ring_hold;
   row_flit_t   ring_flit;
   logic        ring_second;
@@ -175,6 +176,7 @@ module msw_row_source
   logic        ring_moved;
   band_width_t ring_step;
   logic        push_fire;
+  logic        unused_ring_bits;
   assign push_fire = push_valid && push_ready;
   assign ring_ready = rst_n && !clear && !ring_hold;
   assign ring_current = ring_hold ? ring_flit : ring_row;
@@ -183,6 +185,7 @@ module msw_row_source
   assign ring_step = ring_current.step + band_width_t'(ring_current_second);
   assign ring_drop = (ring_current.pass == '0) && (ring_step < ring_first_step);
   assign ring_moved = ring_current_valid && (push_fire || ring_drop);
+  assign unused_ring_bits = ^{ring_current.reserved, ring_current.second_valid};
 
   always_comb begin
     push_valid   = 1'b0;
