@@ -6,6 +6,7 @@ module msw_pass_ctrl_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             start,
+    input job_ctx_t                         ctx,
     input logic                             busy,
     input logic                             evt_valid,
     input logic                             tx_valid,
@@ -76,6 +77,21 @@ module msw_pass_ctrl_chk
   event_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> busy)
   else $error("%m: event outside a job");
+
+  // the schedule the scheduler hands over
+  int group_rows;
+  assign group_rows = PES << ctx.group_log2;
+
+  period_covers_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> ((int'(ctx.period) >= int'(ctx.band_width)) &&
+                 (int'(ctx.period) >= 2 * group_rows + 8)))
+  else $error("%m: pass period %0d too short", ctx.period);
+
+  passes_cover_query :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (int'(ctx.passes) == (int'(ctx.query_len) + group_rows - 1) / group_rows))
+  else $error("%m: %0d passes for %0d rows", ctx.passes, ctx.query_len);
 
   // pointer words leave in step order
   logic  word_seen;

@@ -19,6 +19,7 @@ bind msw_pass_ctrl msw_pass_ctrl_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .start         (start),
+    .ctx           (ctx),
     .busy          (busy),
     .evt_valid     (evt_valid),
     .tx_valid      (cw_tx.valid),
