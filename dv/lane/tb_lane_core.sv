@@ -1,10 +1,12 @@
-module tb_lane_core;
+module tb_lane_core
   import msw_pkg::*;
   import msw_wave_pkg::*;
   import msw_ref_pkg::*;
+#(
+    parameter int PES = 16
+);
 
   localparam int NUM_CORES = 4;
-  localparam int PES = 16;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -719,9 +721,10 @@ module tb_lane_core;
       end
     endcase
     if (total_errors == 0) begin
-      $display("TEST lane_%s PASS", test);
+      $display("TEST lane_%s%s PASS", test, (PES == 64) ? "_64" : "");
     end else begin
-      $display("TEST lane_%s FAIL %0d mismatches in %0d jobs", test, total_errors, jobs);
+      $display("TEST lane_%s%s FAIL %0d mismatches in %0d jobs", test, (PES == 64) ? "_64" : "",
+               total_errors, jobs);
       $error("core test failed");
     end
     $finish;

@@ -75,3 +75,15 @@ lane_core_rate.files := dv/lane/lane_core.f
 lane_core_rate.top := tb_lane_core
 lane_core_rate.args := +test=core_rate
 lane_core_rate.seed := 1
+
+TESTS += lane_core1_64
+lane_core1_64.files := dv/lane/lane_core_64.f
+lane_core1_64.top := tb_lane_core_64
+lane_core1_64.args := +test=core1
+lane_core1_64.seed := 4
+
+TESTS += lane_core2_64
+lane_core2_64.files := dv/lane/lane_core_64.f
+lane_core2_64.top := tb_lane_core_64
+lane_core2_64.args := +test=core2
+lane_core2_64.seed := 5
