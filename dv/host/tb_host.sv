@@ -1869,6 +1869,78 @@ module tb_host;
     check_all();
   endtask
 
+  // the split counter on its own, with steps large enough to carry often
+  logic        probe_clear;
+  logic        probe_freeze;
+  logic [31:0] probe_step;
+  logic [31:0] probe_lo;
+  logic [31:0] probe_hi;
+
+  msw_host_counter #(
+      .STEP_W(32)
+  ) u_counter_probe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (probe_clear),
+      .freeze  (probe_freeze),
+      .step    (probe_step),
+      .value_lo(probe_lo),
+      .value_hi(probe_hi)
+  );
+
+  task automatic test_counter();
+    longint unsigned model;
+    model = 0;
+    for (int index = 0; index < 2000; index++) begin
+      @(negedge clk);
+      if ({probe_hi, probe_lo} != model) begin
+        fail($sformatf("counter 0x%016h, expected 0x%016h", {probe_hi, probe_lo}, model));
+        break;
+      end
+      probe_freeze = ($urandom_range(7) == 0);
+      probe_clear  = ($urandom_range(199) == 0);
+      probe_step   = $urandom();
+      if (probe_clear) model = 0;
+      else if (!probe_freeze) model += probe_step;
+    end
+    @(negedge clk);
+    probe_clear  = 1'b0;
+    probe_freeze = 1'b0;
+    probe_step   = '0;
+  endtask
+
+  // a retry that waits for cores can still be aborted by the host
+  task automatic test_abort_waiting();
+    plan_t plan;
+    plan_t long_plan;
+
+    enable_host();
+    plan = default_plan();
+    plan.run_cycles = 200;
+    plan.poison_mask = 1;
+    long_plan = default_plan();
+    long_plan.run_cycles = 2000;
+    submit(make_desc(77, MODE_GLOBAL, 0, 1), plan);
+    submit(make_desc(78, MODE_GLOBAL, 0, 2), long_plan);
+    submit(make_desc(79, MODE_GLOBAL, 0, 1), long_plan);
+    while (!start_count.exists(79)) @(posedge clk);
+    reg_write(A_RAS_ISOLATE, 32'h2);
+    while (!abort_cycle.exists(77)) @(posedge clk);
+    wait_cycles(100);
+    if (cpl_order.size() != 0) fail("a job completed early");
+    reg_write(A_ABORT, 32'd77);
+    wait_completions(1);
+    if (cpl_order[0].tag != 77) fail("the waiting retry did not complete first");
+    if (start_count[77] != 1) fail("aborted retry dispatched");
+    expected[77] = '0;
+    expected[77].tag = 77;
+    expected[77].status = STATUS_ABORTED;
+    expected[77].desc_index = 16'd0;
+    wait_completions(3);
+    wait_cycles(20);
+    check_all();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -1886,6 +1958,8 @@ module tb_host;
       "random": test_random();
       "reset": test_reset();
       "retry_refused": test_retry_refused();
+      "counter": test_counter();
+      "abort_waiting": test_abort_waiting();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1900,6 +1974,9 @@ module tb_host;
     perf_active = '0;
     dma_busy_hold = 1'b0;
     stale_events = 1'b0;
+    probe_clear = 1'b0;
+    probe_freeze = 1'b0;
+    probe_step = '0;
     dma_sts_drive = '0;
     race_pulse = 1'b0;
     submit_index = '0;

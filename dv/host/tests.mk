@@ -1,4 +1,4 @@
-TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_random_seed2
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_counter host_abort_waiting host_random_seed2
 
 host_regs.files := dv/host/host.f
 host_regs.top := tb_host
@@ -79,3 +79,13 @@ host_retry_refused.files := dv/host/host.f
 host_retry_refused.top := tb_host
 host_retry_refused.args := +test=retry_refused
 host_retry_refused.seed := 1
+
+host_counter.files := dv/host/host.f
+host_counter.top := tb_host
+host_counter.args := +test=counter
+host_counter.seed := 1
+
+host_abort_waiting.files := dv/host/host.f
+host_abort_waiting.top := tb_host
+host_abort_waiting.args := +test=abort_waiting
+host_abort_waiting.seed := 1
