@@ -186,6 +186,16 @@ module tb_lane_core
     end
   end
 
+  // activity counts
+  longint perf_cells_total;
+  longint perf_active_total;
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      perf_cells_total += perf_cells[c];
+      perf_active_total += perf_active[c];
+    end
+  end
+
   // job under test
   ref_job_t    job;
   ref_dp_t     dp;
@@ -524,16 +534,6 @@ module tb_lane_core
               gen_core[c].u_pass.pass2
           );
       end
-    end
-  end
-
-  // activity counts
-  longint perf_cells_total;
-  longint perf_active_total;
-  always @(posedge clk) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      perf_cells_total += perf_cells[c];
-      perf_active_total += perf_active[c];
     end
   end
 
