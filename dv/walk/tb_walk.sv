@@ -1,11 +1,12 @@
-module tb_walk;
+module tb_walk #(
+    parameter int PES = 16
+);
   import msw_pkg::*;
   import msw_trace_pkg::*;
   import msw_ref_pkg::*;
 
   localparam int CORES = 4;
   localparam int NUM_CORES = 4;
-  localparam int PES = 16;
   localparam int TB_STORE_KIB = 128;
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;

@@ -1,4 +1,5 @@
   string test_name = "one_core";
+  string report_name;
   int    failures = 0;
   int    jobs_run = 0;
   epoch_t epoch = '0;
@@ -176,6 +177,29 @@
     end
   endtask
 
+  // identical sequences, so the path is one diagonal run through every block and pass
+  task automatic rate_job(input int group_log2, input int query_len, input int width);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    longint cycles_before;
+    longint moves_before;
+    real rate;
+    job = '{default: 0};
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(query_len, query_len, 0, 0, query, target);
+    job.query = query;
+    job.target = query;
+    job.band_width = width;
+    job.band_lo = -(width / 2);
+    cycles_before = run_cycles;
+    moves_before = run_moves;
+    run_job(group_log2);
+    rate = real'(run_moves - moves_before) / real'(run_cycles - cycles_before);
+    $display("diagonal run of %0d moves at %.3f moves a cycle", run_moves - moves_before, rate);
+    if (rate < 1.0) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+  endtask
+
   initial begin
     int count;
     start = 1'b0;
@@ -187,6 +211,8 @@
     ring_words = SLOT_WORDS - REGION_CIGAR;
     ring_base = REGION_CIGAR;
     void'($value$plusargs("test=%s", test_name));
+    report_name = {"walk_", test_name};
+    void'($value$plusargs("name=%s", report_name));
     count = 12;
     void'($value$plusargs("jobs=%d", count));
     void'($value$plusargs("stall=%d", stall_percent));
@@ -198,11 +224,15 @@
       "one_core": random_jobs(0, count);
       "group2": random_jobs(1, count);
       "group4": random_jobs(2, count);
+      "rate": begin
+        rate_job(0, 600, 32);
+        rate_job(0, 600, 200);
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
-    if (failures == 0) $display("TEST walk_%s PASS", test_name);
-    else $display("TEST walk_%s FAIL %0d of %0d jobs", test_name, failures, jobs_run);
+    if (failures == 0) $display("TEST %s PASS", report_name);
+    else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
     $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
              flits_sent, handoffs_sent);
     $finish;
@@ -228,4 +258,23 @@
                    gen_core[c].u_walk.u_path.needed, gen_core[c].u_walk.u_path.first_step, gen_core[c].u_walk.u_path.blocks, gen_core[c].u_walk.u_path.gen_cell[1].rel);
       end
     end
+  end
+
+  bit trace_fetch = 0;
+  initial trace_fetch = $test$plusargs("fetch");
+  always @(posedge clk) begin
+    if (trace_fetch && gen_core[0].u_walk.u_path.phase == 2'd2)
+      $display("%0t s %0d k %0d adv %b req %b hit %b want %b %0d %0d %0d rd %0d buf %0d:%0d %0d:%0d %0d:%0d %0d:%0d lb %0d %0d %0d",
+               $time, gen_core[0].u_walk.u_path.step - gen_core[0].u_walk.u_path.first_step,
+               gen_core[0].u_walk.u_path.pe, gen_core[0].u_walk.u_path.advance,
+               gen_core[0].u_walk.u_path.required & gen_core[0].u_walk.u_path.needed,
+               gen_core[0].u_walk.u_path.look_hit, gen_core[0].u_walk.want_valid,
+               gen_core[0].u_walk.want_block[0], gen_core[0].u_walk.want_block[1],
+               gen_core[0].u_walk.want_block[2], gen_core[0].u_walk.u_fetch.read_state,
+               gen_core[0].u_walk.u_fetch.buf_state[0], gen_core[0].u_walk.u_fetch.buf_block[0],
+               gen_core[0].u_walk.u_fetch.buf_state[1], gen_core[0].u_walk.u_fetch.buf_block[1],
+               gen_core[0].u_walk.u_fetch.buf_state[2], gen_core[0].u_walk.u_fetch.buf_block[2],
+               gen_core[0].u_walk.u_fetch.buf_state[3], gen_core[0].u_walk.u_fetch.buf_block[3],
+               gen_core[0].u_walk.look_block[2], gen_core[0].u_walk.look_block[4],
+               gen_core[0].u_walk.look_block[5]);
   end

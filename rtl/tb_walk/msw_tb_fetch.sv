@@ -37,7 +37,7 @@ module msw_tb_fetch
     output logic                                                error
 );
 
-  localparam int BUFFERS = 3;
+  localparam int BUFFERS = 4;
   localparam int BUFFER_W = $clog2(BUFFERS);
   localparam int PE_W = $clog2(PES);
   localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
@@ -53,7 +53,9 @@ module msw_tb_fetch
   localparam int BUF_NIBBLES = BUF_WORDS * WORD_NIBBLES;
   localparam int POS_W = $clog2(BUF_NIBBLES + RECORD_NIBBLES + 1);
   localparam int WINDOW_NIBBLES = HEADER_NIBBLES + PES / 2;
-  localparam int WIN_WORDS = (WINDOW_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES + 1;
+  localparam int PAIR = 2;
+  localparam int WIN_WORDS = (RECORD_NIBBLES + WINDOW_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES + 1;
+  localparam int OFFSET_W = $clog2(WIN_WORDS * WORD_NIBBLES);
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -96,8 +98,7 @@ module msw_tb_fetch
     READ_INDEX,
     READ_INDEX_NEXT,
     READ_INDEX_WAIT,
-    READ_PLAN,
-    READ_WORDS
+    READ_PLAN
   } read_state_e;
 
   read_state_e                                   read_state;
@@ -107,8 +108,7 @@ module msw_tb_fetch
   logic                                          index_second;
   index_entry_t                                  entry;
   logic         [LANE_ADDR_MAX_W:0]              entry_end;
-  logic         [ STORE_ADDR_W-1:0]              word_next;
-  logic         [   BUF_WORD_W-1:0]              word_count;
+  logic         [ STORE_ADDR_W-1:0]              first_word_q;
 
   logic         [        WANTS-1:0][BUFFERS-1:0] victim_ok;
 
@@ -153,13 +153,85 @@ module msw_tb_fetch
   end
 
   // reader: index entries, then the block's words
+  logic                     next_read;
+  logic                     word_active;
   logic                     plan_done;
   logic [ STORE_ADDR_W-1:0] first_word;
   logic [LANE_ADDR_MAX_W:0] words_span;
 
   assign first_word = STORE_ADDR_W'(entry.seg0_lane >> LANE_SHIFT);
   assign words_span = ((entry_end - 1'b1) >> LANE_SHIFT) - (LANE_ADDR_MAX_W + 1)'(first_word) + 1'b1;
-  assign plan_done = (read_state == READ_PLAN);
+  assign plan_done = (read_state == READ_PLAN) && !word_active;
+
+  // words of the planned block, while the index stage looks up the next block
+  logic [        BUFFER_W-1:0]                 word_buffer;
+  logic [      BUF_WORD_W-1:0]                 word_total;
+  logic [      BUF_WORD_W-1:0]                 plan_words;
+  logic [        SEGMENTS-1:0][BUF_WORD_W-1:0] plan_seg_word;
+  logic [        SEGMENTS-1:0][BUF_WORD_W-1:0] cursor;
+  logic [        SEGMENTS-1:0][BUF_WORD_W-1:0] cursor_last;
+  logic [       BUF_WORDS-1:0]                 requested;
+  logic [$clog2(SEGMENTS)-1:0]                 turn;
+  logic [        SEGMENTS-1:0]                 cursor_live;
+  logic                                        pick_valid;
+  logic [$clog2(SEGMENTS)-1:0]                 pick;
+  logic                                        pick_new;
+
+  always_comb begin
+    if (words_span > (LANE_ADDR_MAX_W + 1)'(BUF_WORDS)) plan_words = BUF_WORD_W'(BUF_WORDS);
+    else if (words_span == '0) plan_words = BUF_WORD_W'(1);
+    else plan_words = BUF_WORD_W'(words_span);
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      logic [LANE_ADDR_MAX_W:0] lane;
+      lane = {1'b0, entry.seg0_lane};
+      if (seg == 1) lane += (LANE_ADDR_MAX_W + 1)'(entry.seg1_offset);
+      if (seg == 2) lane += (LANE_ADDR_MAX_W + 1)'(entry.seg2_offset);
+      plan_seg_word[seg] = BUF_WORD_W'((lane >> LANE_SHIFT) - (LANE_ADDR_MAX_W + 1)'(first_word));
+    end
+  end
+
+  // the segments' words are read in turn, so every parser starts early
+  always_comb begin
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      cursor_live[seg] = word_active && cursor[seg] <= cursor_last[seg] && cursor[seg] < word_total;
+    end
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int n = SEGMENTS - 1; n >= 0; n--) begin
+      logic [$clog2(SEGMENTS)-1:0] seg;
+      seg = ($clog2(SEGMENTS))'((32'(turn) + n) % SEGMENTS);
+      if (cursor_live[seg]) begin
+        pick_valid = 1'b1;
+        pick = seg;
+      end
+    end
+    pick_new = pick_valid && !requested[cursor[pick]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_active <= 1'b0;
+    end else if (plan_done) begin
+      word_active <= 1'b1;
+      word_buffer <= read_buffer;
+      first_word_q <= first_word;
+      word_total <= plan_words;
+      requested <= '0;
+      turn <= '0;
+      for (int seg = 0; seg < SEGMENTS; seg++) begin
+        cursor[seg] <= plan_seg_word[seg];
+        cursor_last[seg] <= (seg == SEGMENTS - 1) ? plan_words - 1'b1 : plan_seg_word[seg+1];
+      end
+    end else if (word_active) begin
+      if (!pick_valid) begin
+        word_active <= 1'b0;
+      end else if (!pick_new || word_req_ready) begin
+        cursor[pick] <= cursor[pick] + 1'b1;
+        requested[cursor[pick]] <= 1'b1;
+        turn <= (32'(pick) == SEGMENTS - 1) ? '0 : pick + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -179,32 +251,42 @@ module msw_tb_fetch
           if (index_req_ready) read_state <= READ_INDEX_NEXT;
         end
         READ_INDEX_NEXT: begin
-          if (!({1'b0, read_block} + 1'b1 < blocks) || index_req_ready)
-            read_state <= READ_INDEX_WAIT;
+          if (!next_read || index_req_ready) read_state <= READ_INDEX_WAIT;
         end
         READ_INDEX_WAIT: begin
-          if (index_pending == '0 && !index_rsp_valid) read_state <= READ_PLAN;
+          if (index_pending == 2'(index_rsp_valid)) read_state <= READ_PLAN;
         end
         READ_PLAN: begin
-          read_state <= READ_WORDS;
-          word_next  <= first_word;
-          word_count <= '0;
-        end
-        READ_WORDS: begin
-          if (word_req_ready) begin
-            word_next  <= word_next + 1'b1;
-            word_count <= word_count + 1'b1;
-            if (word_count + 1'b1 == buf_words[read_buffer]) read_state <= READ_IDLE;
-          end
+          if (!word_active) read_state <= READ_IDLE;
         end
         default: read_state <= READ_IDLE;
       endcase
     end
   end
 
+  // the next block's entry is often known from the previous fetch, which saves its read
+  logic                       cached_valid;
+  logic [  BLOCK_INDEX_W-1:0] cached_block;
+  logic [LANE_ADDR_MAX_W-1:0] cached_lane;
+
+  assign next_read = ({1'b0, read_block} + 1'b1 < blocks) &&
+      !(cached_valid && cached_block == read_block + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cached_valid <= 1'b0;
+    end else if (index_rsp_valid && !index_second) begin
+      cached_valid <= 1'b1;
+      cached_block <= read_block;
+      cached_lane  <= index_rsp_data.seg0_lane;
+    end
+  end
+
   // first response is the block's own entry, the second gives its end
   always_ff @(posedge clk) begin
-    if (read_state == READ_INDEX) entry_end <= end_lane;
+    if (read_state == READ_INDEX) begin
+      entry_end <= ({1'b0, read_block} + 1'b1 < blocks) ? {1'b0, cached_lane} : end_lane;
+    end
     if (index_rsp_valid) begin
       if (!index_second) entry <= index_rsp_data;
       else entry_end <= {1'b0, index_rsp_data.seg0_lane};
@@ -217,14 +299,14 @@ module msw_tb_fetch
     index_req_valid = 1'b0;
     index_req_addr  = read_block;
     if (read_state == READ_INDEX) index_req_valid = 1'b1;
-    if (read_state == READ_INDEX_NEXT && {1'b0, read_block} + 1'b1 < blocks) begin
+    if (read_state == READ_INDEX_NEXT && next_read) begin
       index_req_valid = 1'b1;
       index_req_addr  = read_block + 1'b1;
     end
   end
 
-  assign word_req_valid = (read_state == READ_WORDS);
-  assign word_req_addr  = word_next;
+  assign word_req_valid = pick_new;
+  assign word_req_addr  = first_word_q + STORE_ADDR_W'(cursor[pick]);
 
   // responses return two cycles after the request
   logic [1:0]                 tag_valid;
@@ -237,27 +319,28 @@ module msw_tb_fetch
     end else begin
       tag_valid <= {tag_valid[0], word_req_valid && word_req_ready};
     end
-    tag_buffer <= {tag_buffer[0], read_buffer};
-    tag_word   <= {tag_word[0], word_count};
+    tag_buffer <= {tag_buffer[0], word_buffer};
+    tag_word   <= {tag_word[0], cursor[pick]};
   end
 
   // parsers, one per segment
-  logic                                      parse_active;
-  logic [BUFFER_W-1:0]                       parse_buffer;
-  logic [SEGMENTS-1:0][           POS_W-1:0] parse_pos;
-  logic [SEGMENTS-1:0][      BLOCK_STEP_W:0] parse_count;
-  logic [SEGMENTS-1:0]                       parse_step;
-  logic [SEGMENTS-1:0]                       parse_end;
-  logic [SEGMENTS-1:0][WINDOW_NIBBLES*4-1:0] parse_window;
-  logic [SEGMENTS-1:0][       NIBBLES_W-1:0] dec_length;
-  logic [SEGMENTS-1:0][       NIBBLES_W-1:0] dec_offset;
-  logic [SEGMENTS-1:0][             PES-1:0] dec_miss;
-  logic [SEGMENTS-1:0][             PES-1:0] dec_literal;
-  logic [SEGMENTS-1:0][         SPLIT_W-1:0] dec_split;
-  logic [SEGMENTS-1:0][       PALETTE_W-1:0] dec_low;
-  logic [SEGMENTS-1:0][       PALETTE_W-1:0] dec_high;
-  logic                                      parse_pick;
-  logic [BUFFER_W-1:0]                       parse_pick_buffer;
+  logic                                                      parse_active;
+  logic [BUFFER_W-1:0]                                       parse_buffer;
+  logic [SEGMENTS-1:0][     POS_W-1:0]                       parse_pos;
+  logic [SEGMENTS-1:0][BLOCK_STEP_W:0]                       parse_count;
+  logic [SEGMENTS-1:0][      PAIR-1:0]                       parse_step;
+  logic [SEGMENTS-1:0]                                       parse_end;
+  logic [SEGMENTS-1:0][      PAIR-1:0][WINDOW_NIBBLES*4-1:0] parse_window;
+  logic [SEGMENTS-1:0][      PAIR-1:0][        OFFSET_W-1:0] parse_offset;
+  logic [SEGMENTS-1:0][      PAIR-1:0][       NIBBLES_W-1:0] dec_length;
+  logic [SEGMENTS-1:0][      PAIR-1:0][       NIBBLES_W-1:0] dec_offset;
+  logic [SEGMENTS-1:0][      PAIR-1:0][             PES-1:0] dec_miss;
+  logic [SEGMENTS-1:0][      PAIR-1:0][             PES-1:0] dec_literal;
+  logic [SEGMENTS-1:0][      PAIR-1:0][         SPLIT_W-1:0] dec_split;
+  logic [SEGMENTS-1:0][      PAIR-1:0][       PALETTE_W-1:0] dec_low;
+  logic [SEGMENTS-1:0][      PAIR-1:0][       PALETTE_W-1:0] dec_high;
+  logic                                                      parse_pick;
+  logic [BUFFER_W-1:0]                                       parse_pick_buffer;
 
   function automatic int segment_first(input int seg);
     return (seg == 0) ? 0 : (seg == 1) ? SEG1_FIRST : SEG2_FIRST;
@@ -268,42 +351,66 @@ module msw_tb_fetch
         segment_first(seg + 1) - segment_first(seg);
   endfunction
 
+  // two records a cycle, the second found from the first one's length
   for (genvar seg = 0; seg < SEGMENTS; seg++) begin : gen_parse
     logic [POS_W-WORD_NIB_W-1:0] word_first;
     logic [WIN_WORDS*WORD_W-1:0] words;
-    logic                        words_ready;
+    logic [       WIN_WORDS-1:0] words_ready;
+    logic [            PAIR-1:0] window_ready;
 
     assign word_first = parse_pos[seg][POS_W-1:WORD_NIB_W];
 
     always_comb begin
       words = '0;
-      words_ready = 1'b1;
+      words_ready = '1;
       for (int x = 0; x < WIN_WORDS; x++) begin
         if (32'(word_first) + x < BUF_WORDS) begin
           words[x*WORD_W+:WORD_W] = buf_data[parse_buffer][32'(word_first)+x];
           if (32'(word_first) + x < 32'(buf_words[parse_buffer]) &&
               !buf_arrived[parse_buffer][32'(word_first)+x])
-            words_ready = 1'b0;
+            words_ready[x] = 1'b0;
         end
       end
     end
 
-    assign parse_window[seg] = (WINDOW_NIBBLES * 4)'(words >> (4 * parse_pos[seg][WORD_NIB_W-1:0]));
-    assign parse_end[seg] = (parse_count[seg] == (BLOCK_STEP_W + 1)'(segment_steps(seg)));
-    assign parse_step[seg] = parse_active && !parse_end[seg] && words_ready;
+    for (genvar r = 0; r < PAIR; r++) begin : gen_record
+      if (r == 0) begin : gen_first
+        assign parse_offset[seg][r] = OFFSET_W'(parse_pos[seg][WORD_NIB_W-1:0]);
+      end else begin : gen_next
+        assign parse_offset[seg][r] = parse_offset[seg][r-1] + OFFSET_W'(dec_length[seg][r-1]);
+      end
 
-    msw_tb_rec_dec #(
-        .PES(PES)
-    ) u_dec (
-        .window        (parse_window[seg]),
-        .length        (dec_length[seg]),
-        .literal_offset(dec_offset[seg]),
-        .miss          (dec_miss[seg]),
-        .literal       (dec_literal[seg]),
-        .split         (dec_split[seg]),
-        .low_palette   (dec_low[seg]),
-        .high_palette  (dec_high[seg])
-    );
+      assign parse_window[seg][r] = (WINDOW_NIBBLES * 4)'(words >> (4 * parse_offset[seg][r]));
+
+      always_comb begin
+        window_ready[r] = 1'b1;
+        for (int x = 0; x < WIN_WORDS; x++) begin
+          if (32'(parse_offset[seg][r]) + WINDOW_NIBBLES > x * WORD_NIBBLES &&
+              32'(parse_offset[seg][r]) < (x + 1) * WORD_NIBBLES && !words_ready[x])
+            window_ready[r] = 1'b0;
+        end
+      end
+
+      msw_tb_rec_dec #(
+          .PES(PES)
+      ) u_dec (
+          .window        (parse_window[seg][r]),
+          .length        (dec_length[seg][r]),
+          .literal_offset(dec_offset[seg][r]),
+          .miss          (dec_miss[seg][r]),
+          .literal       (dec_literal[seg][r]),
+          .split         (dec_split[seg][r]),
+          .low_palette   (dec_low[seg][r]),
+          .high_palette  (dec_high[seg][r])
+      );
+    end
+
+    assign parse_end[seg] = (parse_count[seg] == (BLOCK_STEP_W + 1)'(segment_steps(seg)));
+    assign parse_step[seg][0] = parse_active && !parse_end[seg] && window_ready[0];
+    assign parse_step[seg][1] = parse_step[seg][0] && window_ready[1] &&
+        (parse_count[seg] + 1'b1 != (BLOCK_STEP_W + 1)'(segment_steps(
+        seg
+    )));
   end
 
   always_comb begin
@@ -336,10 +443,7 @@ module msw_tb_fetch
 
       if (plan_done) begin
         buf_planned[read_buffer] <= 1'b1;
-        if (words_span > (LANE_ADDR_MAX_W + 1)'(BUF_WORDS))
-          buf_words[read_buffer] <= BUF_WORD_W'(BUF_WORDS);
-        else if (words_span == '0) buf_words[read_buffer] <= BUF_WORD_W'(1);
-        else buf_words[read_buffer] <= BUF_WORD_W'(words_span);
+        buf_words[read_buffer]   <= plan_words;
         for (int seg = 0; seg < SEGMENTS; seg++) begin
           logic [LANE_ADDR_MAX_W:0] lane;
           lane = {1'b0, entry.seg0_lane};
@@ -366,8 +470,11 @@ module msw_tb_fetch
 
       if (parse_active) begin
         for (int seg = 0; seg < SEGMENTS; seg++) begin
-          if (parse_step[seg]) begin
-            parse_pos[seg]   <= parse_pos[seg] + POS_W'(dec_length[seg]);
+          if (parse_step[seg][1]) begin
+            parse_pos[seg] <= parse_pos[seg] + POS_W'(dec_length[seg][0]) + POS_W'(dec_length[seg][1]);
+            parse_count[seg] <= parse_count[seg] + (BLOCK_STEP_W + 1)'(2);
+          end else if (parse_step[seg][0]) begin
+            parse_pos[seg]   <= parse_pos[seg] + POS_W'(dec_length[seg][0]);
             parse_count[seg] <= parse_count[seg] + 1'b1;
           end
         end
@@ -386,15 +493,20 @@ module msw_tb_fetch
   // decoded rows
   always_ff @(posedge clk) begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      if (parse_step[seg]) begin
-        logic [BLOCK_STEP_W-1:0] row;
-        row = BLOCK_STEP_W'(segment_first(seg)) + BLOCK_STEP_W'(parse_count[seg]);
-        row_miss[parse_buffer][row] <= dec_miss[seg];
-        row_literal[parse_buffer][row] <= dec_literal[seg];
-        row_split[parse_buffer][row] <= dec_split[seg];
-        row_low[parse_buffer][row] <= dec_low[seg];
-        row_high[parse_buffer][row] <= dec_high[seg];
-        row_base[parse_buffer][row] <= parse_pos[seg] + POS_W'(dec_offset[seg]);
+      for (int r = 0; r < PAIR; r++) begin
+        if (parse_step[seg][r]) begin
+          logic [BLOCK_STEP_W-1:0] row;
+          logic [POS_W-1:0] record_pos;
+          row = BLOCK_STEP_W'(segment_first(seg)) + BLOCK_STEP_W'(parse_count[seg]) +
+              BLOCK_STEP_W'(r);
+          record_pos = {parse_pos[seg][POS_W-1:WORD_NIB_W], WORD_NIB_W'(0)} + POS_W'(parse_offset[seg][r]);
+          row_miss[parse_buffer][row] <= dec_miss[seg][r];
+          row_literal[parse_buffer][row] <= dec_literal[seg][r];
+          row_split[parse_buffer][row] <= dec_split[seg][r];
+          row_low[parse_buffer][row] <= dec_low[seg][r];
+          row_high[parse_buffer][row] <= dec_high[seg][r];
+          row_base[parse_buffer][row] <= record_pos + POS_W'(dec_offset[seg][r]);
+        end
       end
     end
   end

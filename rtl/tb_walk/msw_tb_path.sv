@@ -5,7 +5,7 @@ module msw_tb_path
     parameter int PES = 64,
     localparam int PE_W = $clog2(PES),
     localparam int LOOKUPS = 6,
-    localparam int WANTS = 2
+    localparam int WANTS = 5
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -40,7 +40,6 @@ module msw_tb_path
 );
 
   localparam int REL_W = STEP_W + 2;
-  localparam int NEAR_TOP = 3;
 
   typedef enum logic [1:0] {
     PATH_IDLE,
@@ -284,8 +283,14 @@ module msw_tb_path
 
   // fetch requests
   always_comb begin
-    logic signed [REL_W-1:0] ahead;
+    logic signed [REL_W-1:0] low;
+    logic signed [REL_W-1:0] current;
+    logic signed [REL_W-1:0] segment_end;
+    logic signed [REL_W-1:0] jump_block;
+    logic signed [REL_W-1:0] ahead[WANTS-2];
     logic found;
+    int slot;
+    slot = 0;
     want_valid = '0;
     want_block = '0;
     found = 1'b0;
@@ -298,14 +303,36 @@ module msw_tb_path
         want_block[0] = look_block[q];
       end
     end
-    if (single_core && pe <= PE_W'(NEAR_TOP)) begin
-      ahead = REL_W'(step) - REL_W'(first_step) - REL_W'({pe, 1'b0}) - 2 + REL_W'(jump);
-    end else begin
-      ahead = REL_W'(step) - REL_W'(first_step) - 4 - REL_W'(BLOCK_STEPS);
+    // blocks in the order a diagonal run needs them, through the pass jump at PE 0
+    low = REL_W'(step) - REL_W'(first_step) - 4;
+    current = low >>> BLOCK_STEP_W;
+    segment_end = (REL_W'(step) - REL_W'(first_step) - REL_W'({pe, 1'b0}) - 1) >>> BLOCK_STEP_W;
+    jump_block = (REL_W'(step) - REL_W'(first_step) - REL_W'({pe, 1'b0}) - 2 + REL_W'(jump)) >>> BLOCK_STEP_W;
+    for (int n = 0; n < WANTS - 2; n++) ahead[n] = current - REL_W'(n + 1);
+    if (single_core) begin
+      if (current > segment_end) begin
+        ahead[0] = current - 1;
+        slot = 1;
+      end
+      for (int n = 1; n < WANTS - 2; n++) begin
+        if (slot == n && ahead[n-1] > segment_end) begin
+          ahead[n] = ahead[n-1] - 1;
+          slot = n + 1;
+        end
+      end
+      for (int n = 0; n < WANTS - 2; n++) begin
+        if (n >= slot) ahead[n] = jump_block - REL_W'(n - slot);
+      end
     end
-    if (phase != PATH_IDLE && ahead >= 0) begin
+    if (phase != PATH_IDLE && current >= 0) begin
       want_valid[1] = 1'b1;
-      want_block[1] = BLOCK_INDEX_W'(ahead >>> BLOCK_STEP_W);
+      want_block[1] = BLOCK_INDEX_W'(current);
+    end
+    for (int n = 0; n < WANTS - 2; n++) begin
+      if (phase != PATH_IDLE && ahead[n] >= 0) begin
+        want_valid[n+2] = 1'b1;
+        want_block[n+2] = BLOCK_INDEX_W'(ahead[n]);
+      end
     end
   end
 

@@ -45,7 +45,7 @@ module msw_tb_walk
   localparam int PE_W = $clog2(PES);
   localparam int SLOT_WORDS = SBUF_WORDS >> $clog2(NUM_CORES);
   localparam int LOOKUPS = 6;
-  localparam int WANTS = 2;
+  localparam int WANTS = 5;
 
   typedef enum logic [3:0] {
     WALK_IDLE,
