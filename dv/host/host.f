@@ -20,3 +20,4 @@ dv/common/msw_common_bind.sv
 dv/checkers/msw_host_if_chk.sv
 dv/checkers/msw_sched_chk.sv
 dv/host/tb_host.sv
+dv/host/tb_host_full.sv

@@ -1,10 +1,11 @@
-module tb_host;
+module tb_host
   import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 8,
+    parameter int PES_PER_CORE = 16,
+    parameter int TB_STORE_KIB = 32
+);
 
-  localparam int NUM_CORES = 8;
-  localparam int PES_PER_CORE = 16;
-  localparam int TB_STORE_KIB = 32;
-  localparam int PES_LOG2 = 4;
   localparam int TIMEOUT_CYCLES = 200000;
 
   // register addresses
@@ -1746,7 +1747,7 @@ module tb_host;
       mode_e mode;
 
       tag = 1000 + index;
-      group_log2 = $urandom_range(3);
+      group_log2 = $urandom_range($clog2(NUM_CORES));
       if ($urandom_range(3) != 0) group_log2 = $urandom_range(1);
       mode = mode_e'($urandom_range(2));
       desc = make_desc(tag, mode, $urandom_range(3) == 0, group_log2, 32, 32, -8, 24,

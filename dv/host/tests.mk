@@ -1,4 +1,4 @@
-TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_counter host_abort_waiting host_random_seed2
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_counter host_abort_waiting host_random_seed2 host_full_regs host_full_wdog host_full_results host_full_random
 
 host_regs.files := dv/host/host.f
 host_regs.top := tb_host
@@ -89,3 +89,23 @@ host_abort_waiting.files := dv/host/host.f
 host_abort_waiting.top := tb_host
 host_abort_waiting.args := +test=abort_waiting
 host_abort_waiting.seed := 1
+
+host_full_regs.files := dv/host/host.f
+host_full_regs.top := tb_host_full
+host_full_regs.args := +test=regs
+host_full_regs.seed := 1
+
+host_full_wdog.files := dv/host/host.f
+host_full_wdog.top := tb_host_full
+host_full_wdog.args := +test=wdog
+host_full_wdog.seed := 1
+
+host_full_results.files := dv/host/host.f
+host_full_results.top := tb_host_full
+host_full_results.args := +test=results
+host_full_results.seed := 1
+
+host_full_random.files := dv/host/host.f
+host_full_random.top := tb_host_full
+host_full_random.args := +test=random
+host_full_random.seed := 1
