@@ -5,3 +5,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/msw_pkg.sv"
 
 // the macro model keeps the argument names that tests call flip_bit with
 lint_off -rule VARHIDDEN -file "*dv/models/fakeram7_2048x39.sv"
+
+// the descriptor interface carries a field named like the port that holds it
+lint_off -rule VARHIDDEN -file "*rtl/if/msw_desc_if.sv" -match "*'desc'*"
+
+// abort is the job protocol's own name for the stop request
+lint_off -rule SYMRSVDWORD -file "*rtl/if/msw_job_if.sv" -match "*'abort'*"
