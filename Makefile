@@ -18,6 +18,9 @@ TESTS :=
 KNOWN_ISSUES :=
 include $(sort $(wildcard dv/*/tests.mk))
 
+# coverage and formal targets
+include $(wildcard coverage/coverage.mk formal/formal.mk)
+
 # unit tops, linted while the top level is missing
 LINT_TOP.common := msw_ram_sp msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
 LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl
