@@ -28,5 +28,47 @@ walk_rate_16.top := tb_walk
 walk_rate_16.args := +test=rate +name=walk_rate_16
 walk_rate_16.seed := 1
 
+TESTS += walk_gaps
+walk_gaps.files := dv/walk/walk.f
+walk_gaps.top := tb_walk
+walk_gaps.args := +test=gaps
+walk_gaps.seed := 9
+
+TESTS += walk_flip1
+walk_flip1.files := dv/walk/walk.f
+walk_flip1.top := tb_walk
+walk_flip1.args := +test=flip1 +jobs=15
+walk_flip1.seed := 4
+
+TESTS += walk_flip2
+walk_flip2.files := dv/walk/walk.f
+walk_flip2.top := tb_walk
+walk_flip2.args := +test=flip2 +jobs=15
+walk_flip2.seed := 5
+
+TESTS += walk_abort
+walk_abort.files := dv/walk/walk.f
+walk_abort.top := tb_walk
+walk_abort.args := +test=abort +jobs=10
+walk_abort.seed := 6
+
+TESTS += walk_overflow
+walk_overflow.files := dv/walk/walk.f
+walk_overflow.top := tb_walk
+walk_overflow.args := +test=overflow
+walk_overflow.seed := 7
+
+TESTS += walk_index_full
+walk_index_full.files := dv/walk/walk.f
+walk_index_full.top := tb_walk
+walk_index_full.args := +test=index_full
+walk_index_full.seed := 8
+
+TESTS += walk_one_core_64
+walk_one_core_64.files := dv/walk/walk.f
+walk_one_core_64.top := tb_walk
+walk_one_core_64.args := +test=one_core +jobs=12 -G PES=64 +name=walk_one_core_64
+walk_one_core_64.seed := 10
+
 # passes of 16 rows change block region every 16 moves, faster than one fetch pipeline refills
 KNOWN_ISSUES += walk_rate_16

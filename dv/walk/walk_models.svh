@@ -10,6 +10,7 @@
   int          ack_delay = 3;
   int          hop_delay = 4;
   logic [CORES-1:0] drive_go;
+  int          uniform_steps = 0;
   logic [CORES-1:0] drive_done;
 
   // pointer word of core c at step s
@@ -57,8 +58,8 @@
         @(posedge clk);
         if (!drive_go[c]) continue;
         drive_done[c] = 1'b0;
-        final_step = last_step();
-        first = -1;
+        final_step = (uniform_steps > 0) ? uniform_steps - 1 : last_step();
+        first = (uniform_steps > 0) ? 0 : -1;
         for (int s = 0; s <= final_step && first < 0; s++) begin
           step_word(c, s, word, mask);
           if (mask != '0) first = s;
@@ -69,7 +70,12 @@
             ptr[c].valid <= 1'b0;
             @(posedge clk);
           end
-          step_word(c, s, word, mask);
+          if (uniform_steps > 0) begin
+            word = {PES{4'd6}};
+            mask = '1;
+          end else begin
+            step_word(c, s, word, mask);
+          end
           ptr[c].valid <= 1'b1;
           ptr[c].step <= step_t'(s);
           ptr[c].word <= word;
@@ -96,6 +102,7 @@
   longint      cycle = 0;
   int          flits_sent = 0;
   int          handoffs_sent = 0;
+  int          handoff_seen[2][4];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -114,7 +121,12 @@
         entry.payload = ccw_tx[c].payload;
         ring_queue[int'(ccw_tx[c].hdr.dest) % CORES].push_back(entry);
         flits_sent++;
-        if (ccw_tx[c].hdr.ftype == FLIT_HANDOFF) handoffs_sent++;
+        if (ccw_tx[c].hdr.ftype == FLIT_HANDOFF) begin
+          handoff_payload_t sent;
+          sent = handoff_payload_t'(ccw_tx[c].payload[$bits(handoff_payload_t)-1:0]);
+          handoffs_sent++;
+          handoff_seen[c == 0][sent.state]++;
+        end
       end
     end
   end

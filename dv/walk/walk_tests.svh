@@ -103,6 +103,7 @@
       return;
     end
     if (expect_overflow) return;
+    if (flip_bits > 0 && !expected.empty) corrupt_end_block(flip_bits);
 
     // walk start to the group's last core
     last = group_cores - 1;
@@ -118,9 +119,18 @@
     @(posedge clk);
     walk_start_valid <= '0;
 
+    if (abort_after > 0) begin
+      repeat (abort_after) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      repeat (200) @(posedge clk);
+      if (walkers_busy != 0) fail($sformatf("walkers %b not idle after the abort", walkers_busy));
+    end
+
     seen = 0;
     timeout = 0;
-    while (!seen && timeout < 200000) begin
+    while (!seen && timeout < 200000 && abort_after == 0) begin
       @(posedge clk);
       timeout++;
       for (int c = 0; c < CORES; c++) begin
@@ -131,10 +141,20 @@
         end
       end
     end
+    if (abort_after > 0) begin
+      if (seen) fail("event after an abort");
+      return;
+    end
     if (!seen) begin
       fail("no walk event");
       return;
     end
+    if (flip_bits > 1 && !expected.empty) begin
+      if (done.kind != CORE_EVT_ERROR || !done.poisoned) fail("uncorrectable store word did not poison the walk");
+      if (ras_uncorrected == 0) fail("no uncorrectable error reported");
+      return;
+    end
+    if (flip_bits == 1 && !expected.empty && ras_corrected == 0) fail("no corrected error reported");
     if (done.kind != CORE_EVT_WALK_DONE) begin
       fail($sformatf("event kind %0d", done.kind));
       return;
@@ -165,6 +185,99 @@
     for (int w = drained_words.size() - 1; w >= 0; w--) got.push_back(drained_words[w]);
     if (got != expected.cigar)
       fail($sformatf("CIGAR %s, expected %s", ref_cigar_string(got), ref_cigar_string(expected.cigar)));
+  endtask
+
+  // bit flips in the end cell's block and in its index entry, which every walk reads
+  int flip_bits = 0;
+  int abort_after = 0;
+  int ras_corrected = 0;
+  int ras_uncorrected = 0;
+  int flip_target;
+  int flip_column;
+  int flip_address;
+  int flip_index;
+  event flip_now;
+  logic [CORES-1:0] walkers_busy;
+
+  for (genvar c = 0; c < CORES; c++) begin : gen_busy
+    assign walkers_busy[c] = (gen_core[c].u_walk.phase != 0);
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CORES; c++) begin
+      if (ras[c].valid && ras[c].kind == RAS_CORRECTED) ras_corrected++;
+      if (ras[c].valid && ras[c].kind == RAS_UNCORRECTED) ras_uncorrected++;
+      if (ras[c].valid && trace_path) $display("%0t ras core %0d kind %0d source %0d info %0d", $time, c, ras[c].kind, ras[c].source, ras[c].info);
+    end
+  end
+
+  for (genvar column = 0; column < STORE_LANES; column++) begin : gen_flip
+    always @(flip_now) begin
+      if (flip_target == 0 && flip_column == column)
+        gen_core[0].u_store.u_store.gen_macros.gen_row[0].gen_col[column].u_macro.flip_bit(flip_address, flip_index);
+    end
+  end
+
+  always @(flip_now) begin
+    if (flip_target == 1)
+      gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.flip_bit(flip_address, flip_index);
+  end
+
+  task automatic flip(input int target, input int column, input int address, input int index);
+    flip_target = target;
+    flip_column = column;
+    flip_address = address;
+    flip_index = index;
+    ->flip_now;
+    #1;
+  endtask
+
+  task automatic corrupt_end_block(input int bits);
+    int rows_per_pass;
+    int step;
+    int block;
+    int first_word;
+    int last_word;
+    int word;
+    int column;
+    int first_bit;
+    logic [38:0] entry;
+    logic [38:0] next_entry;
+    rows_per_pass = group_cores * PES;
+    step = (expected.end_row / rows_per_pass) * period + 2 * (expected.end_row % PES) +
+        (expected.end_col - expected.end_row - job.band_lo);
+    block = (step - int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
+    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block];
+    next_entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block+1];
+    first_word = int'(entry[14:0]) / STORE_LANES;
+    if (block + 1 < int'(gen_core[0].u_store.info_blocks))
+      last_word = (int'(next_entry[14:0]) - 1) / STORE_LANES;
+    else last_word = (int'(gen_core[0].u_store.info_end_lane) - 1) / STORE_LANES;
+    word = $urandom_range(first_word, last_word);
+    column = $urandom_range(0, STORE_LANES - 1);
+    first_bit = $urandom_range(0, 37);
+    flip(0, column, word, first_bit);
+    if (bits > 1) flip(0, column, word, first_bit + 1);
+    if (bits == 1) flip(1, 0, block, $urandom_range(0, 38));
+    ras_corrected = 0;
+    ras_uncorrected = 0;
+  endtask
+
+  // global pair whose query holds an insertion across the given row, so the walk leaves rows inside a gap
+  task automatic gap_job(input int group_log2, input int gap_row, input int gap_len, input int query_len);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    job = '{default: 0};
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(query_len, query_len, 0, 0, query, target);
+    target = query;
+    for (int n = 0; n < gap_len; n++) target.delete(gap_row - gap_len / 2);
+    job.query = query;
+    job.target = target;
+    job.band_width = 32;
+    job.band_lo = int'(target.size()) - int'(query.size()) - 16;
+    run_job(group_log2);
   endtask
 
   task automatic random_jobs(input int group_log2, input int count);
@@ -224,6 +337,49 @@
       "one_core": random_jobs(0, count);
       "group2": random_jobs(1, count);
       "group4": random_jobs(2, count);
+      "gaps": begin
+        for (int g = 0; g < 3; g++) begin
+          for (int n = 1; n < 4; n++) gap_job(g, n * PES, 5 + n, (4 << g) * PES);
+          gap_job(g, (1 << g) * PES, 9, (4 << g) * PES);
+        end
+        if (handoff_seen[0][msw_trace_pkg::WALK_F] == 0) fail("no handoff in a gap between cores");
+        if (handoff_seen[1][msw_trace_pkg::WALK_F] == 0) fail("no handoff in a gap across a pass wrap");
+        if (handoff_seen[0][msw_trace_pkg::WALK_H] == 0 || handoff_seen[1][msw_trace_pkg::WALK_H] == 0) fail("no handoff in state H");
+        $display("handoffs between cores H %0d F %0d, across a pass wrap H %0d F %0d", handoff_seen[0][msw_trace_pkg::WALK_H],
+                 handoff_seen[0][msw_trace_pkg::WALK_F], handoff_seen[1][msw_trace_pkg::WALK_H], handoff_seen[1][msw_trace_pkg::WALK_F]);
+      end
+      "flip1": begin
+        flip_bits = 1;
+        random_jobs(0, count);
+      end
+      "flip2": begin
+        flip_bits = 2;
+        random_jobs(0, count);
+      end
+      "abort": begin
+        for (int n = 0; n < count; n++) begin
+          abort_after = (n % 2 == 0) ? $urandom_range(1, 60) : 0;
+          make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
+          run_job(n % 2);
+        end
+      end
+      "index_full": begin
+        // uniform steps take a header each, so the index fills before the store
+        make_job(REF_MODE_GLOBAL, 20, 0, 16);
+        uniform_steps = TB_MAX_STEPS + 100;
+        run_job(0, 1);
+        if (int'(gen_core[0].u_store.info_blocks) != TB_INDEX_DEPTH)
+          fail($sformatf("%0d blocks written at overflow", gen_core[0].u_store.info_blocks));
+        uniform_steps = 0;
+        make_job(REF_MODE_SEMI, 60, 10, 32);
+        run_job(0);
+      end
+      "overflow": begin
+        make_job(REF_MODE_GLOBAL, 1400, 0, 700);
+        run_job(0, 1);
+        make_job(REF_MODE_LOCAL, 60, 10, 32);
+        run_job(0);
+      end
       "rate": begin
         rate_job(0, 600, 32);
         rate_job(0, 600, 200);
@@ -238,43 +394,16 @@
     $finish;
   end
 
-  // debug trace
+  // path trace
   bit trace_path = 0;
   initial trace_path = $test$plusargs("trace");
   for (genvar c = 0; c < CORES; c++) begin : gen_trace
     always @(posedge clk) begin
-      if (trace_path) begin
-        if (gen_core[c].u_walk.u_path.start)
-          $display("%0t core %0d path start row %0d col %0d step %0d pe %0d", $time, c,
-                   gen_core[c].u_walk.u_path.start_row, gen_core[c].u_walk.u_path.start_col,
-                   gen_core[c].u_walk.u_path.start_step, gen_core[c].u_walk.u_path.start_pe);
-        if (gen_core[c].u_walk.u_path.phase != 2'd0)
-          $display("%0t core %0d at (%0d,%0d) s %0d k %0d st %0d ptr %h next %h adv %b stall %b hit %b need %b first %0d blocks %0d rel1 %0d",
-                   $time, c, gen_core[c].u_walk.u_path.row, gen_core[c].u_walk.u_path.col,
-                   gen_core[c].u_walk.u_path.step, gen_core[c].u_walk.u_path.pe,
-                   gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.cur_ptr,
-                   gen_core[c].u_walk.u_path.next_ptr, gen_core[c].u_walk.u_path.advance,
-                   gen_core[c].u_walk.u_path.lookup_stall, gen_core[c].u_walk.u_path.look_hit,
-                   gen_core[c].u_walk.u_path.needed, gen_core[c].u_walk.u_path.first_step, gen_core[c].u_walk.u_path.blocks, gen_core[c].u_walk.u_path.gen_cell[1].rel);
-      end
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 2'd0)
+        $display("%0t core %0d at (%0d,%0d) step %0d pe %0d state %0d pointer %h advance %b", $time, c,
+                 gen_core[c].u_walk.u_path.row, gen_core[c].u_walk.u_path.col,
+                 gen_core[c].u_walk.u_path.step, gen_core[c].u_walk.u_path.pe,
+                 gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.cur_ptr,
+                 gen_core[c].u_walk.u_path.advance);
     end
-  end
-
-  bit trace_fetch = 0;
-  initial trace_fetch = $test$plusargs("fetch");
-  always @(posedge clk) begin
-    if (trace_fetch && gen_core[0].u_walk.u_path.phase == 2'd2)
-      $display("%0t s %0d k %0d adv %b req %b hit %b want %b %0d %0d %0d rd %0d buf %0d:%0d %0d:%0d %0d:%0d %0d:%0d lb %0d %0d %0d",
-               $time, gen_core[0].u_walk.u_path.step - gen_core[0].u_walk.u_path.first_step,
-               gen_core[0].u_walk.u_path.pe, gen_core[0].u_walk.u_path.advance,
-               gen_core[0].u_walk.u_path.required & gen_core[0].u_walk.u_path.needed,
-               gen_core[0].u_walk.u_path.look_hit, gen_core[0].u_walk.want_valid,
-               gen_core[0].u_walk.want_block[0], gen_core[0].u_walk.want_block[1],
-               gen_core[0].u_walk.want_block[2], gen_core[0].u_walk.u_fetch.read_state,
-               gen_core[0].u_walk.u_fetch.buf_state[0], gen_core[0].u_walk.u_fetch.buf_block[0],
-               gen_core[0].u_walk.u_fetch.buf_state[1], gen_core[0].u_walk.u_fetch.buf_block[1],
-               gen_core[0].u_walk.u_fetch.buf_state[2], gen_core[0].u_walk.u_fetch.buf_block[2],
-               gen_core[0].u_walk.u_fetch.buf_state[3], gen_core[0].u_walk.u_fetch.buf_block[3],
-               gen_core[0].u_walk.look_block[2], gen_core[0].u_walk.look_block[4],
-               gen_core[0].u_walk.look_block[5]);
   end
