@@ -17,5 +17,10 @@ rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
 rtl/tb_walk/msw_tb_walk.sv
 dv/ref/msw_ref_pkg.sv
+dv/checkers/msw_handshake_chk.sv
+dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_tb_store_chk.sv
+dv/checkers/msw_tb_walk_chk.sv
+dv/common/msw_common_bind.sv
 +incdir+dv/walk
 dv/walk/tb_walk.sv

@@ -105,7 +105,10 @@ module msw_tb_stage
   assign ring_capacity = (CIGAR_COUNT_W + 3)'(ring_words) << 3;
   assign room = (CIGAR_COUNT_W + 3)'(in_ring) < ring_capacity;
 
-  assign sbuf_wr.req_valid = fifo_out_valid && room && !reducing && !stop;
+  // a request once shown is held until taken, a stop only keeps new ones back
+  logic held;
+
+  assign sbuf_wr.req_valid = fifo_out_valid && (held || (room && !reducing && !stop));
   assign sbuf_wr.req_addr = ring_base + ring_pos;
   assign sbuf_wr.req_data = {SBUF_LANES{fifo_out_word}};
   assign sbuf_wr.req_lanes = sbuf_lanes_t'(1) << written[2:0];
@@ -138,7 +141,12 @@ module msw_tb_stage
   end
 
   assign count = written + CIGAR_COUNT_W'(fifo_level) + CIGAR_COUNT_W'(run_op != RUN_NONE);
-  assign settled = (staged == written);
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) held <= 1'b0;
+    else held <= sbuf_wr.req_valid && !sbuf_wr.req_ready;
+  end
+
+  assign settled = (staged == written) && !held;
   assign idle = !fifo_out_valid && settled && !reducing;
 
 endmodule

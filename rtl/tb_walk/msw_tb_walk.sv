@@ -280,6 +280,7 @@ module msw_tb_walk
   logic             gap_delete;
   logic             poisoned;
   logic             path_leave_q;
+  logic             abort_held;
 
   assign local_mode = (job.mode == MODE_LOCAL);
   assign end_clip   = (QLEN_W + 1)'(job.query_len) - (QLEN_W + 1)'(query_end);
@@ -329,6 +330,7 @@ module msw_tb_walk
     if (!rst_n) begin
       phase <= WALK_IDLE;
       job_valid <= 1'b0;
+      abort_held <= 1'b0;
       evt_valid <= 1'b0;
       path_start <= 1'b0;
     end else begin
@@ -338,9 +340,15 @@ module msw_tb_walk
         phase <= WALK_WAIT;
         job_valid <= 1'b1;
         poisoned <= 1'b0;
-      end else if (abort) begin
-        phase <= job_valid ? WALK_STOP : WALK_IDLE;
+      end else if (abort || abort_held) begin
+        // a flit on the wire is finished first, its old epoch makes the receiver drop it
         job_valid <= 1'b0;
+        if ((phase == WALK_SEND_START || phase == WALK_SEND_HANDOFF) && !ccw_tx.ready) begin
+          abort_held <= 1'b1;
+        end else begin
+          abort_held <= 1'b0;
+          phase <= WALK_STOP;
+        end
       end else begin
         case (phase)
           WALK_WAIT: begin

@@ -1,0 +1,79 @@
+module msw_tb_store_chk
+  import msw_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             start,
+    input logic                             ptr_valid,
+    input step_t                            ptr_step,
+    input logic                             enabled,
+    input logic                             store_write,
+    input logic                             word_read,
+    input logic                             word_req_ready,
+    input logic                             index_write,
+    input logic                             index_read,
+    input logic                             index_req_ready,
+    input logic                             tb_overflow,
+    input logic  [$clog2(TB_INDEX_DEPTH):0] blocks
+);
+
+  // last step taken in this job
+  logic  stepping;
+  step_t last_step;
+  logic  reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (!rst_n || start) begin
+      stepping <= 1'b0;
+    end else if (ptr_valid && enabled) begin
+      stepping  <= 1'b1;
+      last_step <= ptr_step;
+    end
+  end
+
+  steps_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ptr_valid && enabled && stepping && !start) |-> ptr_step == last_step + 1'b1)
+  else $error("%m: pointer step %0d after %0d", ptr_step, last_step);
+
+  reads_closed_in_reset :
+  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !word_req_ready && !index_req_ready)
+  else $error("%m: walker read port open in reset");
+
+  store_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_write && word_read))
+  else $error("%m: store read and write in one cycle");
+
+  index_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(index_write && index_read))
+  else $error("%m: index read and write in one cycle");
+
+  overflow_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (tb_overflow && !start) |=> tb_overflow || $past(
+      start
+  ))
+  else $error("%m: overflow dropped inside a job");
+
+  index_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(blocks) <= TB_INDEX_DEPTH)
+  else $error("%m: %0d blocks indexed", blocks);
+
+endmodule
+
+bind msw_tb_store msw_tb_store_chk u_tb_store_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .ptr_valid      (ptr.valid),
+    .ptr_step       (ptr.step),
+    .enabled        (enabled),
+    .store_write    (store_write),
+    .word_read      (word_read),
+    .word_req_ready (word_req_ready),
+    .index_write    (index_write),
+    .index_read     (index_read),
+    .index_req_ready(index_req_ready),
+    .tb_overflow    (tb_overflow),
+    .blocks         (info_blocks)
+);
