@@ -94,18 +94,18 @@ package msw_ref_pkg;
     return (code > 4) ? 4 : int'(code);
   endfunction
 
-  function automatic int ref_subst(input ref_job_t job, input int i, input int j);
+  function automatic int ref_subst(const ref ref_job_t job, input int i, input int j);
     return job.matrix[ref_base(job.query[i])*5+ref_base(job.target[j])];
   endfunction
 
-  function automatic bit ref_computed(input ref_job_t job, input int i, input int j);
+  function automatic bit ref_computed(const ref ref_job_t job, input int i, input int j);
     int m;
     m = j - i - job.band_lo;
     return i >= 0 && i < job.query.size() && j >= 0 && j < job.target.size() &&
         m >= 0 && m < job.band_width;
   endfunction
 
-  function automatic int ref_boundary_h(input ref_job_t job, input int i, input int j);
+  function automatic int ref_boundary_value(const ref ref_job_t job, input int i, input int j);
     longint gap_cost;
     if (i == -1 && j == -1) return 0;
     if (i == -1 && j >= 0 && j < job.target.size()) begin
@@ -121,7 +121,11 @@ package msw_ref_pkg;
     return REF_NEG_INF;
   endfunction
 
-  function automatic bit ref_row_has_cells(input ref_job_t job, input int i);
+  function automatic int ref_boundary_h(input ref_job_t job, input int i, input int j);
+    return ref_boundary_value(job, i, j);
+  endfunction
+
+  function automatic bit ref_row_has_cells(const ref ref_job_t job, input int i);
     int first_col;
     int last_col;
     first_col = ref_max(0, i + job.band_lo);
@@ -174,10 +178,10 @@ package msw_ref_pkg;
 
   // one computed cell
 
-  function automatic void ref_cell(input ref_job_t job, input int i, input int j, input int h_left,
-                                   input int e_left, input int h_up, input int f_up,
-                                   input int h_diag, output int h, output int e, output int f,
-                                   output byte unsigned ptr);
+  function automatic void ref_cell(const ref ref_job_t job, input int i, input int j,
+                                   input int h_left, input int e_left, input int h_up,
+                                   input int f_up, input int h_diag, output int h, output int e,
+                                   output int f, output byte unsigned ptr);
     int open_extend;
     int e_open;
     int e_ext_value;
@@ -211,7 +215,7 @@ package msw_ref_pkg;
   endfunction
 
   // row i from row i-1, both indexed by band step
-  function automatic void ref_row(input ref_job_t job, input int i, input ref_row_t above,
+  function automatic void ref_row(const ref ref_job_t job, input int i, const ref ref_row_t above,
                                   output ref_row_t row);
     int width;
     int j;
@@ -238,7 +242,7 @@ package msw_ref_pkg;
       if (j < 0 || j >= job.target.size()) continue;
 
       if (j == 0) begin
-        h_left = ref_boundary_h(job, i, -1);
+        h_left = ref_boundary_value(job, i, -1);
         e_left = REF_NEG_INF;
       end else if (m == 0) begin
         h_left = REF_NEG_INF;
@@ -249,7 +253,7 @@ package msw_ref_pkg;
       end
 
       if (i == 0) begin
-        h_up = ref_boundary_h(job, -1, j);
+        h_up = ref_boundary_value(job, -1, j);
         f_up = REF_NEG_INF;
       end else if (m + 1 >= width) begin
         h_up = REF_NEG_INF;
@@ -259,7 +263,7 @@ package msw_ref_pkg;
         f_up = above.f[m+1];
       end
 
-      if (i == 0 || j == 0) h_diag = ref_boundary_h(job, i - 1, j - 1);
+      if (i == 0 || j == 0) h_diag = ref_boundary_value(job, i - 1, j - 1);
       else h_diag = above.h[m];
 
       ref_cell(job, i, j, h_left, e_left, h_up, f_up, h_diag, row.h[m], row.e[m], row.f[m],
@@ -269,8 +273,8 @@ package msw_ref_pkg;
   endfunction
 
   // best cell with the mode's tie-break, cells offered in row-major order
-  function automatic void ref_best_offer(input ref_job_t job, input int i, input int j, input int h,
-                                         inout ref_best_t best);
+  function automatic void ref_best_offer(const ref ref_job_t job, input int i, input int j,
+                                         input int h, inout ref_best_t best);
     if (job.mode == REF_MODE_GLOBAL) begin
       if (i != job.query.size() - 1 || j != job.target.size() - 1) return;
     end else if (job.mode == REF_MODE_SEMI) begin
@@ -284,7 +288,7 @@ package msw_ref_pkg;
     end
   endfunction
 
-  function automatic void ref_result_from_best(input ref_job_t job, input ref_best_t best,
+  function automatic void ref_result_from_best(const ref ref_job_t job, input ref_best_t best,
                                                output ref_result_t res);
     res.cigar.delete();
     res.query_start = 0;
@@ -368,8 +372,8 @@ package msw_ref_pkg;
     ref_result_from_best(job, best, res);
   endfunction
 
-  function automatic byte unsigned ref_ptr_at(input ref_job_t job, input ref_dp_t dp, input int i,
-                                              input int j);
+  function automatic byte unsigned ref_ptr_at(const ref ref_job_t job, const ref ref_dp_t dp,
+                                              input int i, input int j);
     int m;
     m = j - i - job.band_lo;
     if (!ref_computed(job, i, j)) begin

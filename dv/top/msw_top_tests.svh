@@ -680,7 +680,10 @@ endtask
 task automatic score16_job(input int query_len, output tb_job_t t);
   byte unsigned q[$];
   byte unsigned s[$];
-  ref_random_pair(query_len, query_len + 2047, 50, 10, q, s);
+  byte unsigned part[$];
+  ref_random_pair(query_len, query_len + 1023, 50, 10, q, part);
+  random_bases(1024, s);
+  s = {s, part};
   t = new_job(0, 4, 1, q, s, 0, 2048);
   t.query_addr = allocate((query_len + 1) / 2, 1, 63);
   t.target_addr = allocate((s.size() + 1) / 2, 1, 63);
