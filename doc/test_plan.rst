@@ -1,0 +1,280 @@
+Test plan
+=========
+
+Maribor-SWA is verified against one integer reference model, a SystemVerilog
+package of automatic functions written from the Interface specification. The
+model fills the banded Gotoh matrices with the specification's saturation,
+masking, boundary and tie-break rules, finds the best cell, walks the pointers
+and emits the CIGAR. Every expected result in the top-level testbench comes
+from this model, never from the design. The hardest units also have their own
+benches, and the top-level testbench drives the whole subsystem through its
+ports.
+
+Every test runs on a fixed seed with assertions on and prints one line,
+``TEST <name> PASS`` or ``TEST <name> FAIL <reason>``. The make target
+``test`` runs them all.
+
+Reference model
+---------------
+
+The model's API is a fixed set of functions that the unit benches share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Result
+   * - ``ref_fill``
+     - H, E, F and the 4-bit pointer of every cell of the band, indexed by
+       row and band step
+   * - ``ref_best``
+     - Score and end cell with the mode's tie-break, or the empty local result
+   * - ``ref_walk``
+     - Start coordinates and the CIGAR in forward order, with soft clips in
+       local mode
+   * - ``ref_align``
+     - The three steps above
+   * - ``ref_score``
+     - Score and end cell from two rows at a time, for long score-only jobs
+   * - ``ref_rescore``
+     - Walks a CIGAR over the sequences with the same saturating arithmetic
+       and checks the score, the four coordinates, the soft clips, the band
+       and the run encoding
+   * - ``ref_random_pair``
+     - A target and a query copied from it with the given permille of
+       substitutions and indels
+   * - ``ref_boundary_h``, ``ref_job_invalid``, ``ref_valid``,
+       ``ref_computed_cells``
+     - Boundary H, descriptor validity, whether a job runs on a build, and the
+       computed-cell count that ``PERF_CELLS`` must show
+
+``ref_valid`` treats a well-formed descriptor whose group is larger than the
+build as not valid, because it completes with NO_CORES. For an empty local
+result ``ref_best`` still reports the tie-broken best cell in ``end_row`` and
+``end_col``, while the four coordinates are 0.
+
+The self-test ``ref_selftest`` checks the model in three ways:
+
+* Hand-worked cases, each checked against the rules by hand. Local CA against
+  AG with lo = -2 scores 2 with 1S1M. Global ACGT against CGT starts with an
+  insertion (1I3M) and CGT against ACGT with a deletion (1D3M). Semi-global
+  ACG against TTACGTT leaves the target ends free (3M from target position
+  2). An all-N local query gives the empty result. A 2,099-base leading
+  deletion with o = e = 255 saturates at the floor and a final match lifts
+  the score to -524285.
+* The rescoring invariant on 1,000 random jobs in all modes with random bands,
+  penalties and matrices, and 200 results with a changed score, end or
+  operation that rescoring must refuse.
+* A cross-check against an independent unbanded Gotoh, traced back from the
+  stored values rather than from pointers, on 1,000 random jobs whose band
+  covers the whole matrix, and on six long global jobs at the saturation
+  floor.
+
+Top-level testbench
+-------------------
+
+The testbench instantiates ``msw_top`` with three bus-functional models:
+
+* an AXI4-Lite host that writes and reads registers, with random idle cycles
+  on every channel,
+* an AXI4 memory with random latency or a fixed latency of 200 cycles,
+  random back-pressure on every channel, interleaved read data, error
+  responses by address range and transfer type, and transfers held until
+  released,
+* bit flips in the shared buffer's macros through the macro model's
+  ``flip_bit`` task, and forced single-bit errors on the ring links
+  ``ring_cw`` and ``ring_ccw``.
+
+A driver places sequences and CIGAR buffers at random byte offsets, writes
+descriptors into the descriptor ring and advances ``DQ_TAIL``. Sequence bases
+of N are stored as random codes from 4 to 15. A completion monitor follows
+the interrupt, reads entries below ``CQ_TAIL`` and returns them through
+``CQ_HEAD``. The scoreboard checks every completion field bit for bit against
+the reference model (tag, status, flags, phase, ring index, score, the four
+coordinates, the CIGAR length and address), reads the CIGAR back from host
+memory, compares it word by word and rescores it.
+
+The memory model also checks the manager port: INCR bursts of 32-byte beats,
+aligned start addresses, no burst across 4 KiB, at most 16 reads outstanding
+with distinct IDs, WLAST on the last beat, and no written byte outside the
+completion ring and the jobs' CIGAR buffers. Assertions check that no port is
+active during reset, that control outputs are never unknown after reset, and
+that AR, AW and W hold their payload until accepted.
+
+A traceback job must complete OK unless its steps per core exceed half of the
+raw store capacity, where TB_OVERFLOW is also accepted. In error tests the
+allowed statuses and the ``retried`` bit are set per job.
+
+.. list-table:: Top-level tests (bench ``dv/top``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Make test
+     - Checks
+   * - ``top_regs``
+     - Reset values, read-only, write-only and unmapped addresses, field
+       widths, W1C, and a read and a write in the first cycle after reset
+   * - ``top_smoke``
+     - One local traceback job on a two-core group, end to end
+   * - ``top_two_core``
+     - Eight two-core jobs over several passes in all modes, some score-only
+   * - ``top_one_core``
+     - Twelve one-core jobs submitted with one tail write
+   * - ``top_groups``
+     - Groups of 1, 2, 4, 8 and 16 cores
+   * - ``top_modes``
+     - Every mode with and without traceback on one and two cores, three
+       passes and more
+   * - ``top_random``
+     - 24 random jobs with substitutions and indels, random groups up to four
+       cores, random matrices and penalties, random memory latency and
+       back-pressure, and host idle cycles
+   * - ``top_corner``
+     - Leading insertion and deletion, column -1 start in local mode, free
+       target ends, an all-N local query with and without traceback, optima
+       on both band edges and in the spill row, a global job at the
+       saturation floor across pass wraps, CIGAR_OVERFLOW, every INVALID rule
+       and NO_CORES with a core isolated
+   * - ``top_spill_stall``
+     - Two-core jobs with a 256-column band over five passes while one-core
+       jobs with long targets load the shared buffer and the memory is slow
+   * - ``top_query_latency``
+     - Twelve-pass jobs whose query slices are fetched under latencies up to
+       300 cycles and heavy back-pressure
+   * - ``top_err_desc``
+     - SLVERR and DECERR on a descriptor fetch: ``DQ_ERROR``, ``DQ_HEAD``
+       stopping at the entry, the interrupt, and the restart on clear
+   * - ``top_err_seq``
+     - SLVERR on a sequence fetch once (retried to OK) and always
+       (DMA_SLVERR, retried), and DECERR (DMA_DECERR, no retry)
+   * - ``top_err_cigar``
+     - The same three cases on CIGAR writes
+   * - ``top_err_cpl``
+     - SLVERR and DECERR on a completion write: ``CQ_ERROR``, ``CQ_TAIL``
+       held before the entry, the rewrite on clear, and one completion per job
+   * - ``top_watchdog``
+     - Sequence reads held past two watchdog limits give WATCHDOG with
+       ``retried``, and the cores run the next job
+   * - ``top_abort``
+     - Abort by tag of a running job, an abort that matches no job, and
+       ``ABORT_ALL`` of three jobs
+   * - ``top_drain``
+     - Drain with descriptors waiting: ``STATUS.draining``, the drain_done
+       interrupt, no dispatch while drained, and resumption
+   * - ``top_reset``
+     - Reset in mid-traffic, a register read in the first cycle after it, and
+       new jobs afterwards
+   * - ``top_crc``
+     - Ring-link bit errors at one per 300 flits on every link with results
+       still bit-exact and the errors logged
+   * - ``top_sram_single``
+     - Single-bit flips in target words of running jobs: results unchanged
+       and ``RAS_CORR`` counting
+   * - ``top_sram_double``
+     - Double-bit flips: a job completes OK with exact results or with
+       MEM_ERROR, never as good with wrong data, and ``RAS_UNCORR`` counts
+   * - ``top_perf_score16``
+     - Target: 16-core score-only job, 8,192-base query, 2,048-column band.
+       Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
+       must reach 90%, and the whole-job ratio (``PERF_CELLS`` /
+       (``PERF_CYCLES`` x 1024)). ``PERF_CELLS`` must equal the model's
+       computed-cell count.
+   * - ``top_perf_onecore16``
+     - Target: 16 one-core local traceback jobs, 300-base queries,
+       1,024-column windows with a 1,024-column band (lo = -150), memory
+       latency 200 cycles. Lane utilization is the computed cells over
+       1024 times the cycles from the first descriptor read to the last
+       completion's B response, and must reach 65%.
+   * - ``top_crc_cost``
+     - Target: the 16-core score-only job with and without one ring-link
+       error per 10,000 flits on every link. The extra cycles must stay
+       within 3%, with the result bit-exact.
+
+Unit benches
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Bench
+     - Make tests
+     - Unit
+   * - ``dv/ref``
+     - ``ref_selftest``
+     - Reference model
+   * - ``dv/common``
+     - ``common_*``
+     - SECDED, CRC, FIFO, arbiter and RAM wrapper
+   * - ``dv/lane``
+     - ``lane_*``
+     - Processing element, lane array and pass controller
+   * - ``dv/walk``
+     - ``walk_*``
+     - Traceback store and walker
+   * - ``dv/tbcode``
+     - ``tbcode``
+     - Traceback code
+   * - ``dv/sbuf``
+     - ``sbuf_*``
+     - Shared buffer
+   * - ``dv/dma``
+     - ``dma_*``
+     - DMA engine
+   * - ``dv/host``
+     - ``host_*``
+     - Host interface, scheduler and RAS manager
+
+Cover points
+------------
+
+Each cover point is hit by the test named beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - Local path ending at a ZERO cell and at column -1
+     - ``top_corner``, ``top_random``
+   * - Global leading insertion and leading deletion
+     - ``top_corner``
+   * - Semi-global start in row -1 with a free target start
+     - ``top_corner``, ``top_modes``
+   * - Empty local result, traceback and score-only
+     - ``top_corner``
+   * - Best cell on the band's left and right edge
+     - ``top_corner``
+   * - Best cell in the last row of a pass
+     - ``top_corner``
+   * - Scores at the saturation floor across a pass wrap
+     - ``top_corner``
+   * - Every status code from 0 to 9
+     - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``
+   * - ``retried`` set on a good and on a failed completion
+     - ``top_err_seq``, ``top_err_cigar``
+   * - Phase bit after a completion ring wrap
+     - ``top_random``, ``top_err_cpl``
+   * - Descriptor ring wrap
+     - ``top_random``, ``top_drain``
+   * - Read data interleaved across IDs, bursts ending at a 4 KiB boundary
+     - ``top_random``, ``top_query_latency``
+   * - Group sizes 1, 2, 4, 8 and 16
+     - ``top_groups``
+   * - Sequence bases stored as codes 5 to 15
+     - ``top_random``, ``top_corner``
+   * - Ring-link CRC error and replay
+     - ``top_crc``, ``top_crc_cost``
+   * - Corrected and uncorrectable shared-buffer errors
+     - ``top_sram_single``, ``top_sram_double``
+   * - Register access in the first cycle after reset
+     - ``top_regs``, ``top_reset``
+
+Status
+------
+
+The top-level tests were brought up against a behavioural stand-in for
+``msw_top`` before the RTL top level was integrated. Results against the RTL
+are listed in Known issues where a test fails.
