@@ -1,6 +1,8 @@
 module msw_dma_chk
   import msw_pkg::*;
-(
+#(
+    parameter int NUM_CORES = 16
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  arvalid,
@@ -20,7 +22,36 @@ module msw_dma_chk
     input logic                  wready,
     input logic                  bvalid,
     input logic                  bready,
-    input logic [  AXI_ID_W-1:0] bid
+    input logic [  AXI_ID_W-1:0] bid,
+
+    // read return queue
+    input logic [                      1:0] beat_level,
+    input logic [             AXI_ID_W-1:0] beat_id,
+    input logic [AXI_READS_OUTSTANDING-1:0] read_ids_busy,
+
+    // descriptor queue
+    input logic       desc_push,
+    input logic       desc_push_ready,
+    input logic [4:0] desc_level,
+    input logic [4:0] desc_expected,
+
+    // sequence writes into the buffer
+    input logic       fetch_word_push,
+    input logic       fetch_word_ready,
+    input logic       fetch_tag_ready,
+    input logic       fetch_ack,
+    input logic       fetch_ack_valid,
+    input logic [4:0] fetch_ack_level,
+    input logic [1:0] fetch_write_level,
+    input logic [4:0] fetch_pending    [NUM_CORES],
+
+    // staging ring reads
+    input logic       cigar_req_valid,
+    input logic       cigar_req_ready,
+    input logic       cigar_rsp_valid,
+    input logic       cigar_rsp_ready,
+    input logic       cigar_tag_valid,
+    input logic [3:0] cigar_tag_level
 );
 
   logic reset_seen;
@@ -85,9 +116,55 @@ module msw_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) (bvalid && bready) |-> write_open[bid])
   else $error("%m: write response on id %0d with no write open", bid);
 
+  r_queue_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat_level != '0) |-> read_ids_busy[beat_id])
+  else $error("%m: queued read beat on id %0d with no burst open", beat_id);
+
+  // descriptor bursts reserve their queue entries
+  desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!desc_push || desc_push_ready) && (32'(desc_level) + 32'(desc_expected) <= 16))
+  else $error("%m: descriptor queue overrun");
+
+  // every buffer write has its ack entry
+  fetch_word_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_word_push |-> fetch_word_ready && fetch_tag_ready)
+  else $error("%m: sequence word pushed into a full queue");
+
+  int fetch_pending_sum;
+
+  always_comb begin
+    fetch_pending_sum = 0;
+    for (int s = 0; s < NUM_CORES; s++) fetch_pending_sum += int'(fetch_pending[s]);
+  end
+
+  fetch_ack_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) (!fetch_ack || fetch_ack_valid)
+      && (int'(fetch_ack_level) == fetch_pending_sum)
+      && (fetch_write_level <= fetch_ack_level))
+  else $error("%m: sequence write ack queue out of step");
+
+  // every staging read has its tag
+  int cigar_reads_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cigar_reads_open <= 0;
+    else
+      cigar_reads_open <= cigar_reads_open + int'(cigar_req_valid && cigar_req_ready)
+                                                - int'(cigar_rsp_valid && cigar_rsp_ready);
+  end
+
+  cigar_tag_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) (!cigar_rsp_valid || cigar_tag_valid)
+      && (int'(cigar_tag_level) == cigar_reads_open + int'(cigar_req_valid)))
+  else $error("%m: staging read tag queue out of step");
+
 endmodule
 
-bind msw_dma msw_dma_chk u_dma_chk (
+bind msw_dma msw_dma_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_dma_chk (
     .clk    (clk),
     .rst_n  (rst_n),
     .arvalid(axi.arvalid),
@@ -107,5 +184,30 @@ bind msw_dma msw_dma_chk u_dma_chk (
     .wready (axi.wready),
     .bvalid (axi.bvalid),
     .bready (axi.bready),
-    .bid    (axi.bid)
+    .bid    (axi.bid),
+
+    .beat_level   (beat_level),
+    .beat_id      (beat_id),
+    .read_ids_busy(read_ids_busy),
+
+    .desc_push      (u_desc.push),
+    .desc_push_ready(u_desc.push_ready),
+    .desc_level     (u_desc.level),
+    .desc_expected  (u_desc.expected),
+
+    .fetch_word_push  (u_fetch.word_push),
+    .fetch_word_ready (u_fetch.word_ready),
+    .fetch_tag_ready  (u_fetch.tag_ready),
+    .fetch_ack        (sbuf_wr.ack),
+    .fetch_ack_valid  (u_fetch.ack_valid),
+    .fetch_ack_level  (u_fetch.ack_level),
+    .fetch_write_level(u_fetch.write_level),
+    .fetch_pending    (u_fetch.pending),
+
+    .cigar_req_valid(sbuf_rd.req_valid),
+    .cigar_req_ready(sbuf_rd.req_ready),
+    .cigar_rsp_valid(sbuf_rd.rsp_valid),
+    .cigar_rsp_ready(sbuf_rd.rsp_ready),
+    .cigar_tag_valid(u_cigar.tag_valid),
+    .cigar_tag_level(u_cigar.tag_level)
 );

@@ -1,5 +1,6 @@
 module msw_sbuf_chk #(
     parameter int CLIENTS = 17,
+    parameter int QUEUE_DEPTH = 2,
     parameter int RETURN_DEPTH = 4
 ) (
     input logic               clk,
@@ -12,7 +13,11 @@ module msw_sbuf_chk #(
     input logic [CLIENTS-1:0] wr_req_ready,
     input logic [CLIENTS-1:0] wr_ack,
     input logic [CLIENTS-1:0] rsp_push,
-    input logic [CLIENTS-1:0] rsp_space
+    input logic [CLIENTS-1:0] rsp_space,
+
+    input logic [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] rd_level,
+    input logic [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] wr_level,
+    input logic [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level
 );
 
   logic reset_seen;
@@ -48,6 +53,13 @@ module msw_sbuf_chk #(
         (!rd_rsp_valid[c] || reads_open > 0) && reads_open <= RETURN_DEPTH)
     else $error("%m: client %0d return without a read", c);
 
+    // queued requests and returns are covered by the open counts
+    queues_within_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(rd_level[c]) + int'(rsp_level[c]) <= reads_open)
+        && (int'(wr_level[c]) <= writes_open))
+    else $error("%m: client %0d queue holds more than its open requests", c);
+
     ack_after_write :
     assert property (@(posedge clk) disable iff (!rst_n) wr_ack[c] |-> writes_open > 0)
     else $error("%m: client %0d ack without a write", c);
@@ -57,6 +69,7 @@ endmodule
 
 bind msw_sbuf msw_sbuf_chk #(
     .CLIENTS(NUM_CORES + 1),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
     .RETURN_DEPTH(RETURN_DEPTH)
 ) u_sbuf_chk (
     .clk         (clk),
@@ -69,5 +82,8 @@ bind msw_sbuf msw_sbuf_chk #(
     .wr_req_ready(wr_req_ready),
     .wr_ack      (wr_ack),
     .rsp_push    (rsp_push),
-    .rsp_space   (rsp_space)
+    .rsp_space   (rsp_space),
+    .rd_level    (rd_level),
+    .wr_level    (wr_level),
+    .rsp_level   (rsp_level)
 );

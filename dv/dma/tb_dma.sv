@@ -461,6 +461,33 @@ module tb_dma;
     join
   endtask
 
+  // cores write their spill rows every cycle to hold off the sequence writes
+  bit core_traffic = 1'b0;
+
+  always @(negedge clk) begin
+    if (core_traffic) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (!wr_valid[c] || wr_ready[c]) begin
+          wr_valid[c] <= 1'b1;
+          wr_addr[c]  <= sbuf_addr_t'(c * SLOT_WORDS + REGION_SPILL + $urandom_range(255));
+          wr_data[c]  <= {8{$urandom}};
+          wr_lanes[c] <= '1;
+        end
+      end
+    end
+  end
+
+  task automatic test_fetch_busy();
+    core_traffic = 1'b1;
+    fork
+      run_fetch(0, 0, 64'h1_0000_0013, 300, 64'h2_0000_0FE7, 32768);
+      run_fetch(8, 3, 64'h5_0000_0001, 2000, 64'h6_0000_0005, 9001);
+    join
+    core_traffic = 1'b0;
+    @(negedge clk);
+    wr_valid = '0;
+  endtask
+
   // read error on a target burst, then the stop
   task automatic test_fetch_error();
     byte unsigned bases[$];
@@ -806,6 +833,7 @@ module tb_dma;
     case (test_name)
       "fetch": test_fetch();
       "fetch_error": test_fetch_error();
+      "fetch_busy": test_fetch_busy();
       "desc": test_desc();
       "cigar": test_cigar();
       "cpl": test_cpl();

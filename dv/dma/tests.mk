@@ -16,6 +16,12 @@ dma_fetch_error.top := tb_dma
 dma_fetch_error.args := +test=fetch_error
 dma_fetch_error.seed := 3
 
+TESTS += dma_fetch_busy
+dma_fetch_busy.files := dv/dma/dma.f
+dma_fetch_busy.top := tb_dma
+dma_fetch_busy.args := +test=fetch_busy
+dma_fetch_busy.seed := 2
+
 TESTS += dma_cigar
 dma_cigar.files := dv/dma/dma.f
 dma_cigar.top := tb_dma

@@ -9,7 +9,10 @@ module msw_dma
 
     msw_axi_if.manager axi,
 
+    // the drain, abort, watchdog and ras fields belong to other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input  host_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output dma_sts_t  sts,
 
     msw_desc_if.source    desc,
@@ -23,7 +26,7 @@ module msw_dma
 
   localparam int SLOTS = NUM_CORES;
   localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
-  localparam int TAG_W = 1 + SLOT_W + EPOCH_W;
+  localparam int TAG_W = 1 + SLOT_INDEX_W + EPOCH_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BEAT = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -95,12 +98,12 @@ module msw_dma
   logic                      fetch_req_ready;
   logic   [            63:0] fetch_req_addr;
   logic   [             7:0] fetch_req_len;
-  slot_t                     fetch_req_slot;
+  logic   [SLOT_INDEX_W-1:0] fetch_req_slot;
   epoch_t                    fetch_req_epoch;
   logic                      fetch_beat_valid;
   logic                      fetch_beat_ready;
   logic                      fetch_fail_valid;
-  slot_t                     fetch_fail_slot;
+  logic   [SLOT_INDEX_W-1:0] fetch_fail_slot;
   epoch_t                    fetch_fail_epoch;
   logic   [             1:0] fetch_fail_resp;
 
@@ -109,11 +112,11 @@ module msw_dma
   logic   [            63:0] cigar_write_addr;
   logic   [  AXI_DATA_W-1:0] cigar_write_data;
   logic   [AXI_DATA_W/8-1:0] cigar_write_strb;
-  slot_t                     cigar_write_slot;
+  logic   [SLOT_INDEX_W-1:0] cigar_write_slot;
   epoch_t                    cigar_write_epoch;
   logic                      cigar_resp_valid;
   logic                      cigar_fail_valid;
-  slot_t                     cigar_fail_slot;
+  logic   [SLOT_INDEX_W-1:0] cigar_fail_slot;
   epoch_t                    cigar_fail_epoch;
   logic   [             1:0] cigar_fail_resp;
 
@@ -133,7 +136,10 @@ module msw_dma
   logic   [             1:0] beat_resp;
   logic                      beat_last;
   logic   [       TAG_W-1:0] beat_tag;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic   [             1:0] beat_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   msw_fifo #(
       .WIDTH(AXI_ID_W + AXI_DATA_W + 3),
@@ -185,7 +191,7 @@ module msw_dma
       .clk              (clk),
       .rst_n            (rst_n),
       .start_valid      (start),
-      .start_slot       (job.fetch_slot),
+      .start_slot       (SLOT_INDEX_W'(job.fetch_slot)),
       .start_epoch      (job.fetch_epoch),
       .start_group_log2 (job.fetch_group_log2),
       .start_query_addr (job.fetch_query_addr),
@@ -207,7 +213,7 @@ module msw_dma
       .beat_data        (beat_data),
       .beat_resp        (beat_resp),
       .beat_last        (beat_last),
-      .beat_slot        (beat_tag[EPOCH_W+:SLOT_W]),
+      .beat_slot        (beat_tag[EPOCH_W+:SLOT_INDEX_W]),
       .beat_epoch       (beat_tag[EPOCH_W-1:0]),
       .sbuf_wr          (sbuf_wr),
       .target_ready     (target_ready),
@@ -228,7 +234,7 @@ module msw_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .start_valid     (start && !job.fetch_score_only),
-      .start_slot      (job.fetch_slot),
+      .start_slot      (SLOT_INDEX_W'(job.fetch_slot)),
       .start_epoch     (job.fetch_epoch),
       .start_group_log2(job.fetch_group_log2),
       .start_cigar_addr(job.fetch_cigar_addr),
@@ -240,7 +246,7 @@ module msw_dma
       .drained         (cigar_drained),
       .flush_valid     (job.flush_valid),
       .flush_ready     (job.flush_ready),
-      .flush_slot      (job.flush_slot),
+      .flush_slot      (SLOT_INDEX_W'(job.flush_slot)),
       .flush_epoch     (job.flush_epoch),
       .flush_words     (job.flush_words),
       .flushed_valid   (job.flushed_valid),
@@ -257,7 +263,7 @@ module msw_dma
       .write_slot      (cigar_write_slot),
       .write_epoch     (cigar_write_epoch),
       .resp_valid      (cigar_resp_valid),
-      .resp_slot       (b_tag[EPOCH_W+:SLOT_W]),
+      .resp_slot       (b_tag[EPOCH_W+:SLOT_INDEX_W]),
       .resp_code       (axi.bresp),
       .busy            (cigar_busy),
       .fail_valid      (cigar_fail_valid),
@@ -376,7 +382,7 @@ module msw_dma
       .alloc_ready(write_id_ready),
       .alloc_id(write_id),
       .alloc_valid(aw_load),
-      .alloc_payload (aw_pick_cpl ? {1'b1, SLOT_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
+      .alloc_payload (aw_pick_cpl ? {1'b1, SLOT_INDEX_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
                                   : {1'b0, cigar_write_slot, cigar_write_epoch}),
       .lookup_id(axi.bid),
       .lookup_payload(b_tag),
@@ -449,14 +455,14 @@ module msw_dma
       job.fail_valid <= |fail_pending;
       if (|fail_pending) fail_pending[fail_index] <= 1'b0;
       if (cigar_fail_valid) begin
-        fail_pending[SLOT_INDEX_W'(cigar_fail_slot)] <= 1'b1;
-        fail_code[SLOT_INDEX_W'(cigar_fail_slot)] <= cigar_fail_resp;
-        fail_epoch[SLOT_INDEX_W'(cigar_fail_slot)] <= cigar_fail_epoch;
+        fail_pending[cigar_fail_slot] <= 1'b1;
+        fail_code[cigar_fail_slot] <= cigar_fail_resp;
+        fail_epoch[cigar_fail_slot] <= cigar_fail_epoch;
       end
       if (fetch_fail_valid) begin
-        fail_pending[SLOT_INDEX_W'(fetch_fail_slot)] <= 1'b1;
-        fail_code[SLOT_INDEX_W'(fetch_fail_slot)] <= fetch_fail_resp;
-        fail_epoch[SLOT_INDEX_W'(fetch_fail_slot)] <= fetch_fail_epoch;
+        fail_pending[fetch_fail_slot] <= 1'b1;
+        fail_code[fetch_fail_slot] <= fetch_fail_resp;
+        fail_epoch[fetch_fail_slot] <= fetch_fail_epoch;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (halt[s] || (start && job.fetch_slot == SLOT_W'(s))) fail_pending[s] <= 1'b0;
@@ -472,28 +478,37 @@ module msw_dma
 
   // error events, one a cycle
   localparam int EVENT_SOURCES = 3;
-  logic [        EVENT_SOURCES-1:0] event_pending;
-  logic [                      1:0] event_code    [EVENT_SOURCES];
-  logic [                     15:0] event_info    [EVENT_SOURCES];
-  logic [        EVENT_SOURCES-1:0] event_new;
-  logic [                      1:0] event_new_code[EVENT_SOURCES];
-  logic [                     15:0] event_new_info[EVENT_SOURCES];
-  logic [$clog2(EVENT_SOURCES)-1:0] event_index;
+  logic [EVENT_SOURCES-1:0] event_pending;
+  logic [              1:0] event_code       [EVENT_SOURCES];
+  logic [             15:0] event_info       [EVENT_SOURCES];
+  logic [EVENT_SOURCES-1:0] event_new;
+  logic [              1:0] event_new_code   [EVENT_SOURCES];
+  logic [             15:0] event_new_info   [EVENT_SOURCES];
+  logic [EVENT_SOURCES-1:0] event_first;
+  logic [              1:0] event_first_code;
+  logic [             15:0] event_first_info;
 
   assign event_new[0] = desc_error_event;
   assign event_new_code[0] = sts.dq_error_resp;
   assign event_new_info[0] = sts.dq_error_index;
   assign event_new[1] = beat_valid && beat_pop && (beat_resp != AXI_RESP_OKAY) && beat_tag[TAG_W-1];
   assign event_new_code[1] = beat_resp;
-  assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_W]);
+  assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_INDEX_W]);
   assign event_new[2] = axi.bvalid && axi.bready && (axi.bresp != AXI_RESP_OKAY);
   assign event_new_code[2] = axi.bresp;
   assign event_new_info[2] = 16'(b_tag);
 
   always_comb begin
-    event_index = '0;
+    event_first = '0;
+    event_first_code = event_code[0];
+    event_first_info = event_info[0];
     for (int k = EVENT_SOURCES - 1; k >= 0; k--) begin
-      if (event_pending[k]) event_index = 2'(k);
+      if (event_pending[k]) begin
+        event_first = '0;
+        event_first[k] = 1'b1;
+        event_first_code = event_code[k];
+        event_first_info = event_info[k];
+      end
     end
   end
 
@@ -502,15 +517,14 @@ module msw_dma
       event_pending <= '0;
       ras <= '0;
     end else begin
-      ras.valid  <= |event_pending;
-      ras.kind   <= (event_code[event_index] == AXI_RESP_DECERR) ? RAS_DMA_DECERR : RAS_DMA_SLVERR;
+      ras.valid <= |event_pending;
+      ras.kind <= (event_first_code == AXI_RESP_DECERR) ? RAS_DMA_DECERR : RAS_DMA_SLVERR;
       ras.source <= RAS_SRC_DMA;
-      ras.core   <= CORE_ID_W'(event_info[event_index]);
-      ras.info   <= event_info[event_index];
-      if (|event_pending) event_pending[event_index] <= 1'b0;
+      ras.core <= CORE_ID_W'(event_first_info);
+      ras.info <= event_first_info;
+      event_pending <= (event_pending & ~event_first) | event_new;
       for (int k = 0; k < EVENT_SOURCES; k++) begin
         if (event_new[k]) begin
-          event_pending[k] <= 1'b1;
           event_code[k] <= event_new_code[k];
           event_info[k] <= event_new_info[k];
         end

@@ -7,12 +7,12 @@ module msw_dma_cigar
     input logic rst_n,
 
     // dispatched job
-    input logic          start_valid,
-    input slot_t         start_slot,
-    input epoch_t        start_epoch,
-    input logic   [ 2:0] start_group_log2,
-    input logic   [63:0] start_cigar_addr,
-    input logic   [15:0] start_cigar_cap,
+    input logic                           start_valid,
+    input logic   [$clog2(NUM_CORES)-1:0] start_slot,
+    input epoch_t                         start_epoch,
+    input logic   [                  2:0] start_group_log2,
+    input logic   [                 63:0] start_cigar_addr,
+    input logic   [                 15:0] start_cigar_cap,
 
     input logic [NUM_CORES-1:0] halt,
 
@@ -23,11 +23,11 @@ module msw_dma_cigar
     output logic  [NUM_CORES-1:0][15:0] drained,
 
     // final word count
-    input  logic          flush_valid,
-    output logic          flush_ready,
-    input  slot_t         flush_slot,
-    input  epoch_t        flush_epoch,
-    input  logic   [15:0] flush_words,
+    input  logic                           flush_valid,
+    output logic                           flush_ready,
+    input  logic   [$clog2(NUM_CORES)-1:0] flush_slot,
+    input  epoch_t                         flush_epoch,
+    input  logic   [                 15:0] flush_words,
 
     output logic          flushed_valid,
     output slot_t         flushed_slot,
@@ -38,24 +38,24 @@ module msw_dma_cigar
     msw_sbuf_rd_if.client sbuf_rd,
 
     // single-beat writes
-    output logic                      write_valid,
-    input  logic                      write_ready,
-    output logic   [            63:0] write_addr,
-    output logic   [  AXI_DATA_W-1:0] write_data,
-    output logic   [AXI_DATA_W/8-1:0] write_strb,
-    output slot_t                     write_slot,
-    output epoch_t                    write_epoch,
+    output logic                           write_valid,
+    input  logic                           write_ready,
+    output logic   [                 63:0] write_addr,
+    output logic   [       AXI_DATA_W-1:0] write_data,
+    output logic   [     AXI_DATA_W/8-1:0] write_strb,
+    output logic   [$clog2(NUM_CORES)-1:0] write_slot,
+    output epoch_t                         write_epoch,
 
-    input logic        resp_valid,
-    input slot_t       resp_slot,
-    input logic  [1:0] resp_code,
+    input logic                         resp_valid,
+    input logic [$clog2(NUM_CORES)-1:0] resp_slot,
+    input logic [                  1:0] resp_code,
 
     output logic [NUM_CORES-1:0] busy,
 
-    output logic         fail_valid,
-    output slot_t        fail_slot,
-    output epoch_t       fail_epoch,
-    output logic   [1:0] fail_resp
+    output logic                           fail_valid,
+    output logic   [$clog2(NUM_CORES)-1:0] fail_slot,
+    output epoch_t                         fail_epoch,
+    output logic   [                  1:0] fail_resp
 );
 
   localparam int SLOTS = NUM_CORES;
@@ -68,31 +68,31 @@ module msw_dma_cigar
   localparam int RING_W = SBUF_ADDR_W;
 
   // slot state
-  logic   [      SLOTS-1:0] active;
-  logic   [      SLOTS-1:0] halted;
-  epoch_t                   epoch            [SLOTS];
-  logic   [           63:0] cigar_addr       [SLOTS];
-  logic   [           15:0] cigar_cap        [SLOTS];
-  logic   [           16:0] issued           [SLOTS];
-  logic   [     RING_W-1:0] ring_word        [SLOTS];
-  logic   [     RING_W-1:0] ring_words       [SLOTS];
-  logic   [BEAT_ADDR_W-1:0] upper_beat       [SLOTS];
-  logic   [            2:0] top_lane         [SLOTS];
-  logic   [      SLOTS-1:0] flush_known;
-  logic   [           15:0] final_words      [SLOTS];
-  logic   [ INFLIGHT_W-1:0] inflight         [SLOTS];
-  logic   [            1:0] worst            [SLOTS];
-  logic   [      SLOTS-1:0] answered;
-  logic   [           15:0] drained_slot     [SLOTS];
+  logic   [       SLOTS-1:0] active;
+  logic   [       SLOTS-1:0] halted;
+  epoch_t                    epoch            [SLOTS];
+  logic   [            63:0] cigar_addr       [SLOTS];
+  logic   [            15:0] cigar_cap        [SLOTS];
+  logic   [            16:0] issued           [SLOTS];
+  logic   [      RING_W-1:0] ring_word        [SLOTS];
+  logic   [      RING_W-1:0] ring_words       [SLOTS];
+  logic   [ BEAT_ADDR_W-1:0] upper_beat       [SLOTS];
+  logic   [             2:0] top_lane         [SLOTS];
+  logic   [       SLOTS-1:0] flush_known;
+  logic   [            15:0] final_words      [SLOTS];
+  logic   [  INFLIGHT_W-1:0] inflight         [SLOTS];
+  logic   [             1:0] worst            [SLOTS];
+  logic   [       SLOTS-1:0] answered;
+  logic   [            15:0] drained_slot     [SLOTS];
 
   // registered dispatch, set up one cycle later
-  logic                     setup_valid;
-  slot_t                    setup_slot;
-  epoch_t                   setup_epoch;
-  logic   [            2:0] setup_group_log2;
-  logic   [           63:0] setup_addr;
-  logic   [           15:0] setup_cap;
-  logic   [           63:0] setup_last_byte;
+  logic                      setup_valid;
+  logic   [SLOT_INDEX_W-1:0] setup_slot;
+  epoch_t                    setup_epoch;
+  logic   [             2:0] setup_group_log2;
+  logic   [            63:0] setup_addr;
+  logic   [            15:0] setup_cap;
+  logic   [            61:0] setup_last_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) setup_valid <= 1'b0;
@@ -107,7 +107,7 @@ module msw_dma_cigar
     setup_cap <= start_cigar_cap;
   end
 
-  assign setup_last_byte = setup_addr + {46'd0, setup_cap, 2'd0} - 64'd4;
+  assign setup_last_word = setup_addr[63:2] + 62'(setup_cap) - 62'd1;
 
   // words ready to drain
   logic [   NUM_CORES-1:0] core_ahead;
@@ -145,7 +145,7 @@ module msw_dma_cigar
       drain_open_q <= drain_open;
       for (int s = 0; s < SLOTS; s++) begin
         drain_hold[s] <= (drain && drain_index == SLOT_INDEX_W'(s))
-            || (setup_valid && setup_slot == SLOT_W'(s));
+            || (setup_valid && setup_slot == SLOT_INDEX_W'(s));
       end
     end
   end
@@ -207,17 +207,21 @@ module msw_dma_cigar
 
   assign sbuf_rd.req_valid = read_pending;
 
-  logic                             tag_valid;
   logic   [       SLOT_INDEX_W-1:0] tag_index;
   epoch_t                           tag_epoch;
   logic   [                    7:0] tag_lanes;
   logic   [        BEAT_ADDR_W-1:0] tag_beat;
   logic   [                    2:0] tag_top;
   logic   [                   15:0] tag_drained;
+  logic   [                   15:0] drained_after;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             tag_valid;
   logic   [$clog2(TAG_DEPTH+1)-1:0] tag_level;
-  logic   [                   16:0] drained_after;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign drained_after = (word_base + 17'd8 < read_limit) ? word_base + 17'd8 : read_limit;
+  // drained counts never pass the 16-bit staged or final count
+  assign drained_after = (word_base + 17'd8 < read_limit) ? 16'(word_base + 17'd8) : 16'(read_limit);
 
   msw_fifo #(
       .WIDTH(SLOT_INDEX_W + EPOCH_W + 8 + BEAT_ADDR_W + 3 + 16),
@@ -233,7 +237,7 @@ module msw_dma_cigar
         lane_valid,
         upper_beat[drain_index],
         top_lane[drain_index],
-        drained_after[15:0]
+        drained_after
       }),
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid && sbuf_rd.rsp_ready),
@@ -287,7 +291,7 @@ module msw_dma_cigar
 
   assign pair_ready = !pair_valid || (write_ready && pair_left == 2'd1);
   assign write_valid = pair_valid;
-  assign write_slot = SLOT_W'(pair_index);
+  assign write_slot = pair_index;
   assign write_epoch = pair_epoch;
   assign write_addr = {
     (pair_upper_sent || pair_upper_strb == '0) ? pair_beat - 1'b1 : pair_beat, 5'd0
@@ -402,7 +406,7 @@ module msw_dma_cigar
         inflight[s] <= inflight[s] + INFLIGHT_W'(drain && drain_index == SLOT_INDEX_W'(s))
             + INFLIGHT_W'(tag_index == SLOT_INDEX_W'(s) ? pair_writes : 2'd0)
             - INFLIGHT_W'(sbuf_rd.rsp_valid && pair_ready && tag_index == SLOT_INDEX_W'(s))
-            - INFLIGHT_W'(resp_valid && resp_slot == SLOT_W'(s));
+            - INFLIGHT_W'(resp_valid && resp_slot == SLOT_INDEX_W'(s));
       end
 
       if (rsp_live) drained_slot[tag_index] <= tag_drained;
@@ -411,7 +415,7 @@ module msw_dma_cigar
       if (rsp_live && (sbuf_rd.rsp_poison & tag_lanes) != '0) begin
         if (worst[tag_index] == AXI_RESP_OKAY) begin
           fail_valid <= 1'b1;
-          fail_slot  <= SLOT_W'(tag_index);
+          fail_slot  <= tag_index;
           fail_epoch <= tag_epoch;
           fail_resp  <= AXI_RESP_SLVERR;
         end
@@ -444,9 +448,9 @@ module msw_dma_cigar
         cigar_cap[setup_slot] <= setup_cap;
         issued[setup_slot] <= '0;
         ring_word[setup_slot] <= '0;
-        ring_words[setup_slot] <= RING_W'((1 << (SLOT_SHIFT + setup_group_log2)) - REGION_CIGAR);
-        upper_beat[setup_slot] <= setup_last_byte[AXI_ADDR_W-1:5];
-        top_lane[setup_slot] <= setup_last_byte[4:2];
+        ring_words[setup_slot] <= RING_W'((1 << (SLOT_SHIFT + int'(setup_group_log2))) - REGION_CIGAR);
+        upper_beat[setup_slot] <= setup_last_word[61:3];
+        top_lane[setup_slot] <= setup_last_word[2:0];
         worst[setup_slot] <= AXI_RESP_OKAY;
         drained_slot[setup_slot] <= '0;
       end
@@ -462,7 +466,7 @@ module msw_dma_cigar
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      busy[s] = (inflight[s] != '0) || (setup_valid && setup_slot == SLOT_W'(s));
+      busy[s] = (inflight[s] != '0) || (setup_valid && setup_slot == SLOT_INDEX_W'(s));
     end
   end
 

@@ -139,7 +139,7 @@ module msw_dma_cpl
   always_ff @(posedge clk) begin
     if (cpl_valid && cpl_ready) begin
       entry_data[producer[2:0]] <= cpl;
-      entry_data[producer[2:0]].phase <= !producer[cq_size_log2];
+      entry_data[producer[2:0]].phase <= !(|(producer & ring_size));
       entry_index[producer[2:0]] <= producer[15:0] & ring_mask;
     end
     if (resp_valid) entry_resp[resp_entry] <= resp_code;

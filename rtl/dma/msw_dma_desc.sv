@@ -45,7 +45,10 @@ module msw_dma_desc
   logic                  half;
   logic [AXI_DATA_W-1:0] low_half;
   logic                  push;
+  // read only by the bound checker, since the burst size keeps room for every beat
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                  push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring_mask   = 16'((17'd1 << dq_size_log2) - 1'b1);
   assign fetch_index = fetch_ptr & ring_mask;
@@ -82,7 +85,7 @@ module msw_dma_desc
       if (req_valid && req_ready) begin
         req_valid <= 1'b0;
         in_flight <= 1'b1;
-        fetch_ptr <= fetch_ptr + 16'((req_len + 1'b1) >> 1);
+        fetch_ptr <= fetch_ptr + ((16'(req_len) + 16'd1) >> 1);
       end else if (!req_valid && !in_flight && !dq_error && enable && entries != '0) begin
         req_valid <= 1'b1;
         expected  <= entries;
@@ -101,8 +104,8 @@ module msw_dma_desc
 
   always_ff @(posedge clk) begin
     if (!req_valid) begin
-      req_addr <= dq_base + {fetch_index, ENTRY_BYTES_LOG2'(0)};
-      req_len  <= {entries, 1'b0} - 1'b1;
+      req_addr <= dq_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+      req_len  <= 8'({entries, 1'b0}) - 8'd1;
     end
   end
 

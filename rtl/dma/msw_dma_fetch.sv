@@ -8,14 +8,14 @@ module msw_dma_fetch
     input logic rst_n,
 
     // dispatched job
-    input logic          start_valid,
-    input slot_t         start_slot,
-    input epoch_t        start_epoch,
-    input logic   [ 2:0] start_group_log2,
-    input logic   [63:0] start_query_addr,
-    input qlen_t         start_query_len,
-    input logic   [63:0] start_target_addr,
-    input tlen_t         start_target_len,
+    input logic                           start_valid,
+    input logic   [$clog2(NUM_CORES)-1:0] start_slot,
+    input epoch_t                         start_epoch,
+    input logic   [                  2:0] start_group_log2,
+    input logic   [                 63:0] start_query_addr,
+    input qlen_t                          start_query_len,
+    input logic   [                 63:0] start_target_addr,
+    input tlen_t                          start_target_len,
 
     input logic [NUM_CORES-1:0] halt,
 
@@ -25,21 +25,21 @@ module msw_dma_fetch
     input logic  [NUM_CORES-1:0][15:0] query_taken,
 
     // burst requests
-    output logic          req_valid,
-    input  logic          req_ready,
-    output logic   [63:0] req_addr,
-    output logic   [ 7:0] req_len,
-    output slot_t         req_slot,
-    output epoch_t        req_epoch,
+    output logic                           req_valid,
+    input  logic                           req_ready,
+    output logic   [                 63:0] req_addr,
+    output logic   [                  7:0] req_len,
+    output logic   [$clog2(NUM_CORES)-1:0] req_slot,
+    output epoch_t                         req_epoch,
 
     // returning beats
-    input  logic                    beat_valid,
-    output logic                    beat_ready,
-    input  logic   [AXI_DATA_W-1:0] beat_data,
-    input  logic   [           1:0] beat_resp,
-    input  logic                    beat_last,
-    input  slot_t                   beat_slot,
-    input  epoch_t                  beat_epoch,
+    input  logic                           beat_valid,
+    output logic                           beat_ready,
+    input  logic   [       AXI_DATA_W-1:0] beat_data,
+    input  logic   [                  1:0] beat_resp,
+    input  logic                           beat_last,
+    input  logic   [$clog2(NUM_CORES)-1:0] beat_slot,
+    input  epoch_t                         beat_epoch,
 
     msw_sbuf_wr_if.client sbuf_wr,
 
@@ -47,10 +47,10 @@ module msw_dma_fetch
     output logic [NUM_CORES-1:0][15:0] query_ready,
     output logic [NUM_CORES-1:0]       busy,
 
-    output logic         fail_valid,
-    output slot_t        fail_slot,
-    output epoch_t       fail_epoch,
-    output logic   [1:0] fail_resp
+    output logic                           fail_valid,
+    output logic   [$clog2(NUM_CORES)-1:0] fail_slot,
+    output epoch_t                         fail_epoch,
+    output logic   [                  1:0] fail_resp
 );
 
   localparam int SLOTS = NUM_CORES;
@@ -127,7 +127,7 @@ module msw_dma_fetch
     for (int s = 0; s < SLOTS; s++) begin
       start_request[s] = active[s] && !halted[s] && !stream_valid[s] && !starting[s]
           && (next_bases[s] != '0) && (!query_phase[s] || slice_allowed[s])
-          && !(start_valid && start_slot == SLOT_W'(s));
+          && !(start_valid && start_slot == SLOT_INDEX_W'(s));
     end
   end
 
@@ -173,7 +173,7 @@ module msw_dma_fetch
   sbuf_addr_t               chunk_word_addr;
   logic       [       63:0] slice_bytes;
 
-  assign slice_bases = 17'd1 << (PES_LOG2 + pick_group_log2);
+  assign slice_bases = 17'd1 << (PES_LOG2 + int'(pick_group_log2));
   assign slice_bytes = 64'(slice_bases >> 1);
   assign chunk_bases = (pick_query && pick_bases > slice_bases) ? slice_bases : pick_bases;
   assign chunk_bytes = 16'((chunk_bases + 1'b1) >> 1);
@@ -234,7 +234,7 @@ module msw_dma_fetch
     if (issue) begin
       req_addr  <= {stream_beat_addr[issue_index], BEAT_BYTES_LOG2'(0)};
       req_len   <= 8'(issue_beats - 1'b1);
-      req_slot  <= SLOT_W'(issue_index);
+      req_slot  <= issue_index;
       req_epoch <= epoch[issue_index];
     end
   end
@@ -244,6 +244,7 @@ module msw_dma_fetch
   logic                          beat_live;
   logic                          beat_error;
   logic                          flush_pending;
+  logic                          flush_push;
   logic       [SLOT_INDEX_W-1:0] flush_index;
   logic                          word_push;
   sbuf_addr_t                    word_addr;
@@ -255,7 +256,7 @@ module msw_dma_fetch
   logic                          stream_end;
   logic       [2*AXI_DATA_W-1:0] joined;
 
-  assign beat_index = SLOT_INDEX_W'(beat_slot);
+  assign beat_index = beat_slot;
   assign beat_live = beat_valid && beat_ready && (beat_epoch == epoch[beat_index])
       && active[beat_index] && !halted[beat_index];
   assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY);
@@ -264,26 +265,32 @@ module msw_dma_fetch
   // the last burst of a stream with data left over leaves one word to flush
   assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0);
 
+  // the flushed word waits for room, since the last beat can fill the write queue
+  assign flush_push = flush_pending && word_ready && tag_ready;
+
   always_comb begin
     word_index = flush_pending ? flush_index : beat_index;
     joined = flush_pending ? {AXI_DATA_W'(0), stream_prev[flush_index]}
                            : {beat_data, stream_prev[beat_index]};
     word_data = AXI_DATA_W'(joined >> {stream_offset[word_index], 3'd0});
     word_addr = stream_word_addr[word_index];
-    word_push = flush_pending
+    word_push = flush_push
         || (beat_live && !beat_error && stream_primed[beat_index]
             && (stream_words[beat_index] != '0));
     word_last = (stream_words[word_index] == WORDS_W'(1));
   end
 
   // writes into the region and their acks
-  logic                             ack_valid;
   logic   [       SLOT_INDEX_W-1:0] ack_index;
   epoch_t                           ack_epoch;
   logic                             ack_last;
   logic                             ack_query;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             ack_valid;
   logic   [$clog2(ACK_DEPTH+1)-1:0] ack_level;
   logic   [          $clog2(3)-1:0] write_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   msw_fifo #(
       .WIDTH(SBUF_ADDR_W + SBUF_WORD_W),
@@ -372,7 +379,7 @@ module msw_dma_fetch
       if (beat_error) begin
         halted[beat_index] <= 1'b1;
         fail_valid <= 1'b1;
-        fail_slot <= SLOT_W'(beat_index);
+        fail_slot <= beat_index;
         fail_epoch <= beat_epoch;
         fail_resp <= beat_resp;
       end
@@ -384,7 +391,7 @@ module msw_dma_fetch
         stream_words[word_index] <= stream_words[word_index] - 1'b1;
         stream_word_addr[word_index] <= stream_word_addr[word_index] + 1'b1;
       end
-      if (flush_pending) begin
+      if (flush_push) begin
         flush_pending <= 1'b0;
         stream_valid[flush_index] <= 1'b0;
       end else if (stream_end) begin

@@ -80,26 +80,29 @@ module msw_sbuf
   assign dma_wr.ack = wr_ack[DMA_CLIENT];
 
   // request queues
-  logic        [CLIENTS-1:0] rd_head_valid;
-  logic        [CLIENTS-1:0] rd_head_pop;
-  sbuf_addr_t  [CLIENTS-1:0] rd_head_addr;
-  logic        [CLIENTS-1:0] rd_queue_ready;
-  logic        [CLIENTS-1:0] wr_head_valid;
-  logic        [CLIENTS-1:0] wr_head_pop;
-  sbuf_addr_t  [CLIENTS-1:0] wr_head_addr;
-  sbuf_data_t  [CLIENTS-1:0] wr_head_data;
-  sbuf_lanes_t [CLIENTS-1:0] wr_head_lanes;
-  logic        [CLIENTS-1:0] wr_head_spill;
-  logic        [CLIENTS-1:0] rsp_push;
-  logic        [CLIENTS-1:0] rsp_space;
-  sbuf_data_t  [CLIENTS-1:0] rsp_push_data;
-  sbuf_lanes_t [CLIENTS-1:0] rsp_push_poison;
+  logic        [CLIENTS-1:0]                             rd_head_valid;
+  logic        [CLIENTS-1:0]                             rd_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0]                             rd_head_addr;
+  logic        [CLIENTS-1:0]                             rd_queue_ready;
+  logic        [CLIENTS-1:0]                             wr_head_valid;
+  logic        [CLIENTS-1:0]                             wr_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0]                             wr_head_addr;
+  sbuf_data_t  [CLIENTS-1:0]                             wr_head_data;
+  sbuf_lanes_t [CLIENTS-1:0]                             wr_head_lanes;
+  logic        [CLIENTS-1:0]                             wr_head_spill;
+  logic        [CLIENTS-1:0]                             rsp_push;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [CLIENTS-1:0]                             rsp_space;
+  logic        [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] rd_level;
+  logic        [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] wr_level;
+  logic        [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sbuf_data_t  [CLIENTS-1:0]                             rsp_push_data;
+  sbuf_lanes_t [CLIENTS-1:0]                             rsp_push_poison;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : gen_client
     logic [CREDIT_W-1:0] reserved;
-    logic [$clog2(QUEUE_DEPTH+1)-1:0] rd_level;
-    logic [$clog2(QUEUE_DEPTH+1)-1:0] wr_level;
-    logic [$clog2(RETURN_DEPTH+1)-1:0] rsp_level;
     logic [RSP_PAYLOAD_W-1:0] rsp_out;
 
     // a read is taken only with its return entry reserved
@@ -126,7 +129,7 @@ module msw_sbuf
         .out_valid(rd_head_valid[c]),
         .out_ready(rd_head_pop[c]),
         .out_data (rd_head_addr[c]),
-        .level    (rd_level)
+        .level    (rd_level[c])
     );
 
     msw_fifo #(
@@ -141,7 +144,7 @@ module msw_sbuf
         .out_valid(wr_head_valid[c]),
         .out_ready(wr_head_pop[c]),
         .out_data ({wr_head_addr[c], wr_head_data[c], wr_head_lanes[c], wr_head_spill[c]}),
-        .level    (wr_level)
+        .level    (wr_level[c])
     );
 
     msw_fifo #(
@@ -156,7 +159,7 @@ module msw_sbuf
         .out_valid(rd_rsp_valid[c]),
         .out_ready(rd_rsp_ready[c]),
         .out_data (rsp_out),
-        .level    (rsp_level)
+        .level    (rsp_level[c])
     );
 
     assign rd_rsp_data[c]   = rsp_out[SBUF_WORD_W-1:0];
