@@ -5,7 +5,7 @@ int flip_index;
 event flip_request;
 
 `ifndef MSW_TB_SBUF_MACRO
-`define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.u_bank[bank].u_macro[lane]
+`define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
 `endif
 
 for (genvar bank = 0; bank < SBUF_BANKS; bank++) begin : gen_flip_bank
