@@ -72,6 +72,8 @@ module tb_tbcode;
   int failures = 0;
   string mode_name[3] = '{"local", "global", "semi-global"};
 
+  ref_job_t blank_job;
+
   task automatic measure(input int mode, output longint bits, output longint cells);
     ref_job_t job;
     ref_dp_t dp;
@@ -81,7 +83,7 @@ module tb_tbcode;
     int final_step;
     int first;
 
-    job = '{default: 0};
+    job = blank_job;
     job.mode = mode;
     job.gap_open = 4;
     job.gap_extend = 2;

@@ -70,5 +70,18 @@ walk_one_core_64.top := tb_walk
 walk_one_core_64.args := +test=one_core +jobs=12 -G PES=64 +name=walk_one_core_64
 walk_one_core_64.seed := 10
 
+TESTS += walk_ring
+walk_ring.files := dv/walk/walk.f
+walk_ring.top := tb_walk
+walk_ring.args := +test=ring +jobs=12
+walk_ring.seed := 11
+
+TESTS += walk_stale
+walk_stale.files := dv/walk/walk.f
+walk_stale.top := tb_walk
+walk_stale.args := +test=stale
+walk_stale.seed := 12
+
 # passes of 16 rows change block region every 16 moves, faster than one fetch pipeline refills
 KNOWN_ISSUES += walk_rate_16
+

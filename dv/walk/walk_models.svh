@@ -1,5 +1,6 @@
   // job under test, shared by the drivers and checks
   ref_job_t    job;
+  ref_job_t    blank_job;
   ref_dp_t     dp;
   ref_result_t expected;
   int          group_cores = 1;
@@ -107,10 +108,16 @@
   always @(posedge clk) cycle <= cycle + 1;
 
   for (genvar c = 0; c < CORES; c++) begin : gen_ring
+    logic rx_valid;
+    flit_hdr_t rx_hdr;
+    logic [FLIT_PAYLOAD_W-1:0] rx_payload;
+
     assign ccw_tx[c].ready = rst_n;
-    assign ccw_rx[c].valid = rst_n && ring_queue[c].size() > 0 && ring_queue[c][0].due <= cycle;
-    assign ccw_rx[c].hdr = (ring_queue[c].size() > 0) ? ring_queue[c][0].hdr : '0;
-    assign ccw_rx[c].payload = (ring_queue[c].size() > 0) ? ring_queue[c][0].payload : '0;
+    assign ccw_rx[c].valid = rst_n && rx_valid;
+    assign ccw_rx[c].hdr = rx_hdr;
+    assign ccw_rx[c].payload = rx_payload;
+
+    initial rx_valid = 1'b0;
 
     always @(posedge clk) begin
       if (ccw_rx[c].valid && ccw_rx[c].ready) void'(ring_queue[c].pop_front());
@@ -128,6 +135,13 @@
           handoff_seen[c == 0][sent.state]++;
         end
       end
+    end
+
+    // the head of the queue is shown from the edge after it is due
+    always @(negedge clk) begin
+      rx_valid <= ring_queue[c].size() > 0 && ring_queue[c][0].due <= cycle;
+      rx_hdr <= (ring_queue[c].size() > 0) ? ring_queue[c][0].hdr : '0;
+      rx_payload <= (ring_queue[c].size() > 0) ? ring_queue[c][0].payload : '0;
     end
   end
 
@@ -165,6 +179,7 @@
   // drain of the staging ring in word order, as far as the cores report staged
   int unsigned drained_words[$];
   bit          draining = 0;
+  bit          tight_ring = 0;
   int          ring_words;
   int          ring_base;
 
@@ -183,5 +198,7 @@
         staging_mem.delete(key);
       end
     end
-    cigar_drained <= CIGAR_COUNT_W'(drained_words.size());
+    // a tight ring reports all but a few words as still in use, so the walkers wait for room
+    if (tight_ring) cigar_drained <= CIGAR_COUNT_W'(drained_words.size() + 2 - 8 * ring_words);
+    else cigar_drained <= CIGAR_COUNT_W'(drained_words.size());
   end

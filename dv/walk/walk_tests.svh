@@ -1,3 +1,19 @@
+  bit trace_path = 0;
+  int abort_after = 0;
+  int ras_corrected = 0;
+  int ras_uncorrected = 0;
+  int flip_target;
+  int flip_column;
+  int flip_address;
+  int flip_index;
+  event flip_now;
+  logic [CORES-1:0] walkers_busy;
+  int flip_bits = 0;
+  bit inject_stale = 0;
+  int store_writes = 0;
+  int ring_waits = 0;
+  logic [CORES-1:0] ring_full;
+  bit score_only = 0;
   string test_name = "one_core";
   string report_name;
   int    failures = 0;
@@ -36,7 +52,7 @@
   task automatic make_job(input int mode, input int query_len, input int flank, input int width);
     byte unsigned query[$];
     byte unsigned target[$];
-    job = '{default: 0};
+    job = blank_job;
     job.mode = mode;
     set_matrix(job);
     ref_random_pair(query_len, query_len + flank, 50, 10, query, target);
@@ -81,6 +97,7 @@
       ctx[c].epoch = epoch;
       ctx[c].period = period_t'(period);
       ctx[c].passes = pass_t'(passes);
+      ctx[c].score_only = score_only;
     end
     ring_base = REGION_CIGAR;
     ring_words = group_cores * SLOT_WORDS - REGION_CIGAR;
@@ -92,6 +109,7 @@
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    if (inject_stale) push_stale();
     drive_done = '0;
     for (int c = 0; c < group_cores; c++) drive_go[c] = 1'b1;
     wait ((drive_done & ((1 << group_cores) - 1)) == (1 << group_cores) - 1);
@@ -100,6 +118,11 @@
 
     if (|tb_overflow[CORES-1:0] != expect_overflow) begin
       fail($sformatf("overflow flag %b, expected %0d", tb_overflow, expect_overflow));
+      return;
+    end
+    if (score_only) begin
+      if (gen_core[0].u_store.info_blocks != 0 || store_writes != 0)
+        fail("score-only job wrote the store");
       return;
     end
     if (expect_overflow) return;
@@ -188,16 +211,30 @@
   endtask
 
   // bit flips in the end cell's block and in its index entry, which every walk reads
-  int flip_bits = 0;
-  int abort_after = 0;
-  int ras_corrected = 0;
-  int ras_uncorrected = 0;
-  int flip_target;
-  int flip_column;
-  int flip_address;
-  int flip_index;
-  event flip_now;
-  logic [CORES-1:0] walkers_busy;
+
+  for (genvar c = 0; c < CORES; c++) begin : gen_room
+    assign ring_full[c] = gen_core[c].u_walk.u_stage.fifo_out_valid && !gen_core[c].u_walk.u_stage.room;
+  end
+
+  always @(posedge clk) if (|ring_full) ring_waits <= ring_waits + 1;
+
+  always @(posedge clk) begin
+    if (start) store_writes <= 0;
+    else if (gen_core[0].u_store.store_write) store_writes <= store_writes + 1;
+  end
+
+  // flits of an old epoch or another slot reach every core of a running job and are dropped
+  task automatic push_stale();
+    for (int c = 0; c < CORES; c++) begin
+      flit_entry_t entry;
+      entry.due = cycle;
+      entry.hdr = '{ftype: FLIT_HANDOFF, vc: 1'b0, dest: core_id_t'(c), slot: '0, epoch: epoch - 1'b1};
+      entry.payload = '1;
+      ring_queue[c].push_back(entry);
+      entry.hdr = '{ftype: FLIT_WALK_START, vc: 1'b0, dest: core_id_t'(c), slot: 4'd1, epoch: epoch};
+      ring_queue[c].push_back(entry);
+    end
+  endtask
 
   for (genvar c = 0; c < CORES; c++) begin : gen_busy
     assign walkers_busy[c] = (gen_core[c].u_walk.phase != 0);
@@ -267,7 +304,7 @@
   task automatic gap_job(input int group_log2, input int gap_row, input int gap_len, input int query_len);
     byte unsigned query[$];
     byte unsigned target[$];
-    job = '{default: 0};
+    job = blank_job;
     job.mode = REF_MODE_GLOBAL;
     set_matrix(job);
     ref_random_pair(query_len, query_len, 0, 0, query, target);
@@ -297,7 +334,7 @@
     longint cycles_before;
     longint moves_before;
     real rate;
-    job = '{default: 0};
+    job = blank_job;
     job.mode = REF_MODE_GLOBAL;
     set_matrix(job);
     ref_random_pair(query_len, query_len, 0, 0, query, target);
@@ -356,6 +393,23 @@
         flip_bits = 2;
         random_jobs(0, count);
       end
+      "ring": begin
+        tight_ring = 1;
+        drain_stall_percent = 60;
+        random_jobs(0, count / 2);
+        random_jobs(1, count / 2);
+        if (ring_waits == 0) fail("no walker waited for room in the staging ring");
+      end
+      "stale": begin
+        make_job(REF_MODE_GLOBAL, 80, 0, 32);
+        inject_stale = 1;
+        run_job(1);
+        inject_stale = 0;
+        score_only = 1;
+        make_job(REF_MODE_LOCAL, 80, 10, 32);
+        run_job(0);
+        score_only = 0;
+      end
       "abort": begin
         for (int n = 0; n < count; n++) begin
           abort_after = (n % 2 == 0) ? $urandom_range(1, 60) : 0;
@@ -395,7 +449,6 @@
   end
 
   // path trace
-  bit trace_path = 0;
   initial trace_path = $test$plusargs("trace");
   for (genvar c = 0; c < CORES; c++) begin : gen_trace
     always @(posedge clk) begin

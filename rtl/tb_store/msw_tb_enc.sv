@@ -26,7 +26,7 @@ module msw_tb_enc
   localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
   localparam int RECORD_W = RECORD_NIBBLES * 4;
   localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
-  localparam int STAGES = 6;
+  localparam int STAGES = 8;
 
   typedef logic [PES-1:0][PTR_W-1:0] word_t;
 
@@ -126,28 +126,101 @@ module msw_tb_enc
     end
   end
 
-  // stage 4: cheapest split, ties to the lowest
+  // stage 4: cheapest split as a tree of compares, ties to the lowest, in two halves
+  localparam int SPLITS = PES + 1;
+  localparam int FIRST_KEEP = (SPLITS + 7) / 8;
+
+  typedef struct packed {
+    logic [COST_W:0] cost;
+    logic [SPLIT_W-1:0] split;
+  } choice_t;
+
+  function automatic choice_t cheaper(input choice_t low, input choice_t high);
+    return (high.cost < low.cost) ? high : low;
+  endfunction
+
+  choice_t [FIRST_KEEP-1:0] partial;
+  logic [PES:0][PALETTE_W-1:0] split_low_q;
+  logic [PES:0][PALETTE_W-1:0] split_high_q;
+
+  always_ff @(posedge clk) begin
+    for (int keep = 0; keep < FIRST_KEEP; keep++) begin
+      choice_t level[8];
+      for (int n = 0; n < 8; n++) begin
+        int split;
+        split = keep * 8 + n;
+        level[n] = (split < SPLITS) ?
+        '{cost: split_cost[split], split: SPLIT_W'(split)}
+        :
+        '{cost: '1, split: '0};
+      end
+      for (int width = 4; width >= 1; width = width / 2) begin
+        for (int n = 0; n < width; n++) level[n] = cheaper(level[2*n], level[2*n+1]);
+      end
+      partial[keep] <= level[0];
+    end
+    split_low_q  <= split_low;
+    split_high_q <= split_high;
+  end
+
   logic [  SPLIT_W-1:0] split_q;
   logic [PALETTE_W-1:0] low_pal_q;
   logic [PALETTE_W-1:0] high_pal_q;
 
   always_ff @(posedge clk) begin
-    logic [COST_W:0] best_cost;
-    logic [SPLIT_W-1:0] best_split;
-    best_cost  = split_cost[0];
-    best_split = '0;
-    for (int split = 1; split <= PES; split++) begin
-      if (split_cost[split] < best_cost) begin
-        best_cost  = split_cost[split];
-        best_split = SPLIT_W'(split);
-      end
-    end
-    split_q <= best_split;
-    low_pal_q <= split_low[best_split];
-    high_pal_q <= split_high[best_split];
+    choice_t best;
+    best = partial[0];
+    for (int keep = 1; keep < FIRST_KEEP; keep++) best = cheaper(best, partial[keep]);
+    split_q <= best.split;
+    low_pal_q <= split_low_q[best.split];
+    high_pal_q <= split_high_q[best.split];
   end
 
-  // stage 5: classes and their ranks
+  // stage 5: classes, then their ranks from counts inside groups of eight
+  localparam int GROUP_COUNT_W = $clog2(GROUP + 1);
+
+  logic [PES-1:0] miss_early;
+  logic [PES-1:0] literal_early;
+  logic [PES-1:0][GROUP_COUNT_W-1:0] miss_local;
+  logic [PES-1:0][GROUP_COUNT_W-1:0] literal_local;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] miss_group;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] literal_group;
+  logic [SPLIT_W-1:0] split_e;
+  logic [PALETTE_W-1:0] low_pal_e;
+  logic [PALETTE_W-1:0] high_pal_e;
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      logic [GROUP_COUNT_W-1:0] misses;
+      logic [GROUP_COUNT_W-1:0] literals_seen;
+      misses = '0;
+      literals_seen = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        int pe;
+        logic [PALETTE_W-1:0] pal;
+        logic [PTR_W-1:0] value;
+        logic miss;
+        logic literal;
+        pe = group * GROUP + lane;
+        pal = (SPLIT_W'(pe) < split_q) ? low_pal_q : high_pal_q;
+        value = word_q[4][pe];
+        miss = mask_q[4][pe] && value != PALETTE_PRIMARY[pal];
+        literal = miss && value != PALETTE_SECONDARY[pal];
+        miss_early[pe] <= miss;
+        literal_early[pe] <= literal;
+        miss_local[pe] <= misses;
+        literal_local[pe] <= literals_seen;
+        misses += GROUP_COUNT_W'(miss);
+        literals_seen += GROUP_COUNT_W'(literal);
+      end
+      miss_group[group] <= misses;
+      literal_group[group] <= literals_seen;
+    end
+    split_e <= split_q;
+    low_pal_e <= low_pal_q;
+    high_pal_e <= high_pal_q;
+  end
+
   logic [PES-1:0] miss_q;
   logic [PES-1:0] literal_q;
   logic [PES-1:0][COUNT_W-1:0] miss_rank;
@@ -159,33 +232,25 @@ module msw_tb_enc
   logic [PALETTE_W-1:0] high_pal_r;
 
   always_ff @(posedge clk) begin
-    logic [PES-1:0] miss;
-    logic [PES-1:0] literal;
-    logic [COUNT_W-1:0] miss_running;
-    logic [COUNT_W-1:0] literal_running;
-    for (int pe = 0; pe < PES; pe++) begin
-      logic [PALETTE_W-1:0] pal;
-      logic [PTR_W-1:0] value;
-      pal = (SPLIT_W'(pe) < split_q) ? low_pal_q : high_pal_q;
-      value = word_q[3][pe];
-      miss[pe] = mask_q[3][pe] && value != PALETTE_PRIMARY[pal];
-      literal[pe] = miss[pe] && value != PALETTE_SECONDARY[pal];
+    logic [COUNT_W-1:0] miss_offset;
+    logic [COUNT_W-1:0] literal_offset;
+    miss_offset = '0;
+    literal_offset = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        miss_rank[group*GROUP+lane] <= miss_offset + COUNT_W'(miss_local[group*GROUP+lane]);
+        literal_rank[group*GROUP+lane] <= literal_offset + COUNT_W'(literal_local[group*GROUP+lane]);
+      end
+      miss_offset += COUNT_W'(miss_group[group]);
+      literal_offset += COUNT_W'(literal_group[group]);
     end
-    miss_running = '0;
-    literal_running = '0;
-    for (int pe = 0; pe < PES; pe++) begin
-      miss_rank[pe] <= miss_running;
-      literal_rank[pe] <= literal_running;
-      miss_running += COUNT_W'(miss[pe]);
-      literal_running += COUNT_W'(literal[pe]);
-    end
-    miss_q <= miss;
-    literal_q <= literal;
-    miss_count <= miss_running;
-    literal_count <= literal_running;
-    split_r <= split_q;
-    low_pal_r <= low_pal_q;
-    high_pal_r <= high_pal_q;
+    miss_q <= miss_early;
+    literal_q <= literal_early;
+    miss_count <= miss_offset;
+    literal_count <= literal_offset;
+    split_r <= split_e;
+    low_pal_r <= low_pal_e;
+    high_pal_r <= high_pal_e;
   end
 
   // stage 6: record assembly
@@ -205,7 +270,7 @@ module msw_tb_enc
     for (int rank = 0; rank < PES; rank++) begin
       for (int pe = 0; pe < PES; pe++) begin
         if (miss_q[pe] && miss_rank[pe] == COUNT_W'(rank)) second_mask[rank] = literal_q[pe];
-        if (literal_q[pe] && literal_rank[pe] == COUNT_W'(rank)) literals[rank] = word_q[4][pe];
+        if (literal_q[pe] && literal_rank[pe] == COUNT_W'(rank)) literals[rank] = word_q[6][pe];
       end
     end
   end
@@ -224,7 +289,7 @@ module msw_tb_enc
     end else if (coded_nibbles > NIBBLES_W'(RECORD_NIBBLES)) begin
       record[7:0] = SPLIT_RAW;
       for (int pe = 0; pe < PES; pe++) begin
-        record[12+pe*4+:4] = mask_q[4][pe] ? word_q[4][pe] : '0;
+        record[12+pe*4+:4] = mask_q[6][pe] ? word_q[6][pe] : '0;
       end
       record_nibbles = NIBBLES_W'(RECORD_NIBBLES);
     end else begin
@@ -239,9 +304,9 @@ module msw_tb_enc
   always_ff @(posedge clk) begin
     out_record  <= record;
     out_nibbles <= record_nibbles;
-    out_last    <= last_q[4];
+    out_last    <= last_q[6];
   end
 
-  assign out_valid = valid_q[5];
+  assign out_valid = valid_q[7];
 
 endmodule

@@ -65,24 +65,24 @@ module msw_tb_fetch
   } buf_state_e;
 
   // buffers
-  buf_state_e [      BUFFERS-1:0]                               buf_state;
-  logic       [      BUFFERS-1:0][BLOCK_INDEX_W-1:0]            buf_block;
-  logic       [      BUFFERS-1:0]                               buf_planned;
-  logic       [      BUFFERS-1:0][   BUF_WORD_W-1:0]            buf_words;
-  logic       [      BUFFERS-1:0][    BUF_WORDS-1:0]            buf_arrived;
-  logic       [      BUFFERS-1:0][     SEGMENTS-1:0][POS_W-1:0] buf_seg_start;
-  logic       [    BUF_WORDS-1:0][       WORD_W-1:0]            buf_data      [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][          PES-1:0]            row_miss      [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][          PES-1:0]            row_literal   [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][      SPLIT_W-1:0]            row_split     [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][    PALETTE_W-1:0]            row_low       [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][    PALETTE_W-1:0]            row_high      [BUFFERS];
-  logic       [  BLOCK_STEPS-1:0][        POS_W-1:0]            row_base      [BUFFERS];
+  buf_state_e [      BUFFERS-1:0]                                   buf_state;
+  logic       [      BUFFERS-1:0][BLOCK_INDEX_W-1:0]                buf_block;
+  logic       [      BUFFERS-1:0]                                   buf_planned;
+  logic       [      BUFFERS-1:0][   BUF_WORD_W-1:0]                buf_words;
+  logic       [      BUFFERS-1:0][    BUF_WORDS-1:0]                buf_arrived;
+  logic       [      BUFFERS-1:0][     SEGMENTS-1:0][    POS_W-1:0] buf_seg_start;
+  logic       [      BUFFERS-1:0][    BUF_WORDS-1:0][   WORD_W-1:0] buf_data;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][      PES-1:0] row_miss;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][      PES-1:0] row_literal;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][  SPLIT_W-1:0] row_split;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][PALETTE_W-1:0] row_low;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][PALETTE_W-1:0] row_high;
+  logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][    POS_W-1:0] row_base;
 
   // block choice and victim
-  logic                                                         start_fetch;
-  logic       [BLOCK_INDEX_W-1:0]                               start_block;
-  logic       [     BUFFER_W-1:0]                               start_buffer;
+  logic                                                             start_fetch;
+  logic       [BLOCK_INDEX_W-1:0]                                   start_block;
+  logic       [     BUFFER_W-1:0]                                   start_buffer;
 
   function automatic logic resident(input logic [BLOCK_INDEX_W-1:0] block,
                                     input buf_state_e [BUFFERS-1:0] states,
@@ -121,7 +121,7 @@ module msw_tb_fetch
               (keep_required[q] || w != 0))
             victim_ok[w][b] = 1'b0;
         end
-        for (int v = 0; v < WANTS; v++) begin
+        for (int v = 0; v < w; v++) begin
           if (want_valid[v] && want_block[v] == buf_block[b] && buf_state[b] != BUF_FREE)
             victim_ok[w][b] = 1'b0;
         end
@@ -205,7 +205,7 @@ module msw_tb_fetch
         pick = seg;
       end
     end
-    pick_new = pick_valid && !requested[cursor[pick]];
+    pick_new = pick_valid && !(32'(cursor[pick]) < BUF_WORDS && requested[cursor[pick]]);
   end
 
   always_ff @(posedge clk) begin
@@ -330,6 +330,8 @@ module msw_tb_fetch
   logic [SEGMENTS-1:0][BLOCK_STEP_W:0]                       parse_count;
   logic [SEGMENTS-1:0][      PAIR-1:0]                       parse_step;
   logic [SEGMENTS-1:0]                                       parse_end;
+  logic [SEGMENTS-1:0][     POS_W-1:0]                       parse_advance;
+  logic [SEGMENTS-1:0][BLOCK_STEP_W:0]                       parse_taken;
   logic [SEGMENTS-1:0][      PAIR-1:0][WINDOW_NIBBLES*4-1:0] parse_window;
   logic [SEGMENTS-1:0][      PAIR-1:0][        OFFSET_W-1:0] parse_offset;
   logic [SEGMENTS-1:0][      PAIR-1:0][       NIBBLES_W-1:0] dec_length;
@@ -407,10 +409,24 @@ module msw_tb_fetch
 
     assign parse_end[seg] = (parse_count[seg] == (BLOCK_STEP_W + 1)'(segment_steps(seg)));
     assign parse_step[seg][0] = parse_active && !parse_end[seg] && window_ready[0];
-    assign parse_step[seg][1] = parse_step[seg][0] && window_ready[1] &&
-        (parse_count[seg] + 1'b1 != (BLOCK_STEP_W + 1)'(segment_steps(
-        seg
-    )));
+    for (genvar r = 1; r < PAIR; r++) begin : gen_more
+      assign parse_step[seg][r] = parse_step[seg][r-1] && window_ready[r] &&
+          (32'(parse_count[seg]) + r < segment_steps(
+          seg
+      ));
+    end
+
+    // nibbles and records taken this cycle
+    always_comb begin
+      parse_advance[seg] = '0;
+      parse_taken[seg]   = '0;
+      for (int r = 0; r < PAIR; r++) begin
+        if (parse_step[seg][r]) begin
+          parse_advance[seg] = parse_advance[seg] + POS_W'(dec_length[seg][r]);
+          parse_taken[seg]   = parse_taken[seg] + 1'b1;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -470,13 +486,8 @@ module msw_tb_fetch
 
       if (parse_active) begin
         for (int seg = 0; seg < SEGMENTS; seg++) begin
-          if (parse_step[seg][1]) begin
-            parse_pos[seg] <= parse_pos[seg] + POS_W'(dec_length[seg][0]) + POS_W'(dec_length[seg][1]);
-            parse_count[seg] <= parse_count[seg] + (BLOCK_STEP_W + 1)'(2);
-          end else if (parse_step[seg][0]) begin
-            parse_pos[seg]   <= parse_pos[seg] + POS_W'(dec_length[seg][0]);
-            parse_count[seg] <= parse_count[seg] + 1'b1;
-          end
+          parse_pos[seg]   <= parse_pos[seg] + parse_advance[seg];
+          parse_count[seg] <= parse_count[seg] + parse_taken[seg];
         end
         if (&parse_end) begin
           parse_active <= 1'b0;
