@@ -30,13 +30,14 @@ module msw_pass_ctrl_chk
     input logic signed [          STEP_W:0] step_end
 );
 
-  logic reset_seen;
-  always_ff @(posedge clk) reset_seen <= !rst_n;
+  // requests are checked from the second edge of a reset, the first one having cleared them
+  int reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
   // requests out of the controller
   quiet_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !(tx_valid || rd_valid || wr_valid))
-  else $error("%m: request raised in reset");
+  assert property (@(posedge clk) (!rst_n && (reset_edges != 0)) |-> !(tx_valid || rd_valid || wr_valid))
+  else $error("%m: request raised in reset (%b%b%b)", tx_valid, rd_valid, wr_valid);
 
   flit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
