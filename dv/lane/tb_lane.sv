@@ -18,6 +18,12 @@ module tb_lane;
       .clk  (clk),
       .rst_n(rst_n)
   );
+  lane_harness #(
+      .PES(32)
+  ) u_lane32 (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   int    pes;
   int    stall;
@@ -47,6 +53,9 @@ module tb_lane;
     if (pes == 64) begin
       u_lane64.run_job(job, stall, name);
       total_errors += u_lane64.errors;
+    end else if (pes == 32) begin
+      u_lane32.run_job(job, stall, name);
+      total_errors += u_lane32.errors;
     end else begin
       u_lane16.run_job(job, stall, name);
       total_errors += u_lane16.errors;
@@ -164,10 +173,10 @@ module tb_lane;
     endcase
 
     if (total_errors == 0) begin
-      $display("TEST lane_%s%s PASS", test, pes == 64 ? "_64" : "");
+      $display("TEST lane_%s%s PASS", test, (pes == 16) ? "" : $sformatf("_%0d", pes));
     end else begin
-      $display("TEST lane_%s%s FAIL %0d mismatches in %0d jobs", test, pes == 64 ? "_64" : "",
-               total_errors, jobs);
+      $display("TEST lane_%s%s FAIL %0d mismatches in %0d jobs", test, (pes == 16) ? "" : $sformatf
+               ("_%0d", pes), total_errors, jobs);
       $error("lane test failed");
     end
     $finish;

@@ -101,6 +101,16 @@ module tb_lane_core
 
     always @(posedge clk) begin
       now++;
+      if (!rst_n) begin
+        read_address.delete();
+        read_time.delete();
+        read_poison.delete();
+        write_address.delete();
+        write_data.delete();
+        write_lanes.delete();
+        write_spill.delete();
+        write_time.delete();
+      end
       if (sbuf_rd[c].req_valid && sbuf_rd[c].req_ready) begin
         read_address.push_back(sbuf_rd[c].req_addr);
         read_poison.push_back(
@@ -163,6 +173,11 @@ module tb_lane_core
 
     always @(posedge clk) begin
       now++;
+      if (!rst_n) begin
+        link_hdr.delete();
+        link_payload.delete();
+        link_time.delete();
+      end
       if (cw_tx[SOURCE].valid && cw_tx[SOURCE].ready) begin
         link_hdr.push_back(cw_tx[SOURCE].hdr);
         link_payload.push_back(cw_tx[SOURCE].payload);
@@ -355,8 +370,10 @@ module tb_lane_core
     end
   end
 
+  logic quick_start = 0;
+
   task automatic run_job(input ref_job_t new_job, input int group_log2, input string name,
-                         input int abort_after = -1);
+                         input int abort_after = -1, input int reset_after = -1);
     int   guard;
     logic idle;
     job = new_job;
@@ -373,7 +390,7 @@ module tb_lane_core
     result_seen = 0;
     walk_seen = 0;
     error_seen = 0;
-    checking = (abort_after < 0);
+    checking = (abort_after < 0) && (reset_after < 0);
     epoch = epoch + 1'b1;
 
     memory.delete();
@@ -401,13 +418,26 @@ module tb_lane_core
       ctx[c].passes = pass_t'(passes);
       ctx[c].score_only = score_only;
     end
-    @(negedge clk);
+    if (!quick_start) @(negedge clk);
+    quick_start = 0;
     perf_cells_total = 0;
     perf_active_total = 0;
     start = 1;
     @(negedge clk);
     start = 0;
     guard = 0;
+
+    // reset in the middle of the job, the next job starting in the first cycle after it
+    if (reset_after >= 0) begin
+      repeat (reset_after) @(negedge clk);
+      rst_n = 0;
+      repeat (3) @(negedge clk);
+      rst_n = 1;
+      quick_start = 1;
+      total_errors += errors;
+      return;
+    end
+
     if (abort_after >= 0) begin
       repeat (abort_after) @(negedge clk);
       abort = 1;
@@ -628,6 +658,18 @@ module tb_lane_core
     end
   endtask
 
+  task automatic reset_jobs(input int count, input int group_log2);
+    ref_job_t new_job;
+    int query_len;
+    for (int n = 0; n < count; n++) begin
+      query_len = $urandom_range(PES, 4 * PES * (1 << group_log2));
+      new_job   = make_job(n % 3, query_len, query_len, -10, 40);
+      run_job(new_job, group_log2, $sformatf("reset %0d", n), -1, $urandom_range(0, 800));
+      new_job = make_job((n + 1) % 3, query_len, query_len + 5, -8, 50);
+      run_job(new_job, group_log2, $sformatf("after reset %0d", n));
+    end
+  endtask
+
   task automatic directed_jobs(input int group_log2);
     ref_job_t new_job;
     int rows;
@@ -702,6 +744,10 @@ module tb_lane_core
       end
       "core_abort": abort_jobs(6, 1);
       "core_rate": rate_jobs();
+      "core_reset": begin
+        reset_jobs(3, 0);
+        reset_jobs(3, 1);
+      end
       "core_score_only": begin
         score_only = 1;
         random_jobs(6, 0);
@@ -721,10 +767,10 @@ module tb_lane_core
       end
     endcase
     if (total_errors == 0) begin
-      $display("TEST lane_%s%s PASS", test, (PES == 64) ? "_64" : "");
+      $display("TEST lane_%s%s PASS", test, (PES == 16) ? "" : $sformatf("_%0d", PES));
     end else begin
-      $display("TEST lane_%s%s FAIL %0d mismatches in %0d jobs", test, (PES == 64) ? "_64" : "",
-               total_errors, jobs);
+      $display("TEST lane_%s%s FAIL %0d mismatches in %0d jobs", test, (PES == 16) ? "" : $sformatf
+               ("_%0d", PES), total_errors, jobs);
       $error("core test failed");
     end
     $finish;

@@ -87,3 +87,21 @@ lane_core2_64.files := dv/lane/lane_core_64.f
 lane_core2_64.top := tb_lane_core_64
 lane_core2_64.args := +test=core2
 lane_core2_64.seed := 5
+
+TESTS += lane_random_32
+lane_random_32.files := dv/lane/lane.f
+lane_random_32.top := tb_lane
+lane_random_32.args := +test=random +pes=32 +stall=250
+lane_random_32.seed := 6
+
+TESTS += lane_core2_32
+lane_core2_32.files := dv/lane/lane_core_32.f
+lane_core2_32.top := tb_lane_core_32
+lane_core2_32.args := +test=core2
+lane_core2_32.seed := 7
+
+TESTS += lane_core_reset
+lane_core_reset.files := dv/lane/lane_core.f
+lane_core_reset.top := tb_lane_core
+lane_core_reset.args := +test=core_reset
+lane_core_reset.seed := 1
