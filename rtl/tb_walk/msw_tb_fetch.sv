@@ -56,6 +56,9 @@ module msw_tb_fetch
   localparam int PAIR = 2;
   localparam int WIN_WORDS = (RECORD_NIBBLES + WINDOW_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES + 1;
   localparam int OFFSET_W = $clog2(WIN_WORDS * WORD_NIBBLES);
+  localparam int SHIFT_MAX = (WORD_NIBBLES - 1 + PAIR * RECORD_NIBBLES) / WORD_NIBBLES;
+  localparam int SHIFT_W = $clog2(SHIFT_MAX + 1);
+  localparam int REACH_WORDS = WIN_WORDS + SHIFT_MAX;
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -355,25 +358,44 @@ module msw_tb_fetch
 
   // two records a cycle, the second found from the first one's length
   for (genvar seg = 0; seg < SEGMENTS; seg++) begin : gen_parse
-    logic [POS_W-WORD_NIB_W-1:0] word_first;
-    logic [WIN_WORDS*WORD_W-1:0] words;
-    logic [       WIN_WORDS-1:0] words_ready;
-    logic [            PAIR-1:0] window_ready;
+    logic [POS_W-WORD_NIB_W-1:0]             word_first;
+    logic [WIN_WORDS*WORD_W-1:0]             words;
+    logic [       WIN_WORDS-1:0]             words_ready;
+    logic [            PAIR-1:0]             window_ready;
+    logic [       WIN_WORDS-1:0]             window_ok;
+    logic                                    window_fresh;
+    logic [     REACH_WORDS-1:0][WORD_W-1:0] reach;
+    logic [     REACH_WORDS-1:0]             reach_ok;
+    logic [         SHIFT_W-1:0]             shift;
 
     assign word_first = parse_pos[seg][POS_W-1:WORD_NIB_W];
 
+    // the words ahead of the window come from the buffer by registered index only, so the
+    // parse loop through the record lengths ends in a small select
     always_comb begin
-      words = '0;
-      words_ready = '1;
-      for (int x = 0; x < WIN_WORDS; x++) begin
+      for (int x = 0; x < REACH_WORDS; x++) begin
+        reach[x] = '0;
+        reach_ok[x] = 1'b1;
         if (32'(word_first) + x < BUF_WORDS) begin
-          words[x*WORD_W+:WORD_W] = buf_data[parse_buffer][32'(word_first)+x];
+          reach[x] = buf_data[parse_buffer][32'(word_first)+x];
           if (32'(word_first) + x < 32'(buf_words[parse_buffer]) &&
               !buf_arrived[parse_buffer][32'(word_first)+x])
-            words_ready[x] = 1'b0;
+            reach_ok[x] = 1'b0;
         end
       end
     end
+
+    assign shift = SHIFT_W'((POS_W'(parse_pos[seg][WORD_NIB_W-1:0]) + parse_advance[seg]) >> WORD_NIB_W);
+
+    always_ff @(posedge clk) begin
+      for (int x = 0; x < WIN_WORDS; x++) begin
+        words[x*WORD_W+:WORD_W] <= reach[32'(shift)+x];
+        window_ok[x] <= reach_ok[32'(shift)+x];
+      end
+      window_fresh <= !(parse_pick && !parse_active) && rst_n && !clear;
+    end
+
+    assign words_ready = window_fresh ? window_ok : '0;
 
     for (genvar r = 0; r < PAIR; r++) begin : gen_record
       if (r == 0) begin : gen_first

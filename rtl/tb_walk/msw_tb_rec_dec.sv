@@ -30,7 +30,17 @@ module msw_tb_rec_dec
   assign first_mask = window[12+:PES];
   assign second_mask = window[12+PES+:PES];
 
-  // ranks of the misses
+  // ones of a mask as a balanced tree of adders
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
+    logic [COUNT_W-1:0] sums[PES];
+    for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
+    for (int width = PES / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) sums[n] = sums[2*n] + sums[2*n+1];
+    end
+    return sums[0];
+  endfunction
+
+  // ranks of the misses, for spreading the literal mask
   always_comb begin
     logic [COUNT_W-1:0] running;
     running = '0;
@@ -38,15 +48,26 @@ module msw_tb_rec_dec
       miss_rank[pe] = running;
       running += COUNT_W'(first_mask[pe]);
     end
-    miss_count = running;
   end
 
+  // the literal count for every length of the literal mask is formed beside the miss count,
+  // which then only selects one, to keep the record length short for the parse loop
+  logic [PES/4:0][COUNT_W-1:0] literal_upto;
+
+  assign miss_count = count_ones(first_mask);
+
   always_comb begin
-    literal_count = '0;
-    for (int rank = 0; rank < PES; rank++) begin
-      if (COUNT_W'(rank) < miss_count) literal_count += COUNT_W'(second_mask[rank]);
+    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
+      logic [PES-1:0] kept;
+      kept = '0;
+      for (int bit_index = 0; bit_index < PES; bit_index++) begin
+        if (bit_index < 4 * nibbles) kept[bit_index] = second_mask[bit_index];
+      end
+      literal_upto[nibbles] = count_ones(kept);
     end
   end
+
+  assign literal_count = literal_upto[(miss_count+COUNT_W'(3))>>2];
 
   // record kinds
   always_comb begin
