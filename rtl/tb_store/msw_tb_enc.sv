@@ -172,8 +172,12 @@ module msw_tb_enc
     best = partial[0];
     for (int keep = 1; keep < FIRST_KEEP; keep++) best = cheaper(best, partial[keep]);
     split_q <= best.split;
-    low_pal_q <= split_low_q[best.split];
-    high_pal_q <= split_high_q[best.split];
+    for (int split = 0; split <= PES; split++) begin
+      if (best.split == SPLIT_W'(split)) begin
+        low_pal_q  <= split_low_q[split];
+        high_pal_q <= split_high_q[split];
+      end
+    end
   end
 
   // stage 5: classes, then their ranks from counts inside groups of eight

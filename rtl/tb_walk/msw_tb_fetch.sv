@@ -157,6 +157,8 @@ module msw_tb_fetch
 
   // reader: index entries, then the block's words
   logic                     next_read;
+  logic [   BUF_WORD_W-1:0] pick_cursor;
+  logic                     pick_requested;
   logic                     word_active;
   logic                     plan_done;
   logic [ STORE_ADDR_W-1:0] first_word;
@@ -208,7 +210,15 @@ module msw_tb_fetch
         pick = seg;
       end
     end
-    pick_new = pick_valid && !(32'(cursor[pick]) < BUF_WORDS && requested[cursor[pick]]);
+    pick_cursor = '0;
+    pick_requested = 1'b0;
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      if (pick == ($clog2(SEGMENTS))'(seg)) pick_cursor = cursor[seg];
+    end
+    for (int word = 0; word < BUF_WORDS; word++) begin
+      if (pick_cursor == BUF_WORD_W'(word)) pick_requested = requested[word];
+    end
+    pick_new = pick_valid && !pick_requested;
   end
 
   always_ff @(posedge clk) begin
@@ -229,8 +239,12 @@ module msw_tb_fetch
       if (!pick_valid) begin
         word_active <= 1'b0;
       end else if (!pick_new || word_req_ready) begin
-        cursor[pick] <= cursor[pick] + 1'b1;
-        requested[cursor[pick]] <= 1'b1;
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          if (pick == ($clog2(SEGMENTS))'(seg)) cursor[seg] <= pick_cursor + 1'b1;
+        end
+        for (int word = 0; word < BUF_WORDS; word++) begin
+          if (pick_cursor == BUF_WORD_W'(word)) requested[word] <= 1'b1;
+        end
         turn <= (32'(pick) == SEGMENTS - 1) ? '0 : pick + 1'b1;
       end
     end
@@ -309,7 +323,7 @@ module msw_tb_fetch
   end
 
   assign word_req_valid = pick_new;
-  assign word_req_addr  = first_word_q + STORE_ADDR_W'(cursor[pick]);
+  assign word_req_addr  = first_word_q + STORE_ADDR_W'(pick_cursor);
 
   // responses return two cycles after the request
   logic [1:0]                 tag_valid;
@@ -323,7 +337,7 @@ module msw_tb_fetch
       tag_valid <= {tag_valid[0], word_req_valid && word_req_ready};
     end
     tag_buffer <= {tag_buffer[0], word_buffer};
-    tag_word   <= {tag_word[0], cursor[pick]};
+    tag_word   <= {tag_word[0], pick_cursor};
   end
 
   // parsers, one per segment
@@ -389,8 +403,12 @@ module msw_tb_fetch
 
     always_ff @(posedge clk) begin
       for (int x = 0; x < WIN_WORDS; x++) begin
-        words[x*WORD_W+:WORD_W] <= reach[32'(shift)+x];
-        window_ok[x] <= reach_ok[32'(shift)+x];
+        for (int step = 0; step <= SHIFT_MAX; step++) begin
+          if (shift == SHIFT_W'(step)) begin
+            words[x*WORD_W+:WORD_W] <= reach[step+x];
+            window_ok[x] <= reach_ok[step+x];
+          end
+        end
       end
       window_fresh <= !(parse_pick && !parse_active) && rst_n && !clear;
     end

@@ -67,7 +67,13 @@ module msw_tb_rec_dec
     end
   end
 
-  assign literal_count = literal_upto[(miss_count+COUNT_W'(3))>>2];
+  always_comb begin
+    literal_count = '0;
+    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
+      if ((miss_count + COUNT_W'(3)) >> 2 == COUNT_W'(nibbles))
+        literal_count = literal_upto[nibbles];
+    end
+  end
 
   // record kinds
   always_comb begin
@@ -77,21 +83,23 @@ module msw_tb_rec_dec
     if (header == SPLIT_RAW) begin
       miss = '1;
       literal = '1;
-      literal_offset = NIBBLES_W'(HEADER_NIBBLES);
-      length = NIBBLES_W'(HEADER_NIBBLES + PES);
     end else if (header[7]) begin
       miss = '0;
       literal = '0;
-      literal_offset = NIBBLES_W'(HEADER_NIBBLES);
-      length = NIBBLES_W'(HEADER_NIBBLES);
     end else begin
       miss = first_mask;
       for (int pe = 0; pe < PES; pe++) begin
         literal[pe] = first_mask[pe] && second_mask[miss_rank[pe][$clog2(PES)-1:0]];
       end
-      literal_offset = NIBBLES_W'(HEADER_NIBBLES + PES / 4) + NIBBLES_W'((miss_count + COUNT_W'(3)) >> 2);
-      length = literal_offset + NIBBLES_W'(literal_count);
     end
   end
+
+  // record length and where its literals start
+  logic [NIBBLES_W-1:0] coded_offset;
+
+  assign coded_offset = NIBBLES_W'(HEADER_NIBBLES + PES / 4) + NIBBLES_W'((miss_count + COUNT_W'(3)) >> 2);
+  assign literal_offset = (header == SPLIT_RAW || header[7]) ? NIBBLES_W'(HEADER_NIBBLES) : coded_offset;
+  assign length = (header == SPLIT_RAW) ? NIBBLES_W'(HEADER_NIBBLES + PES) :
+      header[7] ? NIBBLES_W'(HEADER_NIBBLES) : coded_offset + NIBBLES_W'(literal_count);
 
 endmodule
