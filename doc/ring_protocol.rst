@@ -1,0 +1,258 @@
+Ring link protocol
+==================
+
+Every core has one ring stop (msw_ring_stop). A stop has a clockwise and a
+counter-clockwise link to each neighbour, and each link carries exactly one
+flit per cycle, idle flits included. Clockwise links carry row and reduction
+flits, counter-clockwise links carry walk-start and handoff flits. A stop
+delivers a flit whose destination is its own core and forwards every other
+flit. Each link direction runs its own go-back-N protocol with a 16-entry
+replay buffer, and each direction has two virtual channels (VC0 and VC1) with
+credits per hop.
+
+The stop registers every link output, so there is no combinational path from
+a link input to a link output and a ring of stops has no loop.
+
+Stop structure
+--------------
+
+Each direction of a stop contains a link receiver, a router and a link
+transmitter. The receiver of one direction is paired with the transmitter of
+the opposite direction, because a flit that arrives on the clockwise input
+comes from the neighbour that receives the counter-clockwise output. The
+receiver hands the acknowledgement, replay request and credit fields of every
+good flit to its paired transmitter, and the transmitter sends the
+receiver's own acknowledgement, replay request and freed counts back.
+
+.. list-table:: Stop ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - core_id
+     - in
+     - index of the core, which sets the dateline links
+   * - isolated
+     - in
+     - the stop forwards only, with no delivery and no injection
+   * - cw_in, ccw_in
+     - in
+     - flit from the previous core (clockwise) or the next core (counter-clockwise)
+   * - cw_out, ccw_out
+     - out
+     - registered flit to the next or the previous core
+   * - cw_tx, ccw_tx
+     - sink
+     - local injection, valid and ready
+   * - cw_rx, ccw_rx
+     - source
+     - local delivery, valid and ready, from a register
+   * - ras
+     - out
+     - link events
+
+Flit format
+-----------
+
+A flit (flit_t) is a 164-bit body followed by a CRC-16-CCITT over the body
+(polynomial 0x1021, initial value 0xFFFF, most significant bit first, no
+reflection and no final inversion). The body fields are listed from the most
+significant bit.
+
+.. list-table:: Flit body
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - data
+     - 1
+     - 1 for a data flit, 0 for an idle flit
+   * - hdr
+     - 14
+     - type, VC, destination core, job slot and epoch
+   * - seq
+     - 5
+     - sequence number of a data flit, or the sender's next sequence number in an idle flit
+   * - ack
+     - 5
+     - next sequence number the sender's receiver expects on the opposite link
+   * - nak
+     - 1
+     - replay request for the opposite link, starting at ack
+   * - credit0, credit1
+     - 5 each
+     - flits freed from the VC0 and VC1 buffers of the opposite link since reset, modulo 32
+   * - payload
+     - 128
+     - message contents
+
+The header and payload of an idle flit are zero. The vc bit of the header is
+rewritten at every hop to the VC the flit uses on that link. After reset a
+transmitter sends an idle flit with an all-zero body and its correct CRC, which
+matches the reset state of the receiver, so leaving reset raises no CRC error.
+
+Transmitter
+-----------
+
+The router writes a new flit into the replay buffer entry of the next sequence
+number. It may do so when fewer than 16 flits are outstanding (sent and not
+acknowledged) and the flit's VC has a credit, and the write takes one credit.
+The transmit stage sends the entry at the replay pointer while the pointer is
+behind the next sequence number, so new flits leave in sequence order behind
+any replay, and otherwise sends an idle flit. Replayed flits take no further
+credit.
+
+The transmitter takes every flit with a good CRC from its paired receiver,
+in sequence or not, and applies these rules in one cycle:
+
+* The acknowledgement must lie between the oldest outstanding sequence number
+  and the next sequence number. It then becomes the oldest outstanding number.
+* A replay request moves the replay pointer to the acknowledged number.
+* An acknowledgement beyond the replay pointer moves the pointer to it, so a
+  replay never resends flits that are already acknowledged.
+* A rewind has priority over the advance of the pointer in the same cycle.
+* The credit count of each VC grows by the difference between the received
+  freed count and the last one received, modulo 32.
+
+A replay timer runs while flits are outstanding. It restarts when the
+acknowledgement advances, on a rewind and when nothing is outstanding. After
+16 cycles without progress it moves the replay pointer back to the oldest
+outstanding flit. It covers a lost replay request and a lost replayed flit.
+
+Receiver
+--------
+
+The receiver registers its link input, checks the CRC and drops every flit
+whose CRC is bad. For a good flit it forms the distance d = seq - expected,
+modulo 32, where expected is the next sequence number it will accept.
+
+.. list-table:: Receiver actions for a good flit
+   :header-rows: 1
+
+   * - Flit
+     - d
+     - Action
+   * - data
+     - 0
+     - accepted into the buffer of its VC, expected advances
+   * - data
+     - 1 to 15
+     - dropped, a flit was lost
+   * - data
+     - 16 to 31
+     - dropped as a duplicate of an accepted flit
+   * - idle
+     - 0
+     - nothing lost
+   * - idle
+     - 1 to 16
+     - a flit was lost
+   * - idle
+     - 17 to 31
+     - never occurs, and the bound checker flags it
+
+A resent data flit can trail expected by a full window of 16, while an idle
+flit can lead it by 16, so the two kinds of flit are classified differently.
+When a loss is seen and no request is open, the receiver sets the nak bit in
+its next reverse flit, and that one flit carries the request. It then stays
+silent until the expected flit is accepted. A lost request is recovered by
+the sender's replay timer.
+
+A data flit in sequence that finds its VC buffer full is dropped and not
+acknowledged, so it is replayed later. The credit rules prevent this, and the
+bound checker flags it.
+
+Credits and virtual channels
+----------------------------
+
+Each receiver has a buffer of 8 flits per VC, and each transmitter starts with
+8 credits per VC. Credits are returned as cumulative freed counts in every
+reverse flit, so a corrupted flit never loses a credit and the next good flit
+carries the full count. For every VC of a link the sum of the sender's credits,
+the flits sent once and not yet accepted, the flits held in the receiver's
+buffer and the freed flits not yet seen by the sender is always 8.
+
+A flit is injected on VC0 and moves to VC1 when it crosses the dateline link.
+The dateline links are the clockwise link out of core NUM_CORES-1 and the
+counter-clockwise link out of core 0. A flit injected at a dateline stop in
+the dateline direction therefore leaves on VC1.
+
+Router
+------
+
+The router delivers the head of a VC buffer when its destination is the stop's
+own core and the stop is not isolated. The two VC heads share the delivery
+register by round-robin, and the register is loaded when it is empty or its
+contents are taken.
+
+The link output has three requesters: the VC0 head, the VC1 head and the
+local injection port. A requester takes part only when the replay buffer has
+room and its outgoing VC has a credit. The three are served round-robin, so
+through traffic and local traffic share the link equally. A blocked VC never
+holds up the other VC.
+
+A VC1 flit that reaches the dateline output again has passed every stop
+without being delivered. It is dropped, so that a flit addressed to an
+isolated core cannot hold VC1 indefinitely.
+
+Bypass
+------
+
+The stop of an isolated core forwards in both directions, delivers nothing
+locally and holds the ready of both injection ports low. Its links keep
+running the full protocol. A flit already in the delivery register when the
+core is isolated stays there until it is taken.
+
+Errors and events
+-----------------
+
+The stop reports link events on its ras port with source RAS_SRC_RING and
+its own core index. Bit 0 of info is 0 for the clockwise link and 1 for the
+counter-clockwise link.
+
+.. list-table:: Link events
+   :header-rows: 1
+
+   * - Kind
+     - Raised when
+   * - RAS_LINK_CRC
+     - a receiver drops a flit with a bad CRC
+   * - RAS_LINK_REPLAY
+     - a transmitter's replay timer has fired 4 times in a row without the acknowledgement advancing
+
+One event leaves per cycle, replay failures first. An event that repeats while
+the same event is still waiting is counted once.
+
+Latency and throughput
+----------------------
+
+The hop latency, the replay costs and the throughput below were measured in
+the ring-stop testbench, and the other figures follow from the pipeline. A
+count from one event to another is the number of clock edges between them.
+
+.. list-table:: Link timing
+   :header-rows: 1
+
+   * - Quantity
+     - Cycles
+   * - hop latency Lh, injection handshake to delivery handshake at the next stop
+     - 5
+   * - through hop, wire to wire
+     - 4
+   * - acknowledgement round trip, flit on the wire to the acknowledgement taking effect
+     - 5
+   * - credit loop, credit taken to credit usable again
+     - 8
+   * - replay cost, bad flit on the wire to the resent flit on the wire
+     - 7
+   * - recovery after a lost replay request, bad flit to resent flit (worst seen)
+     - 21
+
+Lh is within HOP_LATENCY_MAX (9). The replay cost is within the bound of 18
+cycles, and the round trip is well under 32 cycles, so the 16-entry window
+never throttles a link. The credit loop equals the buffer depth, so one VC
+alone can use every cycle of a link. With row traffic offered at half a flit
+per cycle from every core to the next, each link carried 0.496 flits per cycle,
+the offered load, with and without forced errors.
