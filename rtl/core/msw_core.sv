@@ -1,0 +1,209 @@
+module msw_core
+  import msw_pkg::*;
+  import msw_trace_pkg::*;
+#(
+    parameter int NUM_CORES = 16,
+    parameter int PES_PER_CORE = 64,
+    parameter int TB_STORE_KIB = 128,
+    parameter int CORE_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    msw_job_if.core       job,
+    msw_fill_if.core      fill,
+    msw_sbuf_rd_if.client sbuf_rd,
+    msw_sbuf_wr_if.client sbuf_wr,
+    input spill_count_t   spill_commit,
+
+    input  flit_t cw_in,
+    input  flit_t ccw_in,
+    output flit_t cw_out,
+    output flit_t ccw_out,
+
+    output ras_evt_t                             ras_store,
+    output ras_evt_t                             ras_ring,
+    output logic     [PERF_PE_COUNT_W-1:0]       perf_cells,
+    output logic     [PERF_PE_COUNT_W-1:0]       perf_active
+);
+
+  localparam int STORE_LANES = TB_STORE_KIB / 8;
+  localparam int WORD_W = STORE_LANES * LANE_W;
+  localparam core_id_t CORE_ID = core_id_t'(CORE_INDEX);
+
+  msw_flit_stream_if cw_tx ();
+  msw_flit_stream_if cw_rx ();
+  msw_flit_stream_if ccw_tx ();
+  msw_flit_stream_if ccw_rx ();
+  msw_ptr_if #(.PES(PES_PER_CORE)) ptr ();
+  msw_sbuf_wr_if spill_wr ();
+  msw_sbuf_wr_if stage_wr ();
+
+  logic        wave_busy;
+  logic        wave_evt_valid;
+  core_evt_t   wave_evt;
+  logic        walk_evt_valid;
+  core_evt_t   walk_evt;
+  logic        tb_overflow;
+  logic        walk_start_valid;
+  walk_start_t walk_start;
+
+  logic                         index_req_valid;
+  logic                         index_req_ready;
+  logic [    BLOCK_INDEX_W-1:0] index_req_addr;
+  logic                         index_rsp_valid;
+  index_entry_t                 index_rsp_data;
+  logic                         index_rsp_error;
+  logic                         word_req_valid;
+  logic                         word_req_ready;
+  logic [     STORE_ADDR_W-1:0] word_req_addr;
+  logic                         word_rsp_valid;
+  logic [           WORD_W-1:0] word_rsp_data;
+  logic                         word_rsp_error;
+  logic                         info_done;
+  step_t                        info_first_step;
+  logic [      BLOCK_INDEX_W:0] info_blocks;
+  logic [    LANE_ADDR_MAX_W:0] info_end_lane;
+
+  // wavefront
+  msw_pass_ctrl #(
+      .NUM_CORES(NUM_CORES),
+      .PES(PES_PER_CORE)
+  ) u_pass_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(job.start),
+      .job_abort(job.abort),
+      .ctx(job.ctx),
+      .core_id(CORE_ID),
+      .busy(wave_busy),
+      .evt_valid(wave_evt_valid),
+      .evt(wave_evt),
+      .target_ready(fill.target_ready),
+      .query_ready(fill.query_ready),
+      .query_taken(fill.query_taken),
+      .sbuf_rd(sbuf_rd),
+      .sbuf_wr(spill_wr),
+      .spill_commit(spill_commit),
+      .cw_tx(cw_tx),
+      .cw_rx(cw_rx),
+      .ptr(ptr),
+      .tb_overflow(tb_overflow),
+      .walk_start_valid(walk_start_valid),
+      .walk_start(walk_start),
+      .perf_cells(perf_cells),
+      .perf_active(perf_active)
+  );
+
+  // traceback
+  msw_tb_store #(
+      .PES(PES_PER_CORE),
+      .TB_STORE_KIB(TB_STORE_KIB)
+  ) u_tb_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptr(ptr),
+      .start(job.start),
+      .abort(job.abort),
+      .ctx(job.ctx),
+      .core_id(CORE_ID),
+      .tb_overflow(tb_overflow),
+      .index_req_valid(index_req_valid),
+      .index_req_ready(index_req_ready),
+      .index_req_addr(index_req_addr),
+      .index_rsp_valid(index_rsp_valid),
+      .index_rsp_data(index_rsp_data),
+      .index_rsp_error(index_rsp_error),
+      .word_req_valid(word_req_valid),
+      .word_req_ready(word_req_ready),
+      .word_req_addr(word_req_addr),
+      .word_rsp_valid(word_rsp_valid),
+      .word_rsp_data(word_rsp_data),
+      .word_rsp_error(word_rsp_error),
+      .info_done(info_done),
+      .info_first_step(info_first_step),
+      .info_blocks(info_blocks),
+      .info_end_lane(info_end_lane),
+      .ras(ras_store)
+  );
+
+  msw_tb_walk #(
+      .NUM_CORES(NUM_CORES),
+      .PES(PES_PER_CORE),
+      .TB_STORE_KIB(TB_STORE_KIB)
+  ) u_tb_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(job.start),
+      .abort(job.abort),
+      .ctx(job.ctx),
+      .core_id(CORE_ID),
+      .walk_start_valid(walk_start_valid),
+      .walk_start(walk_start),
+      .ccw_tx(ccw_tx),
+      .ccw_rx(ccw_rx),
+      .sbuf_wr(stage_wr),
+      .cigar_staged(fill.cigar_staged),
+      .cigar_drained(fill.cigar_drained),
+      .evt_valid(walk_evt_valid),
+      .evt(walk_evt),
+      .index_req_valid(index_req_valid),
+      .index_req_ready(index_req_ready),
+      .index_req_addr(index_req_addr),
+      .index_rsp_valid(index_rsp_valid),
+      .index_rsp_data(index_rsp_data),
+      .index_rsp_error(index_rsp_error),
+      .word_req_valid(word_req_valid),
+      .word_req_ready(word_req_ready),
+      .word_req_addr(word_req_addr),
+      .word_rsp_valid(word_rsp_valid),
+      .word_rsp_data(word_rsp_data),
+      .word_rsp_error(word_rsp_error),
+      .info_first_step(info_first_step),
+      .info_blocks(info_blocks),
+      .info_end_lane(info_end_lane)
+  );
+
+  // ring
+  msw_ring_stop #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ring_stop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_id(CORE_ID),
+      .isolated(job.isolated),
+      .cw_in(cw_in),
+      .ccw_in(ccw_in),
+      .cw_out(cw_out),
+      .ccw_out(ccw_out),
+      .cw_tx(cw_tx),
+      .ccw_tx(ccw_tx),
+      .cw_rx(cw_rx),
+      .ccw_rx(ccw_rx),
+      .ras(ras_ring)
+  );
+
+  // shared-buffer writes, spill ahead of staging
+  msw_sbuf_wr_mux u_wr_mux (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first(spill_wr),
+      .second(stage_wr),
+      .merged(sbuf_wr)
+  );
+
+  // events to the scheduler
+  msw_core_evt_merge u_evt_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first_valid(wave_evt_valid),
+      .first_evt(wave_evt),
+      .second_valid(walk_evt_valid),
+      .second_evt(walk_evt),
+      .out_valid(job.evt_valid),
+      .out_evt(job.evt)
+  );
+
+  assign job.busy = wave_busy;
+
+endmodule
