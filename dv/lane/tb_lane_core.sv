@@ -3,10 +3,9 @@ module tb_lane_core
   import msw_wave_pkg::*;
   import msw_ref_pkg::*;
 #(
-    parameter int PES = 16
+    parameter int PES = 16,
+    parameter int NUM_CORES = 4
 );
-
-  localparam int NUM_CORES = 4;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -181,7 +180,7 @@ module tb_lane_core
       if (cw_tx[SOURCE].valid && cw_tx[SOURCE].ready) begin
         link_hdr.push_back(cw_tx[SOURCE].hdr);
         link_payload.push_back(cw_tx[SOURCE].payload);
-        link_time.push_back(now + $urandom_range(2, HOP_LATENCY_MAX - 2));
+        link_time.push_back(now + $urandom_range(1, HOP_LATENCY_MAX));
       end
       if (cw_rx[c].valid && cw_rx[c].ready) begin
         void'(link_hdr.pop_front());
@@ -616,7 +615,7 @@ module tb_lane_core
     int rows;
     busy_permille = 0;
     read_latency_max = 8;
-    for (int group_log2 = 0; group_log2 < 3; group_log2++) begin
+    for (int group_log2 = 0; (1 << group_log2) <= NUM_CORES; group_log2++) begin
       rows = PES << group_log2;
       for (int n = 0; n < 2; n++) begin
         new_job = make_job(n, 4 * rows, 4 * rows, -16, 32 + 96 * n);
@@ -738,12 +737,16 @@ module tb_lane_core
       "core1": random_jobs(12, 0);
       "core2": random_jobs(8, 1);
       "core4": random_jobs(6, 2);
+      "core16": random_jobs(3, 4);
       "core_directed": begin
         directed_jobs(0);
         directed_jobs(1);
       end
       "core_abort": abort_jobs(6, 1);
-      "core_rate": rate_jobs();
+      "core_rate": begin
+        rate_jobs();
+        if (NUM_CORES > 4) test = "core_rate16";
+      end
       "core_reset": begin
         reset_jobs(3, 0);
         reset_jobs(3, 1);

@@ -105,3 +105,15 @@ lane_core_reset.files := dv/lane/lane_core.f
 lane_core_reset.top := tb_lane_core
 lane_core_reset.args := +test=core_reset
 lane_core_reset.seed := 1
+
+TESTS += lane_core16
+lane_core16.files := dv/lane/lane_core_16.f
+lane_core16.top := tb_lane_core_16
+lane_core16.args := +test=core16
+lane_core16.seed := 8
+
+TESTS += lane_core_rate16
+lane_core_rate16.files := dv/lane/lane_core_16.f
+lane_core_rate16.top := tb_lane_core_16
+lane_core_rate16.args := +test=core_rate
+lane_core_rate16.seed := 8

@@ -103,7 +103,30 @@ module msw_row_sink
   logic        pair_hold;
   tail_entry_t pair_first;
   logic        flit_free;
-  assign flit_free = !row_valid || row_ready;
+  logic        flit_held;
+  row_flit_t   flit_store;
+  logic        flit_new;
+  row_flit_t   flit_next;
+
+  // a new flit leaves at once when nothing is held, and is held only if the ring refuses it
+  always_comb begin
+    flit_next = '0;
+    if (pair_hold) begin
+      flit_next.first        = pair_first.data;
+      flit_next.step         = pair_first.step;
+      flit_next.pass         = pair_first.pass;
+      flit_next.second       = cell_head.data;
+      flit_next.second_valid = 1'b1;
+    end else begin
+      flit_next.first = cell_head.data;
+      flit_next.step  = cell_head.step;
+      flit_next.pass  = cell_head.pass;
+    end
+  end
+  assign flit_new  = cell_pop && !clear && !last_core && (pair_hold || row_end);
+  assign row_valid = flit_held || flit_new;
+  assign row_flit  = flit_held ? flit_store : flit_next;
+  assign flit_free = !flit_held || row_ready;
 
   // spill row, eight cells a word, flushed at each row end
   logic        [     21:0] spill_cell;
@@ -159,21 +182,21 @@ module msw_row_sink
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pair_hold    <= 1'b0;
-      row_valid    <= 1'b0;
+      flit_held    <= 1'b0;
       wr_req_valid <= 1'b0;
       word_lanes   <= '0;
       spill_cell   <= '0;
       fill_left    <= '0;
     end else if (clear) begin
       // a request on the way out is still held until taken
-      if (row_valid && row_ready) row_valid <= 1'b0;
+      if (flit_held && row_ready) flit_held <= 1'b0;
       if (wr_req_valid && wr_req_ready) wr_req_valid <= 1'b0;
       pair_hold  <= 1'b0;
       word_lanes <= '0;
       spill_cell <= '0;
       fill_left  <= '0;
     end else begin
-      if (row_valid && row_ready) row_valid <= 1'b0;
+      if (flit_held && row_ready) flit_held <= 1'b0;
       if (wr_req_valid && wr_req_ready) wr_req_valid <= 1'b0;
 
       if (!enable) begin
@@ -184,14 +207,8 @@ module msw_row_sink
         spill_cell   <= spill_cell + 22'(fill_count);
       end
 
-      if (cell_pop && !last_core) begin
-        if (!pair_hold && !row_end) begin
-          pair_hold <= 1'b1;
-        end else begin
-          row_valid <= 1'b1;
-          pair_hold <= 1'b0;
-        end
-      end
+      if (cell_pop && !last_core) pair_hold <= !pair_hold && !row_end;
+      if (flit_new && (flit_held || !row_ready)) flit_held <= 1'b1;
 
       if (cell_pop && last_core) begin
         spill_cell <= spill_cell + 1'b1;
@@ -206,24 +223,8 @@ module msw_row_sink
   end
 
   always_ff @(posedge clk) begin
-    if (cell_pop && !last_core) begin
-      if (!pair_hold && !row_end) begin
-        pair_first <= cell_head;
-      end else if (pair_hold) begin
-        row_flit              <= '0;
-        row_flit.first        <= pair_first.data;
-        row_flit.step         <= pair_first.step;
-        row_flit.pass         <= pair_first.pass;
-        row_flit.second       <= cell_head.data;
-        row_flit.second_valid <= 1'b1;
-      end else begin
-        row_flit              <= '0;
-        row_flit.first        <= cell_head.data;
-        row_flit.step         <= cell_head.step;
-        row_flit.pass         <= cell_head.pass;
-        row_flit.second_valid <= 1'b0;
-      end
-    end
+    if (cell_pop && !last_core && !pair_hold && !row_end) pair_first <= cell_head;
+    if (flit_new && (flit_held || !row_ready)) flit_store <= flit_next;
 
     if (enable && !filled && write_free) begin
       for (int lane = 0; lane < SBUF_LANES; lane++) begin
@@ -245,6 +246,6 @@ module msw_row_sink
     end
   end
 
-  assign idle = !queue_valid && !pair_hold && !row_valid && !wr_req_valid && filled;
+  assign idle = !queue_valid && !pair_hold && !flit_held && !wr_req_valid && filled;
 
 endmodule
