@@ -636,23 +636,25 @@ task automatic test_sram(input int bits_per_word);
   logic [31:0] value;
   int used[int];
   int word;
+  int lane;
   int first_bit;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
-    random_job(t, n, 1, n == 1, 8 * PES_PER_CORE, 1800, 128);
+    random_job(t, n, 1, n == 1, 32 * PES_PER_CORE, 32 * PES_PER_CORE + 200, 128);
     if (bits_per_word > 1) begin
       t.retried = -1;
       t.allowed |= 1 << STATUS_MEM_ERROR;
     end
     submit(t);
     used.delete();
-    repeat (600) @(posedge clk);
+    repeat (300) @(posedge clk);
     for (int k = 0; k < 12 && pending.size() > 0; k++) begin
       do word = $urandom_range(0, (t.job.target.size() - 1) / 64); while (used.exists(word));
       used[word] = 1;
       first_bit = $urandom_range(0, 38 - bits_per_word);
-      for (int b = 0; b < bits_per_word; b++) flip_sbuf(word, $urandom_range(0, 7), first_bit + b);
-      repeat (400) @(posedge clk);
+      lane = $urandom_range(0, SBUF_LANES - 1);
+      for (int b = 0; b < bits_per_word; b++) flip_sbuf(word, lane, first_bit + b);
+      repeat (250) @(posedge clk);
     end
     wait_all(600000);
   end
