@@ -294,6 +294,7 @@
     column = $urandom_range(0, STORE_LANES - 1);
     first_bit = $urandom_range(0, 37);
     flip(0, column, word, first_bit);
+    if (trace_path) $display("flip block %0d words %0d..%0d word %0d column %0d bit %0d", block, first_word, last_word, word, column, first_bit);
     if (bits > 1) flip(0, column, word, first_bit + 1);
     if (bits == 1) flip(1, 0, block, $urandom_range(0, 38));
     ras_corrected = 0;

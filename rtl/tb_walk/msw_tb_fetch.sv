@@ -34,7 +34,8 @@ module msw_tb_fetch
     input  logic         [      LOOKUPS-1:0][  $clog2(PES)-1:0] look_pe,
     output logic         [      LOOKUPS-1:0]                    look_hit,
     output logic         [      LOOKUPS-1:0][        PTR_W-1:0] look_ptr,
-    output logic                                                error
+    output logic                                                error,
+    output logic         [        WANTS-1:0]                    want_ready
 );
 
   localparam int BUFFERS = 4;
@@ -70,9 +71,9 @@ module msw_tb_fetch
   // buffers
   buf_state_e [      BUFFERS-1:0]                                   buf_state;
   logic       [      BUFFERS-1:0][BLOCK_INDEX_W-1:0]                buf_block;
-  logic       [      BUFFERS-1:0]                                   buf_planned;
   logic       [      BUFFERS-1:0][   BUF_WORD_W-1:0]                buf_words;
   logic       [      BUFFERS-1:0][    BUF_WORDS-1:0]                buf_arrived;
+  logic       [      BUFFERS-1:0]                                   buf_poison;
   logic       [      BUFFERS-1:0][     SEGMENTS-1:0][    POS_W-1:0] buf_seg_start;
   logic       [      BUFFERS-1:0][    BUF_WORDS-1:0][   WORD_W-1:0] buf_data;
   logic       [      BUFFERS-1:0][  BLOCK_STEPS-1:0][      PES-1:0] row_miss;
@@ -158,7 +159,11 @@ module msw_tb_fetch
   // reader: index entries, then the block's words
   logic                     next_read;
   logic [   BUF_WORD_W-1:0] pick_cursor;
-  logic                     pick_requested;
+  logic [              1:0] tag_valid;
+  logic                     index_taken;
+  logic                     word_taken;
+  logic                     poison_used;
+  logic [              1:0] index_tag;
   logic                     word_active;
   logic                     plan_done;
   logic [ STORE_ADDR_W-1:0] first_word;
@@ -195,30 +200,35 @@ module msw_tb_fetch
     end
   end
 
-  // the segments' words are read in turn, so every parser starts early
+  // the segments' words are read in turn, so every parser starts early, and a cursor on a
+  // word that another segment already asked for moves on without a request
+  logic [SEGMENTS-1:0] cursor_fresh;
+
   always_comb begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
+      logic seen;
+      seen = 1'b0;
+      for (int word = 0; word < BUF_WORDS; word++) begin
+        if (cursor[seg] == BUF_WORD_W'(word)) seen = requested[word];
+      end
       cursor_live[seg] = word_active && cursor[seg] <= cursor_last[seg] && cursor[seg] < word_total;
+      cursor_fresh[seg] = cursor_live[seg] && !seen;
     end
     pick_valid = 1'b0;
     pick = '0;
     for (int n = SEGMENTS - 1; n >= 0; n--) begin
       logic [$clog2(SEGMENTS)-1:0] seg;
       seg = ($clog2(SEGMENTS))'((32'(turn) + n) % SEGMENTS);
-      if (cursor_live[seg]) begin
+      if (cursor_fresh[seg]) begin
         pick_valid = 1'b1;
         pick = seg;
       end
     end
     pick_cursor = '0;
-    pick_requested = 1'b0;
     for (int seg = 0; seg < SEGMENTS; seg++) begin
       if (pick == ($clog2(SEGMENTS))'(seg)) pick_cursor = cursor[seg];
     end
-    for (int word = 0; word < BUF_WORDS; word++) begin
-      if (pick_cursor == BUF_WORD_W'(word)) pick_requested = requested[word];
-    end
-    pick_new = pick_valid && !pick_requested;
+    pick_new = pick_valid;
   end
 
   always_ff @(posedge clk) begin
@@ -236,9 +246,11 @@ module msw_tb_fetch
         cursor_last[seg] <= (seg == SEGMENTS - 1) ? plan_words - 1'b1 : plan_seg_word[seg+1];
       end
     end else if (word_active) begin
-      if (!pick_valid) begin
-        word_active <= 1'b0;
-      end else if (!pick_new || word_req_ready) begin
+      if (cursor_live == '0) word_active <= 1'b0;
+      for (int seg = 0; seg < SEGMENTS; seg++) begin
+        if (cursor_live[seg] && !cursor_fresh[seg]) cursor[seg] <= cursor[seg] + 1'b1;
+      end
+      if (pick_new && word_req_ready) begin
         for (int seg = 0; seg < SEGMENTS; seg++) begin
           if (pick == ($clog2(SEGMENTS))'(seg)) cursor[seg] <= pick_cursor + 1'b1;
         end
@@ -255,7 +267,7 @@ module msw_tb_fetch
       read_state <= READ_IDLE;
       index_pending <= '0;
     end else begin
-      index_pending <= index_pending + 2'(index_req_valid && index_req_ready) - 2'(index_rsp_valid);
+      index_pending <= index_pending + 2'(index_req_valid && index_req_ready) - 2'(index_taken);
       case (read_state)
         READ_IDLE: begin
           if (start_fetch) begin
@@ -271,7 +283,7 @@ module msw_tb_fetch
           if (!next_read || index_req_ready) read_state <= READ_INDEX_WAIT;
         end
         READ_INDEX_WAIT: begin
-          if (index_pending == 2'(index_rsp_valid)) read_state <= READ_PLAN;
+          if (index_pending == 2'(index_taken)) read_state <= READ_PLAN;
         end
         READ_PLAN: begin
           if (!word_active) read_state <= READ_IDLE;
@@ -280,6 +292,15 @@ module msw_tb_fetch
       endcase
     end
   end
+
+  // responses to reads issued before a clear are dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) index_tag <= '0;
+    else index_tag <= {index_tag[0], index_req_valid && index_req_ready};
+  end
+
+  assign index_taken = index_rsp_valid && index_tag[1];
+  assign word_taken  = word_rsp_valid && tag_valid[1];
 
   // the next block's entry is often known from the previous fetch, which saves its read
   logic                       cached_valid;
@@ -292,7 +313,7 @@ module msw_tb_fetch
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       cached_valid <= 1'b0;
-    end else if (index_rsp_valid && !index_second) begin
+    end else if (index_taken && !index_second) begin
       cached_valid <= 1'b1;
       cached_block <= read_block;
       cached_lane  <= index_rsp_data.seg0_lane;
@@ -304,7 +325,7 @@ module msw_tb_fetch
     if (read_state == READ_INDEX) begin
       entry_end <= ({1'b0, read_block} + 1'b1 < blocks) ? {1'b0, cached_lane} : end_lane;
     end
-    if (index_rsp_valid) begin
+    if (index_taken) begin
       if (!index_second) entry <= index_rsp_data;
       else entry_end <= {1'b0, index_rsp_data.seg0_lane};
       index_second <= 1'b1;
@@ -326,7 +347,6 @@ module msw_tb_fetch
   assign word_req_addr  = first_word_q + STORE_ADDR_W'(pick_cursor);
 
   // responses return two cycles after the request
-  logic [1:0]                 tag_valid;
   logic [1:0][  BUFFER_W-1:0] tag_buffer;
   logic [1:0][BUF_WORD_W-1:0] tag_word;
 
@@ -469,37 +489,48 @@ module msw_tb_fetch
     end
   end
 
-  always_comb begin
-    parse_pick = 1'b0;
-    parse_pick_buffer = '0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (buf_state[b] == BUF_LOADING && buf_planned[b]) begin
-        parse_pick = 1'b1;
-        parse_pick_buffer = BUFFER_W'(b);
-      end
-    end
-  end
+  // blocks are decoded in the order they were planned
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         parse_queue_ready;
+  logic [$clog2(BUFFERS+1)-1:0] parse_queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  msw_fifo #(
+      .WIDTH(BUFFER_W),
+      .DEPTH(BUFFERS)
+  ) u_parse_queue (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (plan_done),
+      .in_ready (parse_queue_ready),
+      .in_data  (read_buffer),
+      .out_valid(parse_pick),
+      .out_ready(!parse_active),
+      .out_data (parse_pick_buffer),
+      .level    (parse_queue_level)
+  );
 
   // buffer bookkeeping
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       buf_state <= {BUFFERS{BUF_FREE}};
-      buf_planned <= '0;
       parse_active <= 1'b0;
       error <= 1'b0;
+      buf_poison <= '0;
     end else begin
-      if ((index_rsp_valid && index_rsp_error) || (word_rsp_valid && word_rsp_error)) error <= 1'b1;
+      if (index_taken && index_rsp_error) buf_poison[read_buffer] <= 1'b1;
+      if (word_taken && word_rsp_error) buf_poison[tag_buffer[1]] <= 1'b1;
+      if (poison_used) error <= 1'b1;
 
       if (read_state == READ_IDLE && start_fetch) begin
         buf_state[start_buffer]   <= BUF_LOADING;
         buf_block[start_buffer]   <= start_block;
-        buf_planned[start_buffer] <= 1'b0;
         buf_arrived[start_buffer] <= '0;
+        buf_poison[start_buffer]  <= 1'b0;
       end
 
       if (plan_done) begin
-        buf_planned[read_buffer] <= 1'b1;
-        buf_words[read_buffer]   <= plan_words;
+        buf_words[read_buffer] <= plan_words;
         for (int seg = 0; seg < SEGMENTS; seg++) begin
           logic [LANE_ADDR_MAX_W:0] lane;
           lane = {1'b0, entry.seg0_lane};
@@ -562,6 +593,21 @@ module msw_tb_fetch
     end
   end
 
+  // an uncorrectable word or entry counts once a walk needs its block
+  logic [LOOKUPS-1:0] look_poison;
+
+  assign poison_used = |(look_poison & keep_valid);
+
+  // wanted blocks already decoded
+  always_comb begin
+    for (int w = 0; w < WANTS; w++) begin
+      want_ready[w] = 1'b0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (buf_state[b] == BUF_READY && buf_block[b] == want_block[w]) want_ready[w] = 1'b1;
+      end
+    end
+  end
+
   // lookups, each buffer answers and the one holding the block is taken
   for (genvar q = 0; q < LOOKUPS; q++) begin : gen_look
     logic [BUFFERS-1:0] buffer_hit;
@@ -597,6 +643,8 @@ module msw_tb_fetch
           buffer_ptr[b] = buf_data[b][address[POS_W-1:WORD_NIB_W]][4*address[WORD_NIB_W-1:0]+:4];
       end
     end
+
+    assign look_poison[q] = |(buffer_hit & buf_poison);
 
     always_comb begin
       look_hit[q] = |buffer_hit;

@@ -29,6 +29,7 @@ module msw_tb_path
     output logic        [    LOOKUPS-1:0][         PE_W-1:0] look_pe,
     input  logic        [    LOOKUPS-1:0]                    look_hit,
     input  logic        [    LOOKUPS-1:0][        PTR_W-1:0] look_ptr,
+    input  logic                                             ahead_ready,
     output logic                                             op_valid,
     output run_op_e                                          op,
     input  logic                                             op_ready,
@@ -210,7 +211,8 @@ module msw_tb_path
     for (int q = 0; q < LOOKUPS; q++) begin
       if (required[q] && needed[q] && !look_hit[q]) lookup_stall = 1'b1;
     end
-    prime_ready = 1'b1;
+    // a walk starts with the next block decoded too, so the first block change does not stall
+    prime_ready = !want_valid[2] || ahead_ready;
     for (int q = 0; q < LOOKUPS; q++) begin
       if (needed[q] && !look_hit[q]) prime_ready = 1'b0;
     end
@@ -283,6 +285,7 @@ module msw_tb_path
 
   // fetch requests
   always_comb begin
+    logic signed [REL_W-1:0] here;
     logic signed [REL_W-1:0] low;
     logic signed [REL_W-1:0] current;
     logic signed [REL_W-1:0] segment_end;
@@ -304,10 +307,11 @@ module msw_tb_path
       end
     end
     // blocks in the order a diagonal run needs them, through the pass jump at PE 0
-    low = REL_W'(step) - REL_W'(first_step) - 4;
+    here = $signed(REL_W'(step)) - $signed(REL_W'({1'b0, first_step}));
+    low = here - 4;
     current = low >>> BLOCK_STEP_W;
-    segment_end = (REL_W'(step) - REL_W'(first_step) - REL_W'({pe, 1'b0}) - 1) >>> BLOCK_STEP_W;
-    jump_block = (REL_W'(step) - REL_W'(first_step) - REL_W'({pe, 1'b0}) - 2 + REL_W'(jump)) >>> BLOCK_STEP_W;
+    segment_end = (here - $signed(REL_W'({pe, 1'b0})) - 1) >>> BLOCK_STEP_W;
+    jump_block = (here - $signed(REL_W'({pe, 1'b0})) - 2 + $signed(REL_W'(jump))) >>> BLOCK_STEP_W;
     for (int n = 0; n < WANTS - 2; n++) ahead[n] = current - REL_W'(n + 1);
     if (single_core) begin
       if (current > segment_end) begin

@@ -132,6 +132,9 @@ module msw_tb_walk
   logic        [LOOKUPS-1:0]                    look_hit;
   logic        [LOOKUPS-1:0][        PTR_W-1:0] look_ptr;
   logic                                         fetch_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  WANTS-1:0]                    want_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         path_start;
   step_t                                        path_step;
   logic                                         path_op_valid;
@@ -176,7 +179,8 @@ module msw_tb_walk
       .look_pe        (look_pe),
       .look_hit       (look_hit),
       .look_ptr       (look_ptr),
-      .error          (fetch_error)
+      .error          (fetch_error),
+      .want_ready     (want_ready)
   );
 
   logic stage_ready;
@@ -206,6 +210,7 @@ module msw_tb_walk
       .look_pe      (look_pe),
       .look_hit     (look_hit),
       .look_ptr     (look_ptr),
+      .ahead_ready  (want_ready[2]),
       .op_valid     (path_op_valid),
       .op           (path_op),
       .op_ready     (stage_ready),
