@@ -170,8 +170,9 @@ When a block would not fit, the index is full or the backlog would overflow,
 the store stops writing, flushes the complete words it holds and raises
 tb_overflow until the next job starts. A score-only job writes nothing. A
 corrected error on a walker read is corrected and reported. An uncorrectable
-error is reported, marks the response, and the walker ends the job with a
-poisoned error event.
+error is reported and marks the block that was being fetched. A walk that then
+needs a cell of that block ends with a poisoned error event, while a marked
+block that was only prefetched and never used does not end the walk.
 
 Walker decode
 -------------
@@ -190,7 +191,8 @@ cells it can move to and looks up the six cells two moves ahead, so each move
 only selects among values that are already registered. The fetcher serves, in
 this order, a missing cell of the chosen move, the block of the lowest step
 being looked up, and the next three blocks along a diagonal run, including the
-blocks past the jump to the previous pass in a one-core group. With 64 PEs a
+blocks past the jump to the previous pass in a one-core group. A walk leaves
+its start only when the block after the first one is decoded too. With 64 PEs a
 diagonal run keeps one move a cycle through block boundaries and pass jumps.
 With 16 PEs a pass holds only 16 rows, a diagonal run then needs new blocks
 faster than the fetch stages deliver them, and the walk slows to about 0.6 to
