@@ -684,6 +684,12 @@ module tb_lane_core
       new_job.target = {0, 1, 2, 3, 0};
       run_job(new_job, group_log2, $sformatf("leading deletion mode %0d", mode));
     end
+    new_job = make_job(0, 2, 2, -2, 4);
+    run_job(new_job, group_log2, "two by two local");
+    new_job = make_job(1, 3, 4, 0, 2);
+    run_job(new_job, group_log2, "three by four global, band 2");
+    new_job = make_job(2, 1, 1, 0, 1);
+    run_job(new_job, group_log2, "one by one semi-global, band 1");
     new_job = make_job(0, 3 * rows, 3 * rows, 5, 3);
     new_job.target = new_job.query;
     run_job(new_job, group_log2, "optimum on the band edge");

@@ -117,3 +117,9 @@ lane_core_rate16.files := dv/lane/lane_core_16.f
 lane_core_rate16.top := tb_lane_core_16
 lane_core_rate16.args := +test=core_rate
 lane_core_rate16.seed := 8
+
+TESTS += lane_core_directed_64
+lane_core_directed_64.files := dv/lane/lane_core_64.f
+lane_core_directed_64.top := tb_lane_core_64
+lane_core_directed_64.args := +test=core_directed
+lane_core_directed_64.seed := 1
