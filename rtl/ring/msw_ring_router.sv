@@ -42,6 +42,10 @@ module msw_ring_router
   logic [2:0] forward_request;
   logic [2:0] forward_grant;
   logic       circled;
+  logic [1:0] through_grant;
+  logic       local_open;
+  logic       local_turn;
+  logic       local_take;
 
   // heads for this core, heads passing through
   for (genvar v = 0; v < 2; v++) begin : gen_head
@@ -87,24 +91,37 @@ module msw_ring_router
     end
   end
 
-  // forwarding and injection share the link
+  // forwarding and injection share the link; injection takes its turn after a through
+  // flit passed it, and its ready never looks at its own valid, so a source may hold
+  // valid back until ready without forming a loop
   assign forward_request[0] = through_head[0] && window_open && credit_ok[through_vc[0]];
   assign forward_request[1] = through_head[1] && !dateline && window_open && credit_ok[1];
-  assign forward_request[LOCAL] = inject_valid && !isolated && rst_n && window_open &&
-      credit_ok[inject_vc];
+  assign forward_request[LOCAL] = 1'b0;
+
+  assign local_open = !isolated && rst_n && window_open && credit_ok[inject_vc];
+  assign inject_ready = local_open && (local_turn || (forward_request[1:0] == '0));
+  assign local_take = inject_valid && inject_ready;
 
   msw_rr_arb #(
-      .N(3)
+      .N(2)
   ) u_forward_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(forward_request),
-      .advance(1'b1),
-      .grant(forward_grant)
+      .request(forward_request[1:0]),
+      .advance(!local_take),
+      .grant(through_grant)
   );
 
+  assign forward_grant[1:0] = local_take ? 2'b00 : through_grant;
+  assign forward_grant[LOCAL] = local_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) local_turn <= 1'b0;
+    else if (local_take) local_turn <= 1'b0;
+    else if (inject_valid && (through_grant != '0)) local_turn <= 1'b1;
+  end
+
   assign push_valid   = |forward_grant;
-  assign inject_ready = forward_grant[LOCAL];
 
   always_comb begin
     push_hdr = inject_hdr;
