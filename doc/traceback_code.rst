@@ -195,8 +195,8 @@ blocks past the jump to the previous pass in a one-core group. A walk leaves
 its start only when the block after the first one is decoded too. With 64 PEs a
 diagonal run keeps one move a cycle through block boundaries and pass jumps.
 With 16 PEs a pass holds only 16 rows, a diagonal run then needs new blocks
-faster than the fetch stages deliver them, and the walk slows to about 0.6 to
-0.75 moves a cycle.
+faster than the fetch stages deliver them, and the walk slows to about 0.87
+moves a cycle.
 
 Walker messages
 ---------------

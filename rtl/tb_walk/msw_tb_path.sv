@@ -286,14 +286,16 @@ module msw_tb_path
   // fetch requests
   always_comb begin
     logic signed [REL_W-1:0] here;
+    logic signed [REL_W-1:0] pass_start[2];
+    logic signed [REL_W-1:0] pass_last[3];
+    logic signed [REL_W-1:0] previous;
+    int region;
     logic signed [REL_W-1:0] low;
     logic signed [REL_W-1:0] current;
     logic signed [REL_W-1:0] segment_end;
     logic signed [REL_W-1:0] jump_block;
     logic signed [REL_W-1:0] ahead[WANTS-2];
     logic found;
-    int slot;
-    slot = 0;
     want_valid = '0;
     want_block = '0;
     found = 1'b0;
@@ -306,27 +308,28 @@ module msw_tb_path
         want_block[0] = look_block[q];
       end
     end
-    // blocks in the order a diagonal run needs them, through the pass jump at PE 0
+    // blocks in the order a diagonal run needs them, through the jumps to earlier passes
     here = $signed(REL_W'(step)) - $signed(REL_W'({1'b0, first_step}));
     low = here - 4;
     current = low >>> BLOCK_STEP_W;
-    segment_end = (here - $signed(REL_W'({pe, 1'b0})) - 1) >>> BLOCK_STEP_W;
-    jump_block = (here - $signed(REL_W'({pe, 1'b0})) - 2 + $signed(REL_W'(jump))) >>> BLOCK_STEP_W;
-    for (int n = 0; n < WANTS - 2; n++) ahead[n] = current - REL_W'(n + 1);
-    if (single_core) begin
-      if (current > segment_end) begin
-        ahead[0] = current - 1;
-        slot = 1;
+    segment_end = here - $signed(REL_W'({pe, 1'b0}));
+    pass_start[0] = segment_end - 2 + $signed(REL_W'(jump));
+    pass_start[1] = pass_start[0] - REL_W'(2 * PES) + $signed(REL_W'(jump));
+    pass_last[0] = (segment_end - 1) >>> BLOCK_STEP_W;
+    pass_last[1] = (pass_start[0] - REL_W'(2 * PES - 1)) >>> BLOCK_STEP_W;
+    pass_last[2] = (pass_start[1] - REL_W'(2 * PES - 1)) >>> BLOCK_STEP_W;
+    previous = current;
+    region = 0;
+    jump_block = '0;
+    for (int n = 0; n < WANTS - 2; n++) begin
+      if (!single_core || previous - 1 >= pass_last[region]) begin
+        ahead[n] = previous - 1;
+      end else begin
+        jump_block = pass_start[region] >>> BLOCK_STEP_W;
+        ahead[n]   = (jump_block < previous) ? jump_block : previous - 1;
+        if (region < 2) region = region + 1;
       end
-      for (int n = 1; n < WANTS - 2; n++) begin
-        if (slot == n && ahead[n-1] > segment_end) begin
-          ahead[n] = ahead[n-1] - 1;
-          slot = n + 1;
-        end
-      end
-      for (int n = 0; n < WANTS - 2; n++) begin
-        if (n >= slot) ahead[n] = jump_block - REL_W'(n - slot);
-      end
+      previous = ahead[n];
     end
     if (phase != PATH_IDLE && current >= 0) begin
       want_valid[1] = 1'b1;
