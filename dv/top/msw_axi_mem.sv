@@ -62,7 +62,7 @@ module msw_axi_mem (
     int beats;
     int beat;
     longint ready_at;
-    logic [1:0] resp;
+    logic [1:0] resp[$];
     bit held;
   } read_t;
 
@@ -168,12 +168,16 @@ module msw_axi_mem (
     holds.push_back(range);
   endfunction
 
-  // held transfers answer from the next cycle on
-  function automatic void release_holds();
-    holds.delete();
+  // held transfers answer from the next cycle on, and new ones are held while the ranges stay
+  function automatic void release_held();
     foreach (reads[k]) reads[k].held = 0;
     foreach (writes[k]) writes[k].held = 0;
     foreach (responses[k]) responses[k].held = 0;
+  endfunction
+
+  function automatic void release_holds();
+    holds.delete();
+    release_held();
   endfunction
 
   function automatic void allow_writes(input longint unsigned lo, input longint unsigned hi);
@@ -210,6 +214,28 @@ module msw_axi_mem (
       end
     end
     return 2'b00;
+  endfunction
+
+  // only the beats that touch an error range fail, and the range counts once per burst
+  function automatic void read_errors(input longint unsigned addr, input int beats,
+                                      output logic [1:0] resp[$]);
+    logic [1:0] beat_resp;
+    bit counted[int];
+    resp.delete();
+    for (int beat = 0; beat < beats; beat++) begin
+      beat_resp = 2'b00;
+      foreach (errors_by_range[k]) begin
+        if (!errors_by_range[k].is_write && errors_by_range[k].count != 0 &&
+            addr + beat * BEAT_BYTES <= errors_by_range[k].hi &&
+            addr + beat * BEAT_BYTES + BEAT_BYTES - 1 >= errors_by_range[k].lo) begin
+          beat_resp  = errors_by_range[k].resp;
+          counted[k] = 1;
+          break;
+        end
+      end
+      resp.push_back(beat_resp);
+    end
+    foreach (counted[k]) if (errors_by_range[k].count > 0) errors_by_range[k].count--;
   endfunction
 
   function automatic bit held_for(input longint unsigned lo, input longint unsigned hi,
@@ -252,14 +278,14 @@ module msw_axi_mem (
     read.beats = int'(arlen) + 1;
     read.beat = 0;
     read.ready_at = cycle + draw_latency();
-    read.resp = error_for(araddr, araddr + read.beats * BEAT_BYTES - 1, 0);
+    read_errors(araddr, read.beats, read.resp);
     read.held = held_for(araddr, araddr + read.beats * BEAT_BYTES - 1, 0);
     check_burst("AR", araddr, read.beats, arsize, arburst);
     foreach (reads[k]) begin
       if (reads[k].id == arid) protocol_error($sformatf("ARID %0d reused while outstanding", arid));
     end
     if (reads.size() >= MAX_READS) protocol_error("more than 16 reads outstanding");
-    if (read.resp != 2'b00) read_error_count++;
+    if (read.resp.or() != 2'b00) read_error_count++;
     if (first_read_cycle < 0) first_read_cycle = cycle;
     read_count++;
     reads.push_back(read);
@@ -405,7 +431,7 @@ module msw_axi_mem (
           position = read_position(current_read);
           rvalid <= 1;
           rid <= reads[position].id;
-          rresp <= reads[position].resp;
+          rresp <= reads[position].resp[reads[position].beat];
           rlast <= reads[position].beat == reads[position].beats - 1;
           rdata <= beat_data(reads[position].addr + reads[position].beat * BEAT_BYTES);
         end

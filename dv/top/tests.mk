@@ -1,0 +1,15 @@
+TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall \
+  query_latency err_desc err_seq err_cigar err_cpl watchdog abort drain reset crc \
+  sram_single sram_double
+
+# the three measured targets run longer
+TOP_TARGETS := perf_score16 perf_onecore16 crc_cost
+
+TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_TARGETS))
+
+$(foreach t,$(TOP_TESTS) $(TOP_TARGETS), \
+  $(eval top_$(t).files := dv/top/top_tb.f) \
+  $(eval top_$(t).top := tb_top) \
+  $(eval top_$(t).args := +test=$(t)) \
+  $(eval top_$(t).seed := 1) \
+  $(eval top_$(t).random_init := msw_top))
