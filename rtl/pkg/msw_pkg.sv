@@ -103,12 +103,11 @@ package msw_pkg;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [MAX_CORES-1:0] core_mask_t;
 
-  // wavefront schedule: R by group size, indexed by group_log2.
-  // a hop adds 4 cycles of row packing and unpacking to the ring's own latency.
+  // wavefront schedule: R by group size, indexed by group_log2
   localparam int HOP_LATENCY_MAX = 9;
   localparam int SPILL_LATENCY_MAX = 32;
   function automatic int wrap_margin(input int group_log2);
-    return ((1 << group_log2) - 1) * (HOP_LATENCY_MAX + 4) + SPILL_LATENCY_MAX;
+    return 8 * (1 << group_log2) + 40;
   endfunction
 
   // descriptor, 64 bytes, byte 0 in bits 7:0
