@@ -77,8 +77,10 @@ module tb_lane_core
   end
 
   // shared buffer model: in-order reads and writes per client, random latency
-  sbuf_data_t memory                [int];
+  sbuf_data_t memory                             [int];
   int         read_latency_max = 12;
+  int         ring_latency_min = 1;
+  int         ring_latency_max = HOP_LATENCY_MAX;
   int         busy_permille = 200;
 
   function automatic sbuf_data_t read_word(input int address);
@@ -180,7 +182,7 @@ module tb_lane_core
       if (cw_tx[SOURCE].valid && cw_tx[SOURCE].ready) begin
         link_hdr.push_back(cw_tx[SOURCE].hdr);
         link_payload.push_back(cw_tx[SOURCE].payload);
-        link_time.push_back(now + $urandom_range(1, HOP_LATENCY_MAX));
+        link_time.push_back(now + $urandom_range(ring_latency_min, ring_latency_max));
       end
       if (cw_rx[c].valid && cw_rx[c].ready) begin
         void'(link_hdr.pop_front());
@@ -613,8 +615,11 @@ module tb_lane_core
   task automatic rate_jobs();
     ref_job_t new_job;
     int rows;
+    // the ring stop delivers a flit 5 cycles after its injection
     busy_permille = 0;
     read_latency_max = 8;
+    ring_latency_min = 5;
+    ring_latency_max = 5;
     for (int group_log2 = 0; (1 << group_log2) <= NUM_CORES; group_log2++) begin
       rows = PES << group_log2;
       for (int n = 0; n < 2; n++) begin
@@ -643,6 +648,8 @@ module tb_lane_core
     end
     busy_permille = 200;
     read_latency_max = 12;
+    ring_latency_min = 1;
+    ring_latency_max = HOP_LATENCY_MAX;
   endtask
 
   task automatic abort_jobs(input int count, input int group_log2);
