@@ -144,7 +144,9 @@ allowed statuses and the ``retried`` bit are set per job.
        300 cycles and heavy back-pressure
    * - ``top_err_desc``
      - SLVERR and DECERR on a descriptor fetch: ``DQ_ERROR``, ``DQ_HEAD``
-       stopping at the entry, the interrupt, and the restart on clear
+       stopping at the entry, the interrupt, and the restart on clear. A
+       burst that carries several descriptors fails as a whole, so the entry
+       named may precede the one whose beat failed.
    * - ``top_err_seq``
      - SLVERR on a sequence fetch once (retried to OK) and always
        (DMA_SLVERR, retried), and DECERR (DMA_DECERR, no retry)
@@ -154,8 +156,10 @@ allowed statuses and the ``retried`` bit are set per job.
      - SLVERR and DECERR on a completion write: ``CQ_ERROR``, ``CQ_TAIL``
        held before the entry, the rewrite on clear, and one completion per job
    * - ``top_watchdog``
-     - Sequence reads held past two watchdog limits give WATCHDOG with
-       ``retried``, and the cores run the next job
+     - Sequence reads held past the watchdog limit of both runs give WATCHDOG
+       with ``retried``, and the cores run the next job. A stopped group waits
+       for its outstanding reads, so held reads are answered late, one run at
+       a time.
    * - ``top_abort``
      - Abort by tag of a running job, an abort that matches no job, and
        ``ABORT_ALL`` of three jobs
@@ -172,8 +176,9 @@ allowed statuses and the ``retried`` bit are set per job.
      - Single-bit flips in target words of running jobs: results unchanged
        and ``RAS_CORR`` counting
    * - ``top_sram_double``
-     - Double-bit flips: a job completes OK with exact results or with
-       MEM_ERROR, never as good with wrong data, and ``RAS_UNCORR`` counts
+     - One double-bit flip in a running job: the job completes OK with exact
+       results or with MEM_ERROR, never as good with wrong data, and
+       ``RAS_UNCORR`` counts
    * - ``top_perf_score16``
      - Target: 16-core score-only job, 8,192-base query, 2,048-column band.
        Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
