@@ -536,6 +536,32 @@ task automatic test_watchdog();
   wait_idle(3000);
 endtask
 
+// watchdog expiry and abort after the commit, with the completion's B response held
+
+task automatic test_commit_race();
+  tb_job_t t;
+  logic [31:0] jobs;
+  start(5, 5);
+  u_mem.latency_max = 8;
+  reg_write(REG_WDOG_LATENCY, 16);
+  u_mem.add_hold(CQ_BASE, CQ_BASE + (32 << cq_log2) - 1, 1);
+  random_job(t, 0, 0, 0, 64, 100, 64);
+  submit(t);
+  do begin
+    repeat (20) @(posedge clk);
+    reg_read(REG_PERF_JOBS, jobs);
+  end while (jobs == 0 && cycle < 20000);
+  if (jobs == 0) fail("the job never committed");
+  reg_write(REG_ABORT, t.tag);
+  repeat (4000) @(posedge clk);
+  reg_expect(REG_CQ_TAIL, 32'hFFFF, 0, "CQ_TAIL with the B response held");
+  u_mem.release_holds();
+  wait_all(20000);
+  repeat (3000) @(posedge clk);
+  consume_completions();
+  wait_idle(3000);
+endtask
+
 // abort, drain and reset under traffic
 
 task automatic test_abort();
@@ -804,6 +830,7 @@ task automatic run_test(input string name);
     "err_cigar": test_err_cigar();
     "err_cpl": test_err_cpl();
     "watchdog": test_watchdog();
+    "commit_race": test_commit_race();
     "abort": test_abort();
     "drain": test_drain();
     "reset": test_reset();

@@ -923,6 +923,20 @@ module tb_top;
     if (!status[0]) fail("STATUS.idle stays 0");
   endtask
 
+  task automatic dump_ras_log();
+    logic [31:0] count;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    reg_read(REG_RAS_LOG_COUNT, count);
+    for (int k = 0; k < count[4:0]; k++) begin
+      reg_read(REG_RAS_LOG_W0, word0);
+      reg_read(REG_RAS_LOG_W1, word1);
+      $display("RAS log: kind %0d source %0d core %0d info %04h cycle %0d", word0[3:0], word0[7:4],
+               word0[11:8], word0[31:16], word1);
+      reg_write(REG_RAS_LOG_POP, 1);
+    end
+  endtask
+
   // ring-link corruption, one flipped bit per forced flit, held from one falling edge to the next
   int crc_period = 0;
   longint crc_injected = 0;
@@ -972,6 +986,7 @@ module tb_top;
     run_test(test_name);
     if (u_host.errors != 0) errors += u_host.errors;
     if (u_mem.protocol_errors != 0) errors += u_mem.protocol_errors;
+    if (errors != 0 && rst_n) dump_ras_log();
     if (errors == 0) begin
       $display("TEST top_%s PASS (%0d completions)", test_name, completed);
     end else begin
