@@ -11,3 +11,7 @@ lint_off -rule VARHIDDEN -file "*rtl/if/msw_desc_if.sv" -match "*'desc'*"
 
 // abort is the job protocol's own name for the stop request
 lint_off -rule SYMRSVDWORD -file "*rtl/if/msw_job_if.sv" -match "*'abort'*"
+
+// registers are word wide, so the byte offset of a register address is ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'awaddr'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'araddr'[1:0]*"

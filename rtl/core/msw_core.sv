@@ -60,7 +60,10 @@ module msw_core
   logic                         word_rsp_valid;
   logic [           WORD_W-1:0] word_rsp_data;
   logic                         word_rsp_error;
+  // the walker learns the store's extent from the info fields alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         info_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   step_t                        info_first_step;
   logic [      BLOCK_INDEX_W:0] info_blocks;
   logic [    LANE_ADDR_MAX_W:0] info_end_lane;

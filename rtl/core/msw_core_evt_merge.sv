@@ -21,10 +21,13 @@ module msw_core_evt_merge (
   logic [EVT_W-1:0] second_out_data;
   logic             first_pop;
   logic             second_pop;
+  // the sources hold no ready, so the bound checker asserts the queues never fill
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             first_in_ready;
   logic             second_in_ready;
   logic [2:0]       first_level;
   logic [2:0]       second_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // events are rare, a short queue per source absorbs a collision
   msw_fifo #(

@@ -17,7 +17,9 @@ module msw_sbuf_wr_mux #(
   logic               owner_in_ready;
   logic               owner_out_valid;
   logic               owner_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [COUNT_W-1:0] owner_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // first client wins, second waits
   assign pick_second = !first.req_valid;

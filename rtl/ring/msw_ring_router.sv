@@ -39,7 +39,7 @@ module msw_ring_router
   logic [1:0] deliver_request;
   logic [1:0] deliver_grant;
   logic       deliver_load;
-  logic [2:0] forward_request;
+  logic [1:0] forward_request;
   logic [2:0] forward_grant;
   logic       circled;
   logic [1:0] through_grant;
@@ -96,10 +96,9 @@ module msw_ring_router
   // valid back until ready without forming a loop
   assign forward_request[0] = through_head[0] && window_open && credit_ok[through_vc[0]];
   assign forward_request[1] = through_head[1] && !dateline && window_open && credit_ok[1];
-  assign forward_request[LOCAL] = 1'b0;
 
   assign local_open = !isolated && rst_n && window_open && credit_ok[inject_vc];
-  assign inject_ready = local_open && (local_turn || (forward_request[1:0] == '0));
+  assign inject_ready = local_open && (local_turn || (forward_request == '0));
   assign local_take = inject_valid && inject_ready;
 
   msw_rr_arb #(
@@ -107,7 +106,7 @@ module msw_ring_router
   ) u_forward_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(forward_request[1:0]),
+      .request(forward_request),
       .advance(!local_take),
       .grant(through_grant)
   );
