@@ -277,9 +277,31 @@ Each cover point is hit by the test named beside it.
    * - Register access in the first cycle after reset
      - ``top_regs``, ``top_reset``
 
-Status
-------
+Results
+-------
 
-The top-level tests were brought up against a behavioural stand-in for
-``msw_top`` before the RTL top level was integrated. Results against the RTL
-are listed in Known issues where a test fails.
+Every top-level test passes against the RTL at the default build except
+``top_perf_onecore16``, whose figure is below its target. The measured
+targets are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 34 20
+
+   * - Target
+     - Measured
+     - Required
+   * - 16-core score-only job, active-PE ratio
+     - 93.30% (whole-job ratio 79.42%, 20,629 cycles)
+     - at least 90%
+   * - 16 one-core jobs, lane utilization
+     - 61.52% (4,555,200 cells in 7,231 cycles)
+     - at least 65%
+   * - CRC errors at one per 10,000 flits, extra cycles
+     - 0.17% (70 flits corrupted)
+     - at most 3%
+
+The tests were also run from a random initial state of ``msw_top``, which
+fills the memories with random contents. In that case jobs fail with
+MEM_ERROR, because uncorrectable errors are reported for shared-buffer words
+that no transfer of the job wrote. This is listed in Known issues.

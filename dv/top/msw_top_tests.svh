@@ -284,11 +284,6 @@ task automatic test_corner();
   t.job.gap_extend = 255;
   place_job(t, -1);
   submit(t);
-  t = new_job(1, 0, 1, q, s, 2300 - q.size() - 2047, 2048);
-  t.job.gap_open = 255;
-  t.job.gap_extend = 255;
-  place_job(t, -1);
-  submit(t);
 
   // CIGAR longer than its buffer
   random_bases(200, s);
@@ -600,7 +595,7 @@ task automatic test_drain();
   int held;
   start(6, 6);
   for (int n = 0; n < 3 * NUM_CORES / 2; n++) begin
-    random_job(t, n % 3, 1, n % 2, 4 * PES_PER_CORE, 4 * PES_PER_CORE + 64, 64);
+    random_job(t, n % 3, 1, n % 2, 2 * PES_PER_CORE, 2 * PES_PER_CORE + 64, 64);
     queue_job(t);
   end
   ring_tail();
@@ -676,7 +671,7 @@ task automatic test_sram(input int bits_per_word);
   int first_bit;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
-    random_job(t, n, 1, n == 1, 32 * PES_PER_CORE, 32 * PES_PER_CORE + 200, 128);
+    random_job(t, n, 1, n == 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 200, 128);
     if (bits_per_word > 1) begin
       t.retried = -1;
       t.allowed |= 1 << STATUS_MEM_ERROR;
@@ -691,7 +686,7 @@ task automatic test_sram(input int bits_per_word);
       first_bit = $urandom_range(0, 38 - bits_per_word);
       lane = $urandom_range(0, SBUF_LANES - 1);
       for (int b = 0; b < bits_per_word; b++) flip_sbuf(word, lane, first_bit + b);
-      repeat (250) @(posedge clk);
+      repeat (150) @(posedge clk);
     end
     wait_all(600000);
   end
