@@ -160,6 +160,10 @@ allowed statuses and the ``retried`` bit are set per job.
        with ``retried``, and the cores run the next job. A stopped group waits
        for its outstanding reads, so held reads are answered late, one run at
        a time.
+   * - ``top_commit_race``
+     - The completion write's B response is held after the commit, past the
+       watchdog limit and across an abort of the job's tag: the job completes
+       OK exactly once and ``CQ_TAIL`` waits for the B response
    * - ``top_abort``
      - Abort by tag of a running job, an abort that matches no job, and
        ``ABORT_ALL`` of three jobs
@@ -179,6 +183,10 @@ allowed statuses and the ``retried`` bit are set per job.
      - One double-bit flip in a running job: the job completes OK with exact
        results or with MEM_ERROR, never as good with wrong data, and
        ``RAS_UNCORR`` counts
+   * - ``top_store_double``
+     - Double-bit flips in one core's traceback store during a 16-core
+       traceback job: the run fails on the walk's read, is retried on the same
+       cores and completes OK with exact results
    * - ``top_perf_score16``
      - Target: 16-core score-only job, 8,192-base query, 2,048-column band.
        Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
@@ -274,6 +282,8 @@ Each cover point is hit by the test named beside it.
      - ``top_crc``, ``top_crc_cost``
    * - Corrected and uncorrectable shared-buffer errors
      - ``top_sram_single``, ``top_sram_double``
+   * - Uncorrectable traceback-store error in a multi-core walk
+     - ``top_store_double``
    * - Register access in the first cycle after reset
      - ``top_regs``, ``top_reset``
 
@@ -281,8 +291,9 @@ Results
 -------
 
 Every top-level test passes against the RTL at the default build except
-``top_perf_onecore16``, whose figure is below its target. The measured
-targets are:
+two. ``top_perf_onecore16`` measures a figure below its target, and in
+``top_store_double`` the job completes with MEM_ERROR after its first run,
+without the retry. The measured targets are:
 
 .. list-table::
    :header-rows: 1

@@ -26,3 +26,31 @@ task automatic flip_sbuf(input int word, input int lane, input int bit_index);
   ->flip_request;
   #0;
 endtask
+
+int store_core;
+int store_column;
+int store_row;
+int store_index;
+event store_flip_request;
+
+`ifndef MSW_TB_STORE_MACRO
+`define MSW_TB_STORE_MACRO(core, column) u_top.gen_core[core].u_core.u_tb_store.u_store.gen_macros.gen_row[0].gen_col[column].u_macro
+`endif
+
+for (genvar core = 0; core < NUM_CORES; core++) begin : gen_flip_core
+  for (genvar column = 0; column < TB_STORE_KIB / 8; column++) begin : gen_flip_column
+    always @(store_flip_request) begin
+      if (store_core == core && store_column == column)
+        `MSW_TB_STORE_MACRO(core, column).flip_bit(store_row, store_index);
+    end
+  end
+end
+
+task automatic flip_store(input int core, input int column, input int row, input int bit_index);
+  store_core = core;
+  store_column = column;
+  store_row = row;
+  store_index = bit_index;
+  ->store_flip_request;
+  #0;
+endtask

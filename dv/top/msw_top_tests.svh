@@ -702,6 +702,35 @@ task automatic test_sram(input int bits_per_word);
   end
 endtask
 
+// a double error in one core's traceback store during a 16-core walk
+
+task automatic test_store_double();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  logic [31:0] value;
+  int rows;
+  start(5, 5);
+  rows = NUM_CORES * PES_PER_CORE + PES_PER_CORE / 2;
+  ref_random_pair(rows, rows + 150, 40, 10, q, s);
+  t = new_job(0, $clog2(NUM_CORES), 0, q, s, -40, 128);
+  place_job(t, -1);
+  submit(t);
+  pending[t.tag].retried = -1;
+
+  // pointers written before the flip keep it until the walk reads them
+  repeat (2500) @(posedge clk);
+  for (int row = 0; row < 64; row++) begin
+    flip_store(NUM_CORES / 2, 0, row, 3);
+    flip_store(NUM_CORES / 2, 0, row, 17);
+  end
+  wait_all(400000);
+  wait_idle(3000);
+  reg_read(REG_RAS_UNCORR, value);
+  $display("RAS_UNCORR %0d", value);
+  if (value == 0) fail("the flipped store words were never read");
+endtask
+
 // targets
 
 task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
@@ -832,6 +861,7 @@ task automatic run_test(input string name);
     "crc": test_crc();
     "sram_single": test_sram(1);
     "sram_double": test_sram(2);
+    "store_double": test_store_double();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();
     "crc_cost": test_crc_cost();

@@ -785,22 +785,11 @@ module tb_top;
     completed++;
     last_completion_cycle = cycle;
     if (c.status < 16) status_count[c.status]++;
-    if (!quiet_monitor)
-      $display(
-          "%0t: completion %0d tag %08h %s score %0d q %0d..%0d t %0d..%0d n %0d",
-          $time,
-          index,
-          c.tag,
-          status_name(
-              c.status
-          ),
-          c.score,
-          c.query_start,
-          c.query_end,
-          c.target_start,
-          c.target_end,
-          c.cigar_words
-      );
+    if (!quiet_monitor) begin
+      $display("%0t: completion %0d tag %08h %s%s score %0d q %0d..%0d t %0d..%0d n %0d", $time,
+               index, c.tag, status_name(c.status), c.retried ? " retried" : "", c.score,
+               c.query_start, c.query_end, c.target_start, c.target_end, c.cigar_words);
+    end
 
     check_field(t, "phase", c.phase, ((index >> cq_log2) & 1) == 0);
     check_field(t, "desc_index", c.desc_index, t.desc_index);

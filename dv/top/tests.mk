@@ -1,6 +1,6 @@
 TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall \
   query_latency err_desc err_seq err_cigar err_cpl watchdog commit_race abort drain reset \
-  crc sram_single sram_double
+  crc sram_single sram_double store_double
 
 # the three measured targets run longer
 TOP_TARGETS := perf_score16 perf_onecore16 crc_cost
@@ -16,3 +16,6 @@ $(foreach t,$(TOP_TESTS) $(TOP_TARGETS), \
 
 # lane utilization measures 61.5%, below the 65% target
 KNOWN_ISSUES += top_perf_onecore16
+
+# an uncorrectable traceback-store error in the walk completes MEM_ERROR without the retry
+KNOWN_ISSUES += top_store_double
