@@ -177,6 +177,46 @@ block that was only prefetched and never used does not end the walk.
 Walker decode
 -------------
 
+The walker reads the store through its own port of msw_tb_store. A request is
+taken when its ready is high, which is every cycle the store does not write
+that array, and the response follows two cycles later.
+
+.. list-table:: Walker read port of msw_tb_store
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - index_req_valid, index_req_addr
+     - in
+     - Read of one block index entry
+   * - index_req_ready
+     - out
+     - Low while the index is written or in reset
+   * - index_rsp_valid, index_rsp_data, index_rsp_error
+     - out
+     - Corrected entry, error set when it was uncorrectable
+   * - word_req_valid, word_req_addr
+     - in
+     - Read of one store word
+   * - word_req_ready
+     - out
+     - Low while the store is written or in reset
+   * - word_rsp_valid, word_rsp_data, word_rsp_error
+     - out
+     - Corrected word, error set when a lane was uncorrectable
+   * - info_first_step
+     - out
+     - First step written in the job, the origin of block numbers
+   * - info_blocks, info_end_lane
+     - out
+     - Blocks indexed and the lane after the last record
+   * - info_done
+     - out
+     - Stream written completely without overflow
+
+
 The walker keeps four decoded blocks. A block is fetched in three stages that
 overlap with the previous block's stages: the index entries (the next block's
 entry is reused from the previous fetch where it can), the store words, read
