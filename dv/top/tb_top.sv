@@ -344,6 +344,7 @@ module tb_top;
   int status_count[16];
   int serial = 0;
   string test_name;
+  string report_name;
 
   int dq_log2 = 6;
   int cq_log2 = 6;
@@ -967,6 +968,7 @@ module tb_top;
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
     for (int k = 0; k < 16; k++) status_count[k] = 0;
     u_mem.check_writes = 1;
     fork
@@ -977,10 +979,10 @@ module tb_top;
     if (u_mem.protocol_errors != 0) errors += u_mem.protocol_errors;
     if (errors != 0 && rst_n) dump_ras_log();
     if (errors == 0) begin
-      $display("TEST top_%s PASS (%0d completions)", test_name, completed);
+      $display("TEST top_%s PASS (%0d completions)", report_name, completed);
     end else begin
-      $display("TEST top_%s FAIL %0d errors", test_name, errors);
-      $fatal(1, "top_%s failed", test_name);
+      $display("TEST top_%s FAIL %0d errors", report_name, errors);
+      $fatal(1, "top_%s failed", report_name);
     end
     $finish;
   end
