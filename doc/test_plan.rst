@@ -130,6 +130,8 @@ allowed statuses and the ``retried`` bit are set per job.
      - 24 random jobs with substitutions and indels, random groups up to four
        cores, random matrices and penalties, random memory latency and
        back-pressure, and host idle cycles
+   * - ``top_random_seed2``
+     - ``top_random`` on seed 2
    * - ``top_corner``
      - Leading insertion and deletion, column -1 start in local mode, free
        target ends, an all-N local query with and without traceback, optima
@@ -176,6 +178,8 @@ allowed statuses and the ``retried`` bit are set per job.
    * - ``top_crc``
      - Ring-link bit errors at one per 300 flits on every link with results
        still bit-exact and the errors logged
+   * - ``top_crc_seed3``
+     - ``top_crc`` on seed 3
    * - ``top_sram_single``
      - Single-bit flips in target words of running jobs: results unchanged
        and ``RAS_CORR`` counting
