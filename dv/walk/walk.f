@@ -11,6 +11,7 @@ rtl/tb_walk/msw_trace_pkg.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_pack.sv
 rtl/tb_store/msw_tb_store.sv
+rtl/tb_walk/msw_tb_rec_len.sv
 rtl/tb_walk/msw_tb_rec_dec.sv
 rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv

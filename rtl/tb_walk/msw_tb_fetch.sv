@@ -164,6 +164,8 @@ module msw_tb_fetch
   logic                     word_taken;
   logic                     poison_used;
   logic [              1:0] index_tag;
+  logic                     record_last;
+  logic [     BUFFER_W-1:0] record_buffer;
   logic                     word_active;
   logic                     plan_done;
   logic [ STORE_ADDR_W-1:0] first_word;
@@ -372,6 +374,10 @@ module msw_tb_fetch
   logic [SEGMENTS-1:0][      PAIR-1:0][WINDOW_NIBBLES*4-1:0] parse_window;
   logic [SEGMENTS-1:0][      PAIR-1:0][        OFFSET_W-1:0] parse_offset;
   logic [SEGMENTS-1:0][      PAIR-1:0][       NIBBLES_W-1:0] dec_length;
+  logic [SEGMENTS-1:0][      PAIR-1:0]                       record_valid;
+  logic [SEGMENTS-1:0][      PAIR-1:0][WINDOW_NIBBLES*4-1:0] record_window;
+  logic [SEGMENTS-1:0][      PAIR-1:0][    BLOCK_STEP_W-1:0] record_row;
+  logic [SEGMENTS-1:0][      PAIR-1:0][           POS_W-1:0] record_pos;
   logic [SEGMENTS-1:0][      PAIR-1:0][       NIBBLES_W-1:0] dec_offset;
   logic [SEGMENTS-1:0][      PAIR-1:0][             PES-1:0] dec_miss;
   logic [SEGMENTS-1:0][      PAIR-1:0][             PES-1:0] dec_literal;
@@ -453,11 +459,29 @@ module msw_tb_fetch
         end
       end
 
+      msw_tb_rec_len #(
+          .PES(PES)
+      ) u_len (
+          .window(parse_window[seg][r]),
+          .length(dec_length[seg][r])
+      );
+
+      // the fields are decoded a cycle after the record is found
+      always_ff @(posedge clk) begin
+        if (!rst_n || clear) record_valid[seg][r] <= 1'b0;
+        else record_valid[seg][r] <= parse_step[seg][r];
+        record_window[seg][r] <= parse_window[seg][r];
+        record_row[seg][r] <= BLOCK_STEP_W'(segment_first(
+            seg
+        )) + BLOCK_STEP_W'(parse_count[seg]) + BLOCK_STEP_W'(r);
+        record_pos[seg][r] <= {parse_pos[seg][POS_W-1:WORD_NIB_W], WORD_NIB_W'(0)} +
+            POS_W'(parse_offset[seg][r]);
+      end
+
       msw_tb_rec_dec #(
           .PES(PES)
       ) u_dec (
-          .window        (parse_window[seg][r]),
-          .length        (dec_length[seg][r]),
+          .window        (record_window[seg][r]),
           .literal_offset(dec_offset[seg][r]),
           .miss          (dec_miss[seg][r]),
           .literal       (dec_literal[seg][r]),
@@ -560,10 +584,11 @@ module msw_tb_fetch
           parse_pos[seg]   <= parse_pos[seg] + parse_advance[seg];
           parse_count[seg] <= parse_count[seg] + parse_taken[seg];
         end
-        if (&parse_end) begin
-          parse_active <= 1'b0;
-          buf_state[parse_buffer] <= BUF_READY;
-        end
+        if (&parse_end) parse_active <= 1'b0;
+      end
+
+      if (record_last) begin
+        buf_state[record_buffer] <= BUF_READY;
       end
     end
   end
@@ -572,22 +597,24 @@ module msw_tb_fetch
     if (tag_valid[1] && word_rsp_valid) buf_data[tag_buffer[1]][tag_word[1]] <= word_rsp_data;
   end
 
-  // decoded rows
+  // decoded rows, the buffer is ready once its last rows are written
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) record_last <= 1'b0;
+    else record_last <= parse_active && &parse_end;
+    record_buffer <= parse_buffer;
+  end
+
   always_ff @(posedge clk) begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
       for (int r = 0; r < PAIR; r++) begin
-        if (parse_step[seg][r]) begin
-          logic [BLOCK_STEP_W-1:0] row;
-          logic [POS_W-1:0] record_pos;
-          row = BLOCK_STEP_W'(segment_first(seg)) + BLOCK_STEP_W'(parse_count[seg]) +
-              BLOCK_STEP_W'(r);
-          record_pos = {parse_pos[seg][POS_W-1:WORD_NIB_W], WORD_NIB_W'(0)} + POS_W'(parse_offset[seg][r]);
-          row_miss[parse_buffer][row] <= dec_miss[seg][r];
-          row_literal[parse_buffer][row] <= dec_literal[seg][r];
-          row_split[parse_buffer][row] <= dec_split[seg][r];
-          row_low[parse_buffer][row] <= dec_low[seg][r];
-          row_high[parse_buffer][row] <= dec_high[seg][r];
-          row_base[parse_buffer][row] <= record_pos + POS_W'(dec_offset[seg][r]);
+        if (record_valid[seg][r]) begin
+          row_miss[record_buffer][record_row[seg][r]] <= dec_miss[seg][r];
+          row_literal[record_buffer][record_row[seg][r]] <= dec_literal[seg][r];
+          row_split[record_buffer][record_row[seg][r]] <= dec_split[seg][r];
+          row_low[record_buffer][record_row[seg][r]] <= dec_low[seg][r];
+          row_high[record_buffer][record_row[seg][r]] <= dec_high[seg][r];
+          row_base[record_buffer][record_row[seg][r]] <= record_pos[seg][r] + POS_W'(dec_offset[seg][r]);
         end
       end
     end

@@ -286,7 +286,7 @@ module msw_tb_path
   // fetch requests
   always_comb begin
     logic signed [REL_W-1:0] here;
-    logic signed [REL_W-1:0] pass_start[2];
+    logic signed [REL_W-1:0] pass_start[3];
     logic signed [REL_W-1:0] pass_last[3];
     logic signed [REL_W-1:0] previous;
     int region;
@@ -315,6 +315,7 @@ module msw_tb_path
     segment_end = here - $signed(REL_W'({pe, 1'b0}));
     pass_start[0] = segment_end - 2 + $signed(REL_W'(jump));
     pass_start[1] = pass_start[0] - REL_W'(2 * PES) + $signed(REL_W'(jump));
+    pass_start[2] = pass_start[1] - REL_W'(2 * PES) + $signed(REL_W'(jump));
     pass_last[0] = (segment_end - 1) >>> BLOCK_STEP_W;
     pass_last[1] = (pass_start[0] - REL_W'(2 * PES - 1)) >>> BLOCK_STEP_W;
     pass_last[2] = (pass_start[1] - REL_W'(2 * PES - 1)) >>> BLOCK_STEP_W;

@@ -8,7 +8,6 @@ module msw_tb_rec_dec
     localparam int SPLIT_W = $clog2(PES + 1)
 ) (
     input  logic [WINDOW_NIBBLES*4-1:0] window,
-    output logic [       NIBBLES_W-1:0] length,
     output logic [       NIBBLES_W-1:0] literal_offset,
     output logic [             PES-1:0] miss,
     output logic [             PES-1:0] literal,
@@ -18,64 +17,38 @@ module msw_tb_rec_dec
 );
 
   localparam int COUNT_W = $clog2(PES + 1);
+  localparam int GROUP = 8;
+  localparam int GROUPS = (PES + GROUP - 1) / GROUP;
 
   logic [        7:0]              header;
   logic [    PES-1:0]              first_mask;
   logic [    PES-1:0]              second_mask;
   logic [COUNT_W-1:0]              miss_count;
-  logic [COUNT_W-1:0]              literal_count;
   logic [    PES-1:0][COUNT_W-1:0] miss_rank;
 
   assign header = window[7:0];
   assign first_mask = window[12+:PES];
   assign second_mask = window[12+PES+:PES];
 
-  // ones of a mask as a balanced tree of adders
-  function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
-    logic [COUNT_W-1:0] sums[PES];
-    for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
-    for (int width = PES / 2; width >= 1; width = width / 2) begin
-      for (int n = 0; n < width; n++) sums[n] = sums[2*n] + sums[2*n+1];
-    end
-    return sums[0];
-  endfunction
-
-  // ranks of the misses, for spreading the literal mask
+  // ranks of the misses from counts inside groups of eight
   always_comb begin
-    logic [COUNT_W-1:0] running;
-    running = '0;
-    for (int pe = 0; pe < PES; pe++) begin
-      miss_rank[pe] = running;
-      running += COUNT_W'(first_mask[pe]);
-    end
-  end
-
-  // the literal count for every length of the literal mask is formed beside the miss count,
-  // which then only selects one, to keep the record length short for the parse loop
-  logic [PES/4:0][COUNT_W-1:0] literal_upto;
-
-  assign miss_count = count_ones(first_mask);
-
-  always_comb begin
-    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
-      logic [PES-1:0] kept;
-      kept = '0;
-      for (int bit_index = 0; bit_index < PES; bit_index++) begin
-        if (bit_index < 4 * nibbles) kept[bit_index] = second_mask[bit_index];
+    logic [COUNT_W-1:0] offset;
+    offset = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      logic [COUNT_W-1:0] local_count;
+      local_count = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        if (group * GROUP + lane < PES) begin
+          miss_rank[group*GROUP+lane] = offset + local_count;
+          local_count += COUNT_W'(first_mask[group*GROUP+lane]);
+        end
       end
-      literal_upto[nibbles] = count_ones(kept);
+      offset += local_count;
     end
+    miss_count = offset;
   end
 
-  always_comb begin
-    literal_count = '0;
-    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
-      if ((miss_count + COUNT_W'(3)) >> 2 == COUNT_W'(nibbles))
-        literal_count = literal_upto[nibbles];
-    end
-  end
-
-  // record kinds
+  // record kinds, the literal mask spread back onto the PEs
   always_comb begin
     split = SPLIT_W'(header[6:0]);
     low_palette = window[9:8];
@@ -94,12 +67,7 @@ module msw_tb_rec_dec
     end
   end
 
-  // record length and where its literals start
-  logic [NIBBLES_W-1:0] coded_offset;
-
-  assign coded_offset = NIBBLES_W'(HEADER_NIBBLES + PES / 4) + NIBBLES_W'((miss_count + COUNT_W'(3)) >> 2);
-  assign literal_offset = (header == SPLIT_RAW || header[7]) ? NIBBLES_W'(HEADER_NIBBLES) : coded_offset;
-  assign length = (header == SPLIT_RAW) ? NIBBLES_W'(HEADER_NIBBLES + PES) :
-      header[7] ? NIBBLES_W'(HEADER_NIBBLES) : coded_offset + NIBBLES_W'(literal_count);
+  assign literal_offset = (header == SPLIT_RAW || header[7]) ? NIBBLES_W'(HEADER_NIBBLES) :
+      NIBBLES_W'(HEADER_NIBBLES + PES / 4) + NIBBLES_W'((miss_count + COUNT_W'(3)) >> 2);
 
 endmodule
