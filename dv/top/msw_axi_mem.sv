@@ -114,6 +114,7 @@ module msw_axi_mem (
   int protocol_errors = 0;
 
   longint first_read_cycle = -1;
+  longint first_write_cycle = -1;
   longint last_b_cycle = -1;
   longint read_count = 0;
   longint write_count = 0;
@@ -301,6 +302,7 @@ module msw_axi_mem (
     write.held = held_for(awaddr, awaddr + write.beats * BEAT_BYTES - 1, 1);
     check_burst("AW", awaddr, write.beats, awsize, awburst);
     if (write.resp != 2'b00) write_error_count++;
+    if (first_write_cycle < 0) first_write_cycle = cycle;
     write_count++;
     writes.push_back(write);
   endfunction

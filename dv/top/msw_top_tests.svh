@@ -807,12 +807,15 @@ task automatic test_perf_onecore16();
     queue_job(t);
   end
   u_mem.first_read_cycle = -1;
+  u_mem.first_write_cycle = -1;
   ring_tail();
   wait_all(2000000);
   span = u_mem.last_b_cycle - u_mem.first_read_cycle;
   utilization = 100.0 * cells / (span * 1024.0);
   $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency: lane utilization %.2f%% (%0d cells in %0d cycles)",
            utilization, cells, span);
+  $display("first descriptor read at cycle %0d, first write %0d cycles later, last B response %0d cycles later",
+           u_mem.first_read_cycle, u_mem.first_write_cycle - u_mem.first_read_cycle, span);
   if (utilization < 65.0) fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
 endtask
 
