@@ -54,6 +54,7 @@ module tb_host
   logic  rst_n;
   int    errors = 0;
   string test_name;
+  string report_name;
   longint cycle = 0;
 
   always #5 clk = ~clk;
@@ -1993,14 +1994,15 @@ module tb_host
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
     rst_n = 1'b0;
     reset_dut();
     run_test(test_name);
     wait_cycles(20);
     if (errors == 0) begin
-      $display("TEST %s PASS", test_name);
+      $display("TEST %s PASS", report_name);
     end else begin
-      $display("TEST %s FAIL %0d errors", test_name, errors);
+      $display("TEST %s FAIL %0d errors", report_name, errors);
       $fatal(1, "test %s failed", test_name);
     end
     $finish;
@@ -2008,7 +2010,7 @@ module tb_host
 
   initial begin
     #(64'd10 * TIMEOUT_CYCLES * 10);
-    $display("TEST %s FAIL timeout", test_name);
+    $display("TEST %s FAIL timeout", report_name);
     $fatal(1, "timeout");
   end
 
