@@ -611,10 +611,11 @@ task automatic test_drain();
     repeat (300) @(posedge clk);
     if (!irq_seen[IRQ_DRAIN_DONE]) fail("no drain_done interrupt");
   end
-  held = pending.size();
-  if (held == 0) fail("drain held back no descriptor");
+  reg_read(REG_CQ_TAIL, value);
+  held = value[15:0];
   repeat (2000) @(posedge clk);
-  if (pending.size() != held) fail("a job completed after the drain was done");
+  reg_expect(REG_CQ_TAIL, 32'hFFFF, held, "CQ_TAIL after the drain was done");
+  if (pending.size() == 0) fail("drain held back no descriptor");
   reg_write(REG_CTRL, 32'h1);
   wait_all(600000);
   wait_idle(3000);
