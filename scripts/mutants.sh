@@ -26,7 +26,8 @@ fi
 
 run_one() {
   local id unit file line class operator old new test dir code log
-  IFS=$'\t' read -r id unit file line class operator old new test <<< "$1"
+  # tabs would merge around an empty field, so split on a separator that is not white space
+  IFS=$'\x1f' read -r id unit file line class operator old new test <<< "${1//$'\t'/$'\x1f'}"
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
