@@ -220,9 +220,11 @@ that array, and the response follows two cycles later.
 The walker keeps four decoded blocks. A block is fetched in three stages that
 overlap with the previous block's stages: the index entries (the next block's
 entry is reused from the previous fetch where it can), the store words, read
-in turn from the three segments, and the decode. Each segment decoder takes
-two records a cycle, so a block is decoded in six cycles once its words are
-in. The decoded rows keep the split, the palettes, the miss mask and the
+in turn from the three segments, and the decode. Each segment decoder finds
+one record a cycle with 64 PEs and two with up to 32 PEs, and the record's
+fields are decoded in the following cycle. Only the record length is in the
+decoder's loop, because the length of a 64-PE record is too deep to chain two
+of them in a cycle at 360 MHz. The decoded rows keep the split, the palettes, the miss mask and the
 spread literal mask of each step, with the literals left in the block's
 words.
 
@@ -232,11 +234,15 @@ only selects among values that are already registered. The fetcher serves, in
 this order, a missing cell of the chosen move, the block of the lowest step
 being looked up, and the next three blocks along a diagonal run, including the
 blocks past the jump to the previous pass in a one-core group. A walk leaves
-its start only when the block after the first one is decoded too. With 64 PEs a
-diagonal run keeps one move a cycle through block boundaries and pass jumps.
-With 16 PEs a pass holds only 16 rows, a diagonal run then needs new blocks
-faster than the fetch stages deliver them, and the walk slows to about 0.87
-moves a cycle.
+its start only when the block after the first one is decoded too.
+
+Moves between block changes take one cycle each. On a diagonal run a block
+lasts only 16 moves, and the decode of a block takes about 14 cycles with 64
+PEs, so the jumps to the previous pass, which need two new blocks at once,
+cost a few cycles. The walk bench measures 0.93 moves a cycle on 600-move
+diagonal runs with 64 PEs. With 16 PEs a pass holds only 16 rows, a diagonal
+run needs about two new blocks every 16 moves, and the walk reaches 0.85 moves
+a cycle.
 
 Walker messages
 ---------------

@@ -82,6 +82,7 @@ walk_stale.top := tb_walk
 walk_stale.args := +test=stale
 walk_stale.seed := 12
 
-# passes of 16 rows change block region every 16 moves, faster than one fetch pipeline refills
-KNOWN_ISSUES += walk_rate_16
+# block decode falls behind a diagonal run: one record a parse step with 64 PEs (timing),
+# and passes of only 16 rows with 16 PEs
+KNOWN_ISSUES += walk_rate walk_rate_16
 

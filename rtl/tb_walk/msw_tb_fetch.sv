@@ -54,7 +54,8 @@ module msw_tb_fetch
   localparam int BUF_NIBBLES = BUF_WORDS * WORD_NIBBLES;
   localparam int POS_W = $clog2(BUF_NIBBLES + RECORD_NIBBLES + 1);
   localparam int WINDOW_NIBBLES = HEADER_NIBBLES + PES / 2;
-  localparam int PAIR = 2;
+  // a 64-PE record's length is too deep to chain two in a cycle at 360 MHz
+  localparam int PAIR = (PES <= 32) ? 2 : 1;
   localparam int WIN_WORDS = (RECORD_NIBBLES + WINDOW_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES + 1;
   localparam int OFFSET_W = $clog2(WIN_WORDS * WORD_NIBBLES);
   localparam int SHIFT_MAX = (WORD_NIBBLES - 1 + PAIR * RECORD_NIBBLES) / WORD_NIBBLES;

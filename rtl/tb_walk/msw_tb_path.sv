@@ -106,7 +106,7 @@ module msw_tb_path
         cell_pe   = cell_pe + (PE_W + 1)'(PES);
         cell_step = cell_step + jump;
       end
-      rel = REL_W'(cell_step) - REL_W'(first_step);
+      rel = REL_W'(cell_step);
       needed[q] = in_core && (base_row - row_t'(UP_OF[q]) >= 0) && (base_col - col_t'(LEFT_OF[q]) >= 0) &&
           (rel >= 0) && (rel < $signed(stored));
       if (phase == PATH_PRIME && (q == 0 || q == 3)) needed[q] = 1'b0;
@@ -239,7 +239,7 @@ module msw_tb_path
     if (phase == PATH_IDLE && start) begin
       row <= start_row;
       col <= start_col;
-      step <= (STEP_W + 1)'(start_step);
+      step <= $signed({1'b0, start_step}) - $signed({1'b0, first_step});
       pe <= start_pe;
       state <= start_state;
     end
@@ -309,7 +309,7 @@ module msw_tb_path
       end
     end
     // blocks in the order a diagonal run needs them, through the jumps to earlier passes
-    here = $signed(REL_W'(step)) - $signed(REL_W'({1'b0, first_step}));
+    here = $signed(REL_W'(step));
     low = here - 4;
     current = low >>> BLOCK_STEP_W;
     segment_end = here - $signed(REL_W'({pe, 1'b0}));
