@@ -1,0 +1,85 @@
+COV_DIR := $(BUILD_DIR)/coverage
+COV_GOAL ?= 90
+COV_TIMEOUT ?= 900
+COV_EXCLUSIONS := coverage/exclusions.txt
+COV_UNCOVERED_BENCHES := coverage/benches.txt
+
+# reason for a listed shortfall, empty while the goal must be met
+COVERAGE_KNOWN_MISS ?=
+
+COV_VERILATOR := verilator
+
+# Compile the model without optimization. A testbench's initial blocks become one
+# coroutine of up to 100k lines of C++, which builds about nine times slower at -O1,
+# while the tests themselves run for seconds.
+COV_VFLAGS := --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(JOBS) coverage/coverage.vlt \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# the inventory build gives every module of the top level its points, hit or not
+COV_INVENTORY_TOP := msw_top
+COV_INVENTORY_LIST := rtl/top/top.f
+
+# bench of one test: top plus the parameters its arguments set
+cov_args = $(subst -G ,-G,$($(1).args))
+cov_params = $(filter -G%,$(call cov_args,$(1)))
+cov_plusargs = $(filter +%,$(call cov_args,$(1)))
+cov_bench = $($(1).top)$(foreach p,$(call cov_params,$(1)),_$(subst =,,$(patsubst -G%,%,$(p))))
+
+define cov_add_bench
+COV_FILES.$(1) := $(2)
+COV_TOP.$(1) := $(3)
+COV_PARAMS.$(1) := $(4)
+endef
+
+cov_check_bench = $(if $(filter-out $(COV_FILES.$(1)),$(2)), \
+  $(error coverage bench $(1) is built from $(COV_FILES.$(1)) and $(2)))
+
+$(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
+  $(if $(COV_TOP.$(COV_BENCH.$(t))), \
+    $(call cov_check_bench,$(COV_BENCH.$(t)),$($(t).files)), \
+    $(eval $(call cov_add_bench,$(COV_BENCH.$(t)),$($(t).files),$($(t).top),$(call cov_params,$(t))))))
+
+COV_RESULTS := $(foreach t,$(TESTS),$(COV_DIR)/run/$(t)/result)
+COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COV_DIR)/run $(COV_DIR)/inventory $(COV_DIR)/*/built
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) $(COV_INVENTORY) || true
+	@scripts/coverage_report.sh $(COV_DIR) "$(TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
+	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES)
+
+# one build per bench, its status kept for the report
+$(COV_DIR)/%/built:
+	@mkdir -p $(@D)
+	@echo "coverage build $*"
+	@$(COV_VERILATOR) $(COV_VFLAGS) -f $(COV_FILES.$*) --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) \
+	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; echo $$? > $(@D)/build_code
+	@touch $@
+
+$(foreach t,$(TESTS),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/$(COV_BENCH.$(t))/built))
+
+# tests run in their own folder, like the simulator's, so that relative paths resolve
+$(COV_DIR)/run/%/result:
+	@mkdir -p $(@D)
+	@for d in *; do [ $$d = $(BUILD_DIR) ] || ln -sfn ../../../../$$d $(@D)/$$d; done
+	@echo $(COV_BENCH.$*) > $(@D)/bench
+	@if [ "$$(cat $(COV_DIR)/$(COV_BENCH.$*)/build_code)" = 0 ]; then \
+	  echo "coverage run $*"; \
+	  cd $(@D) && { timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim $(call cov_plusargs,$*) \
+	    +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; echo $$? > exit_code; }; \
+	else echo build > $(@D)/exit_code; fi
+	@touch $@
+
+# every module of the top level at the small build, run for no cycles
+$(COV_DIR)/inventory/result:
+	@mkdir -p $(@D)
+	@echo "coverage inventory $(COV_INVENTORY_TOP)"
+	@scripts/filelist.sh $(COV_INVENTORY_LIST) > $(@D)/all.f
+	@$(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f dv/models/fakeram7_2048x39.sv \
+	  --top-module $(COV_INVENTORY_TOP) $(foreach p,$(BUILD_SMALL),-G$(p)) \
+	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \
+	  && (cd $(@D) && timeout 60 obj/sim > sim.log 2>&1); echo $$? > $(@D)/exit_code
+	@touch $@
