@@ -6,7 +6,8 @@ FORMAL_PROOFS := \
   fifo.depth3 fifo.depth4 \
   rr_arb.n4 rr_arb.n5 \
   sbuf_wr_mux.outstanding3 sbuf_wr_mux.outstanding4 \
-  sched.cores4 sched.cores8
+  sched.cores4 sched.cores8 \
+  sbuf.cores2
 
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(p).result)
 
