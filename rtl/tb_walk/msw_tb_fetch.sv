@@ -636,6 +636,16 @@ module msw_tb_fetch
     end
   end
 
+  // ones of a mask as a balanced tree of adders
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
+    logic [COUNT_W-1:0] sums[PES];
+    for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
+    for (int width = PES / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) sums[n] = sums[2*n] + sums[2*n+1];
+    end
+    return sums[0];
+  endfunction
+
   // lookups, each buffer answers and the one holding the block is taken
   for (genvar q = 0; q < LOOKUPS; q++) begin : gen_look
     logic [BUFFERS-1:0] buffer_hit;
@@ -655,10 +665,9 @@ module msw_tb_fetch
           row_low[b][look_row[q]] : row_high[b][look_row[q]];
 
       always_comb begin
-        rank = '0;
-        for (int pe = 0; pe < PES; pe++) begin
-          if (PE_W'(pe) < look_pe[q]) rank += COUNT_W'(literal[pe]);
-        end
+        logic [PES-1:0] below;
+        for (int pe = 0; pe < PES; pe++) below[pe] = literal[pe] && (PE_W'(pe) < look_pe[q]);
+        rank = count_ones(below);
       end
 
       assign address = row_base[b][look_row[q]] + POS_W'(rank);
