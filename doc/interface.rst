@@ -849,14 +849,16 @@ Isolation
 
 A core is isolated by the host through ``RAS_ISOLATE`` or by the RAS manager,
 whose request for a core is raised when that core's traceback memories
-reported their second uncorrectable error, or when its count of corrected
+reported uncorrectable errors in two job runs, or when its count of corrected
 errors passes ``RAS_CORR_THRESH``. A request takes effect only when the core
 is idle, that is after its current job has committed or its group has been
 stopped. The core then shows in ``RAS_ISOLATED``, is not allocated, and its
 ring stop forwards traffic in both directions and delivers nothing locally.
 
-A single uncorrectable error does not isolate a core. A job that fails on one
-can therefore be retried on the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
+Uncorrectable errors count once per job run of a core, because a walk reads a
+damaged word many times and the retry rewrites the store. A single upset
+therefore never isolates a core, and a job that fails on one can be retried on
+the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
 clears the per-core counts of that kind and withdraws the RAS manager's
 requests that it raised. A core is restored once neither its ``RAS_ISOLATE``
 bit nor a RAS request is set.

@@ -116,6 +116,10 @@ module tb_host
       .ras             (sched_ras)
   );
 
+  // a test may mark a new job run of a core without dispatching one
+  logic [NUM_CORES-1:0] test_run_start = '0;
+  logic [NUM_CORES-1:0] ras_run_start;
+
   msw_ras #(
       .NUM_CORES(NUM_CORES)
   ) u_ras (
@@ -127,6 +131,7 @@ module tb_host
       .sched_evt(sched_ras),
       .store_evt(store_evt),
       .ring_evt (ring_evt),
+      .job_start(ras_run_start),
       .sts      (ras_sts)
   );
 
@@ -216,6 +221,7 @@ module tb_host
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core_port
     assign core_start[core] = job_bus[core].start;
+    assign ras_run_start[core] = job_bus[core].start || test_run_start[core];
     assign core_abort[core] = job_bus[core].abort;
     assign core_isolated[core] = job_bus[core].isolated;
     assign core_ctx[core] = job_bus[core].ctx;
@@ -1555,7 +1561,16 @@ module tb_host
     @(negedge clk);
     store_evt[7] = '0;
     wait_cycles(5);
-    if (!ras_sts.isolate_request[7]) fail("second uncorrectable error did not request isolation");
+    if (ras_sts.isolate_request[7]) fail("second error of the same job run requested isolation");
+    @(negedge clk);
+    test_run_start[7] = 1'b1;
+    @(negedge clk);
+    test_run_start[7] = 1'b0;
+    store_evt[7] = event_uncorr;
+    @(negedge clk);
+    store_evt[7] = '0;
+    wait_cycles(5);
+    if (!ras_sts.isolate_request[7]) fail("error in a second job run did not request isolation");
     reg_expect(A_RAS_ISOLATED, 32'h2, "core 7 still running");
     wait_completions(4);
     wait_cycles(10);

@@ -30,5 +30,3 @@ top_crc_seed3.random_init := msw_top
 # lane utilization measures 61.5%, below the 65% target
 KNOWN_ISSUES += top_perf_onecore16
 
-# an uncorrectable traceback-store error in the walk completes MEM_ERROR without the retry
-KNOWN_ISSUES += top_store_double

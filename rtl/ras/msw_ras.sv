@@ -13,6 +13,7 @@ module msw_ras
     input  ras_evt_t                  sched_evt,
     input  ras_evt_t  [NUM_CORES-1:0] store_evt,
     input  ras_evt_t  [NUM_CORES-1:0] ring_evt,
+    input  logic      [NUM_CORES-1:0] job_start,
     output ras_sts_t                  sts
 );
 
@@ -197,6 +198,7 @@ module msw_ras
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
     logic [CORE_CORR_W-1:0] corr_core;
     logic [            1:0] uncorr_core;
+    logic                   uncorr_in_job;
     logic                   corr_event;
     logic                   uncorr_event;
 
@@ -208,9 +210,17 @@ module msw_ras
       else if (corr_event && (corr_core != '1)) corr_core <= corr_core + 1'b1;
     end
 
+    // one upset is read many times by a walk, so a job run counts once; the retry
+    // rewrites the store, and only a failure in a second run isolates the core
+    always_ff @(posedge clk) begin
+      if (!rst_n || job_start[core]) uncorr_in_job <= 1'b0;
+      else if (uncorr_event) uncorr_in_job <= 1'b1;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n || cfg.ras_uncorr_clear) uncorr_core <= '0;
-      else if (uncorr_event && (uncorr_core != 2'd2)) uncorr_core <= uncorr_core + 1'b1;
+      else if (uncorr_event && !uncorr_in_job && (uncorr_core != 2'd2))
+        uncorr_core <= uncorr_core + 1'b1;
     end
 
     always_ff @(posedge clk) begin

@@ -96,9 +96,11 @@ module msw_top
   logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_cells;
   logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_active;
 
-  // ring links, forced by the testbench through these names
-  flit_t ring_cw [NUM_CORES];
-  flit_t ring_ccw[NUM_CORES];
+  logic       [NUM_CORES-1:0]                    job_start;
+
+  // ring links, nets so that a testbench can force them by these names
+  wire flit_t ring_cw [NUM_CORES];
+  wire flit_t ring_ccw[NUM_CORES];
 
   // register port
   assign axil.awvalid = s_axil_awvalid;
@@ -237,12 +239,15 @@ module msw_top
       .sched_evt(sched_ras),
       .store_evt(store_ras),
       .ring_evt(ring_ras),
+      .job_start(job_start),
       .sts(ras_sts)
   );
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
     localparam int NEXT = (core + 1) % NUM_CORES;
     localparam int PREV = (core + NUM_CORES - 1) % NUM_CORES;
+
+    assign job_start[core] = job[core].start;
 
     // commit count of the core's group slot; a count only grows within a job,
     // so one cycle of delay is safe
