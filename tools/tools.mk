@@ -3,8 +3,9 @@ SIM := poppy sim
 SIM_FLAGS :=
 SIM_TIMEOUT ?= 900
 
-# $(call sim_cmd,file list,top,seed,plusargs)
-sim_cmd = timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
+# $(call sim_cmd,file list,top,seed,plusargs[,module started from a random state])
+sim_cmd = timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
+  $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(4)
 
 # elaboration checks by the synthesis front end
 ELAB := gatesyn lint
