@@ -92,7 +92,7 @@ $(TEST_DIR)/%/result: FORCE
 	@mkdir -p $(@D)
 	@for d in *; do [ $$d = $(BUILD_DIR) ] || ln -sfn ../../../$$d $(@D)/$$d; done
 	@echo "run $*"
-	@cd $(@D) && { $(call sim_cmd,$($*.files),$($*.top),$(or $($*.seed),1),$($*.args)) > sim.log 2>&1; \
+	@cd $(@D) && { $(call sim_cmd,$($*.files),$($*.top),$(or $($*.seed),1),$($*.args),$($*.random_init)) > sim.log 2>&1; \
 	  echo $$? > exit_code; }
 	@touch $@
 
