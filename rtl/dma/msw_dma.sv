@@ -26,7 +26,7 @@ module msw_dma
 
   localparam int SLOTS = NUM_CORES;
   localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
-  localparam int TAG_W = 1 + SLOT_INDEX_W + EPOCH_W;
+  localparam int TAG_W = 2 + SLOT_INDEX_W + EPOCH_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BEAT = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -99,6 +99,7 @@ module msw_dma
   logic   [            63:0] fetch_req_addr;
   logic   [             7:0] fetch_req_len;
   logic   [SLOT_INDEX_W-1:0] fetch_req_slot;
+  logic                      fetch_req_query;
   epoch_t                    fetch_req_epoch;
   logic                      fetch_beat_valid;
   logic                      fetch_beat_ready;
@@ -207,6 +208,7 @@ module msw_dma
       .req_addr         (fetch_req_addr),
       .req_len          (fetch_req_len),
       .req_slot         (fetch_req_slot),
+      .req_query        (fetch_req_query),
       .req_epoch        (fetch_req_epoch),
       .beat_valid       (fetch_beat_valid),
       .beat_ready       (fetch_beat_ready),
@@ -214,6 +216,7 @@ module msw_dma
       .beat_resp        (beat_resp),
       .beat_last        (beat_last),
       .beat_slot        (beat_tag[EPOCH_W+:SLOT_INDEX_W]),
+      .beat_query       (beat_tag[TAG_W-2]),
       .beat_epoch       (beat_tag[EPOCH_W-1:0]),
       .sbuf_wr          (sbuf_wr),
       .target_ready     (target_ready),
@@ -320,7 +323,7 @@ module msw_dma
       .alloc_ready   (read_id_ready),
       .alloc_id      (read_id),
       .alloc_valid   (ar_load),
-      .alloc_payload ({ar_pick_fetch, fetch_req_slot, fetch_req_epoch}),
+      .alloc_payload ({ar_pick_fetch, fetch_req_query, fetch_req_slot, fetch_req_epoch}),
       .lookup_id     (beat_id),
       .lookup_payload(beat_tag),
       .release_valid (beat_pop && beat_last),
@@ -382,8 +385,8 @@ module msw_dma
       .alloc_ready(write_id_ready),
       .alloc_id(write_id),
       .alloc_valid(aw_load),
-      .alloc_payload (aw_pick_cpl ? {1'b1, SLOT_INDEX_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
-                                  : {1'b0, cigar_write_slot, cigar_write_epoch}),
+      .alloc_payload (aw_pick_cpl ? {2'b10, SLOT_INDEX_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
+                                  : {2'b00, cigar_write_slot, cigar_write_epoch}),
       .lookup_id(axi.bid),
       .lookup_payload(b_tag),
       .release_valid(axi.bvalid && axi.bready),

@@ -30,6 +30,7 @@ module msw_dma_fetch
     output logic   [                 63:0] req_addr,
     output logic   [                  7:0] req_len,
     output logic   [$clog2(NUM_CORES)-1:0] req_slot,
+    output logic                           req_query,
     output epoch_t                         req_epoch,
 
     // returning beats
@@ -39,6 +40,7 @@ module msw_dma_fetch
     input  logic   [                  1:0] beat_resp,
     input  logic                           beat_last,
     input  logic   [$clog2(NUM_CORES)-1:0] beat_slot,
+    input  logic                           beat_query,
     input  epoch_t                         beat_epoch,
 
     msw_sbuf_wr_if.client sbuf_wr,
@@ -55,6 +57,8 @@ module msw_dma_fetch
 
   localparam int SLOTS = NUM_CORES;
   localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
+  localparam int STREAMS = 2 * SLOTS;
+  localparam int STREAM_W = SLOT_INDEX_W + 1;
   localparam int SLOT_SHIFT = SBUF_ADDR_W - SLOT_INDEX_W;
   localparam int PES_LOG2 = $clog2(PES_PER_CORE);
   localparam int BEAT_BYTES_LOG2 = $clog2(AXI_DATA_W / 8);
@@ -68,28 +72,25 @@ module msw_dma_fetch
   // slot state
   logic       [          SLOTS-1:0] active;
   logic       [          SLOTS-1:0] halted;
-  epoch_t                           epoch           [SLOTS];
-  logic       [                2:0] group_log2      [SLOTS];
-  logic       [          SLOTS-1:0] query_phase;
-  logic       [               63:0] next_addr       [SLOTS];
-  logic       [               16:0] next_bases      [SLOTS];
-  logic       [               63:0] query_addr      [SLOTS];
-  qlen_t                            query_len       [SLOTS];
-  logic       [               15:0] next_slice      [SLOTS];
-  logic       [          SLOTS-1:0] starting;
+  epoch_t                           epoch           [  SLOTS];
+  logic       [                2:0] group_log2      [  SLOTS];
+  logic       [               15:0] next_slice      [  SLOTS];
+  logic       [      PENDING_W-1:0] pending         [  SLOTS];
 
-  // stream state, one stream and one burst per slot at a time
-  logic       [          SLOTS-1:0] stream_valid;
-  logic       [          SLOTS-1:0] stream_query;
-  logic       [          SLOTS-1:0] burst_open;
-  logic       [    BEAT_ADDR_W-1:0] stream_beat_addr[SLOTS];
-  logic       [        BEATS_W-1:0] stream_beats    [SLOTS];
-  logic       [        WORDS_W-1:0] stream_words    [SLOTS];
-  sbuf_addr_t                       stream_word_addr[SLOTS];
-  logic       [BEAT_BYTES_LOG2-1:0] stream_offset   [SLOTS];
-  logic       [          SLOTS-1:0] stream_primed;
-  logic       [     AXI_DATA_W-1:0] stream_prev     [SLOTS];
-  logic       [      PENDING_W-1:0] pending         [SLOTS];
+  // streams, the target (even) and query (odd) of each slot, each with one burst open at a time
+  logic       [        STREAMS-1:0] starting;
+  logic       [               63:0] next_addr       [STREAMS];
+  logic       [               16:0] next_bases      [STREAMS];
+  logic       [        STREAMS-1:0] stream_valid;
+  logic       [        STREAMS-1:0] burst_open;
+  logic       [    BEAT_ADDR_W-1:0] stream_beat_addr[STREAMS];
+  logic       [        BEATS_W-1:0] stream_beats    [STREAMS];
+  logic       [        WORDS_W-1:0] stream_words    [STREAMS];
+  sbuf_addr_t                       stream_word_addr[STREAMS];
+  logic       [BEAT_BYTES_LOG2-1:0] stream_offset   [STREAMS];
+  logic       [        STREAMS-1:0] stream_primed;
+  logic       [        STREAMS-1:0] stream_urgent;
+  logic       [     AXI_DATA_W-1:0] stream_prev     [STREAMS];
 
   // slices each slot may start now
   logic       [          SLOTS-1:0] slice_allowed;
@@ -113,9 +114,10 @@ module msw_dma_fetch
   end
 
   // stream start, picked in one cycle and computed in the next
-  logic [       SLOTS-1:0] start_request;
-  logic [       SLOTS-1:0] start_grant;
+  logic [     STREAMS-1:0] start_request;
+  logic [     STREAMS-1:0] start_grant;
   logic                    pick_valid;
+  logic [    STREAM_W-1:0] pick_stream;
   logic [SLOT_INDEX_W-1:0] pick_slot;
   logic                    pick_query;
   logic [            63:0] pick_addr;
@@ -124,15 +126,15 @@ module msw_dma_fetch
   logic                    pick_odd_slice;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      start_request[s] = active[s] && !halted[s] && !stream_valid[s] && !starting[s]
-          && (next_bases[s] != '0) && (!query_phase[s] || slice_allowed[s])
-          && !(start_valid && start_slot == SLOT_INDEX_W'(s));
+    for (int t = 0; t < STREAMS; t++) begin
+      start_request[t] = active[t/2] && !halted[t/2] && !stream_valid[t] && !starting[t]
+          && (next_bases[t] != '0) && (t % 2 == 0 || slice_allowed[t/2])
+          && !(start_valid && start_slot == SLOT_INDEX_W'(t / 2));
     end
   end
 
   msw_rr_arb #(
-      .N(SLOTS)
+      .N(STREAMS)
   ) u_start_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -141,12 +143,12 @@ module msw_dma_fetch
       .grant  (start_grant)
   );
 
-  logic [SLOT_INDEX_W-1:0] start_index;
+  logic [STREAM_W-1:0] start_index;
 
   always_comb begin
     start_index = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (start_grant[s]) start_index |= SLOT_INDEX_W'(s);
+    for (int t = 0; t < STREAMS; t++) begin
+      if (start_grant[t]) start_index |= STREAM_W'(t);
     end
   end
 
@@ -156,13 +158,15 @@ module msw_dma_fetch
   end
 
   always_ff @(posedge clk) begin
-    pick_slot <= start_index;
-    pick_query <= query_phase[start_index];
+    pick_stream <= start_index;
     pick_addr <= next_addr[start_index];
     pick_bases <= next_bases[start_index];
-    pick_group_log2 <= group_log2[start_index];
-    pick_odd_slice <= next_slice[start_index][0];
+    pick_group_log2 <= group_log2[start_index[STREAM_W-1:1]];
+    pick_odd_slice <= next_slice[start_index[STREAM_W-1:1]][0];
   end
+
+  assign pick_slot  = pick_stream[STREAM_W-1:1];
+  assign pick_query = pick_stream[0];
 
   // stream extent
   logic       [       16:0] chunk_bases;
@@ -185,21 +189,26 @@ module msw_dma_fetch
                     : sbuf_addr_t'(REGION_TARGET));
 
   // burst issue
-  logic [       SLOTS-1:0] issue_request;
-  logic [       SLOTS-1:0] issue_grant;
-  logic [SLOT_INDEX_W-1:0] issue_index;
-  logic                    issue;
-  logic [     BEATS_W-1:0] page_room;
-  logic [     BEATS_W-1:0] issue_beats;
+  logic [ STREAMS-1:0] issue_waiting;
+  logic [ STREAMS-1:0] issue_request;
+  logic [ STREAMS-1:0] issue_grant;
+  logic [STREAM_W-1:0] issue_index;
+  logic                issue;
+  logic [ BEATS_W-1:0] page_room;
+  logic [ BEATS_W-1:0] issue_beats;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      issue_request[s] = stream_valid[s] && !burst_open[s] && !halted[s] && (stream_beats[s] != '0);
+    for (int t = 0; t < STREAMS; t++) begin
+      issue_waiting[t] = stream_valid[t] && !burst_open[t] && !halted[t/2] && (stream_beats[t] != '0);
     end
   end
 
+  // a job's target and first slice go ahead of later slices, since read ids are scarce
+  assign issue_request = ((issue_waiting & stream_urgent) != '0) ? (issue_waiting & stream_urgent)
+                                                                 : issue_waiting;
+
   msw_rr_arb #(
-      .N(SLOTS)
+      .N(STREAMS)
   ) u_issue_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -210,8 +219,8 @@ module msw_dma_fetch
 
   always_comb begin
     issue_index = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (issue_grant[s]) issue_index |= SLOT_INDEX_W'(s);
+    for (int t = 0; t < STREAMS; t++) begin
+      if (issue_grant[t]) issue_index |= STREAM_W'(t);
     end
   end
 
@@ -234,31 +243,33 @@ module msw_dma_fetch
     if (issue) begin
       req_addr  <= {stream_beat_addr[issue_index], BEAT_BYTES_LOG2'(0)};
       req_len   <= 8'(issue_beats - 1'b1);
-      req_slot  <= issue_index;
-      req_epoch <= epoch[issue_index];
+      req_slot  <= issue_index[STREAM_W-1:1];
+      req_query <= issue_index[0];
+      req_epoch <= epoch[issue_index[STREAM_W-1:1]];
     end
   end
 
   // beat handling
-  logic       [SLOT_INDEX_W-1:0] beat_index;
+  logic       [    STREAM_W-1:0] beat_index;
   logic                          beat_live;
   logic                          beat_error;
   logic                          flush_pending;
   logic                          flush_push;
-  logic       [SLOT_INDEX_W-1:0] flush_index;
+  logic       [    STREAM_W-1:0] flush_index;
   logic                          word_push;
   sbuf_addr_t                    word_addr;
   logic       [  AXI_DATA_W-1:0] word_data;
   logic                          word_last;
-  logic       [SLOT_INDEX_W-1:0] word_index;
+  logic       [    STREAM_W-1:0] word_index;
+  logic       [SLOT_INDEX_W-1:0] word_slot;
   logic                          word_ready;
   logic                          tag_ready;
   logic                          stream_end;
   logic       [2*AXI_DATA_W-1:0] joined;
 
-  assign beat_index = beat_slot;
-  assign beat_live = beat_valid && beat_ready && (beat_epoch == epoch[beat_index])
-      && active[beat_index] && !halted[beat_index];
+  assign beat_index = {beat_slot, beat_query};
+  assign beat_live = beat_valid && beat_ready && (beat_epoch == epoch[beat_slot])
+      && active[beat_slot] && !halted[beat_slot];
   assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY);
   assign beat_ready = word_ready && tag_ready && !flush_pending;
 
@@ -270,6 +281,7 @@ module msw_dma_fetch
 
   always_comb begin
     word_index = flush_pending ? flush_index : beat_index;
+    word_slot = word_index[STREAM_W-1:1];
     joined = flush_pending ? {AXI_DATA_W'(0), stream_prev[flush_index]}
                            : {beat_data, stream_prev[beat_index]};
     word_data = AXI_DATA_W'(joined >> {stream_offset[word_index], 3'd0});
@@ -281,10 +293,10 @@ module msw_dma_fetch
   end
 
   // writes into the region and their acks
+  logic   [           STREAM_W-1:0] ack_stream;
   logic   [       SLOT_INDEX_W-1:0] ack_index;
   epoch_t                           ack_epoch;
   logic                             ack_last;
-  logic                             ack_query;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             ack_valid;
@@ -311,19 +323,21 @@ module msw_dma_fetch
   assign sbuf_wr.req_spill = 1'b0;
 
   msw_fifo #(
-      .WIDTH(SLOT_INDEX_W + EPOCH_W + 2),
+      .WIDTH(STREAM_W + EPOCH_W + 1),
       .DEPTH(ACK_DEPTH)
   ) u_ack_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (word_push),
       .in_ready (tag_ready),
-      .in_data  ({word_index, epoch[word_index], word_last, stream_query[word_index]}),
+      .in_data  ({word_index, epoch[word_slot], word_last}),
       .out_valid(ack_valid),
       .out_ready(sbuf_wr.ack),
-      .out_data ({ack_index, ack_epoch, ack_last, ack_query}),
+      .out_data ({ack_stream, ack_epoch, ack_last}),
       .level    (ack_level)
   );
+
+  assign ack_index = ack_stream[STREAM_W-1:1];
 
   // slot state updates
   always_ff @(posedge clk) begin
@@ -347,24 +361,18 @@ module msw_dma_fetch
       // stream start
       if (|start_request) starting[start_index] <= 1'b1;
       if (pick_valid) begin
-        starting[pick_slot] <= 1'b0;
-        stream_valid[pick_slot] <= 1'b1;
-        stream_query[pick_slot] <= pick_query;
-        stream_primed[pick_slot] <= 1'b0;
-        stream_beat_addr[pick_slot] <= pick_addr[AXI_ADDR_W-1:BEAT_BYTES_LOG2];
-        stream_offset[pick_slot] <= pick_addr[BEAT_BYTES_LOG2-1:0];
-        stream_beats[pick_slot] <= chunk_beats;
-        stream_words[pick_slot] <= chunk_words;
-        stream_word_addr[pick_slot] <= chunk_word_addr;
-        if (pick_query) begin
-          next_addr[pick_slot]  <= pick_addr + slice_bytes;
-          next_bases[pick_slot] <= pick_bases - chunk_bases;
-          next_slice[pick_slot] <= next_slice[pick_slot] + 1'b1;
-        end else begin
-          query_phase[pick_slot] <= 1'b1;
-          next_addr[pick_slot]   <= query_addr[pick_slot];
-          next_bases[pick_slot]  <= 17'(query_len[pick_slot]);
-        end
+        starting[pick_stream] <= 1'b0;
+        stream_valid[pick_stream] <= 1'b1;
+        stream_primed[pick_stream] <= 1'b0;
+        stream_urgent[pick_stream] <= !pick_query || (next_slice[pick_slot] == '0);
+        stream_beat_addr[pick_stream] <= pick_addr[AXI_ADDR_W-1:BEAT_BYTES_LOG2];
+        stream_offset[pick_stream] <= pick_addr[BEAT_BYTES_LOG2-1:0];
+        stream_beats[pick_stream] <= chunk_beats;
+        stream_words[pick_stream] <= chunk_words;
+        stream_word_addr[pick_stream] <= chunk_word_addr;
+        next_addr[pick_stream] <= pick_addr + slice_bytes;
+        next_bases[pick_stream] <= pick_bases - chunk_bases;
+        if (pick_query) next_slice[pick_slot] <= next_slice[pick_slot] + 1'b1;
       end
 
       // burst issue
@@ -377,9 +385,9 @@ module msw_dma_fetch
       // beats
       if (beat_valid && beat_ready && beat_last) burst_open[beat_index] <= 1'b0;
       if (beat_error) begin
-        halted[beat_index] <= 1'b1;
+        halted[beat_slot] <= 1'b1;
         fail_valid <= 1'b1;
-        fail_slot <= beat_index;
+        fail_slot <= beat_slot;
         fail_epoch <= beat_epoch;
         fail_resp <= beat_resp;
       end
@@ -405,11 +413,11 @@ module msw_dma_fetch
 
       // acks
       for (int s = 0; s < SLOTS; s++) begin
-        pending[s] <= pending[s] + PENDING_W'(word_push && word_index == SLOT_INDEX_W'(s))
+        pending[s] <= pending[s] + PENDING_W'(word_push && word_slot == SLOT_INDEX_W'(s))
                                  - PENDING_W'(sbuf_wr.ack && ack_index == SLOT_INDEX_W'(s));
       end
       if (sbuf_wr.ack && ack_last && ack_epoch == epoch[ack_index] && !halted[ack_index]) begin
-        if (ack_query) query_ready[ack_index] <= query_ready[ack_index] + 1'b1;
+        if (ack_stream[0]) query_ready[ack_index] <= query_ready[ack_index] + 1'b1;
         else target_ready[ack_index] <= 1'b1;
       end
 
@@ -417,16 +425,16 @@ module msw_dma_fetch
       if (start_valid) begin
         active[start_slot] <= 1'b1;
         halted[start_slot] <= 1'b0;
-        stream_valid[start_slot] <= 1'b0;
-        query_phase[start_slot] <= 1'b0;
+        stream_valid[{start_slot, 1'b0}] <= 1'b0;
+        stream_valid[{start_slot, 1'b1}] <= 1'b0;
         target_ready[start_slot] <= 1'b0;
         query_ready[start_slot] <= '0;
         epoch[start_slot] <= start_epoch;
         group_log2[start_slot] <= start_group_log2;
-        next_addr[start_slot] <= start_target_addr;
-        next_bases[start_slot] <= 17'(start_target_len);
-        query_addr[start_slot] <= start_query_addr;
-        query_len[start_slot] <= start_query_len;
+        next_addr[{start_slot, 1'b0}] <= start_target_addr;
+        next_bases[{start_slot, 1'b0}] <= 17'(start_target_len);
+        next_addr[{start_slot, 1'b1}] <= start_query_addr;
+        next_bases[{start_slot, 1'b1}] <= 17'(start_query_len);
         next_slice[start_slot] <= '0;
       end
     end
@@ -434,8 +442,8 @@ module msw_dma_fetch
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      busy[s] = burst_open[s] || (pending[s] != '0) || starting[s]
-          || (flush_pending && flush_index == SLOT_INDEX_W'(s));
+      busy[s] = (burst_open[2*s+:2] != '0) || (pending[s] != '0) || (starting[2*s+:2] != '0)
+          || (flush_pending && flush_index[STREAM_W-1:1] == SLOT_INDEX_W'(s));
     end
   end
 
