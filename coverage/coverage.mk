@@ -1,6 +1,7 @@
 COV_DIR := $(BUILD_DIR)/coverage
 COV_GOAL ?= 90
 COV_TIMEOUT ?= 900
+COV_BUILD_TIMEOUT ?= 1200
 COV_EXCLUSIONS := coverage/exclusions.txt
 COV_UNCOVERED_BENCHES := coverage/benches.txt
 
@@ -55,7 +56,7 @@ coverage:
 $(COV_DIR)/%/built:
 	@mkdir -p $(@D)
 	@echo "coverage build $*"
-	@$(COV_VERILATOR) $(COV_VFLAGS) -f $(COV_FILES.$*) --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) \
+	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(COV_FILES.$*) --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) \
 	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; echo $$? > $(@D)/build_code
 	@touch $@
 
@@ -78,7 +79,7 @@ $(COV_DIR)/inventory/result:
 	@mkdir -p $(@D)
 	@echo "coverage inventory $(COV_INVENTORY_TOP)"
 	@scripts/filelist.sh $(COV_INVENTORY_LIST) > $(@D)/all.f
-	@$(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f dv/models/fakeram7_2048x39.sv \
+	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f dv/models/fakeram7_2048x39.sv \
 	  --top-module $(COV_INVENTORY_TOP) $(foreach p,$(BUILD_SMALL),-G$(p)) \
 	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \
 	  && (cd $(@D) && timeout 60 obj/sim > sim.log 2>&1); echo $$? > $(@D)/exit_code

@@ -21,6 +21,8 @@ for name in $tests; do
   reason=""
   if [ "$code" = missing ]; then
     reason="not run"
+  elif [ "$(cat "$dir/$bench/build_code" 2>/dev/null)" = 124 ]; then
+    reason="no build, cut off after the build time limit"
   elif [ "$code" = build ]; then
     reason="no build, $(grep -m 1 -E '%Error' "$dir/$bench/build.log" || tail -1 "$dir/$bench/build.log")"
   elif [ "$code" != 0 ]; then
@@ -55,6 +57,7 @@ awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" '
   function add_lines(list, hit,   ranges, bounds, r, x) {
     split(list, ranges, ",")
     for (r in ranges) {
+      if (ranges[r] == "") continue
       if (split(ranges[r], bounds, "-") == 1) bounds[2] = bounds[1]
       for (x = bounds[1]; x <= bounds[2]; x++)
         if (!excluded(file, x)) {
@@ -174,7 +177,7 @@ awk '{
   text = ""
   for (i = 1; i <= count; i = k + 1) {
     for (k = i; k < count && sorted[k + 1] <= sorted[k] + 1; k++);
-    text = text " " sorted[i] (k > i ? "-" sorted[k] : "")
+    text = text " " sorted[i] (sorted[k] > sorted[i] ? "-" sorted[k] : "")
   }
   printf "%d %s %s%s\n", count, item[1], item[2], text
 }' "$dir/uncovered.txt" | sort -k1,1nr | cut -d " " -f 2- > "$dir/uncovered.sorted"
