@@ -41,7 +41,9 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
     $(call cov_check_bench,$(COV_BENCH.$(t)),$($(t).files)), \
     $(eval $(call cov_add_bench,$(COV_BENCH.$(t)),$($(t).files),$($(t).top),$(call cov_params,$(t))))))
 
-COV_RESULTS := $(foreach t,$(TESTS),$(COV_DIR)/run/$(t)/result)
+# benches and tests listed as not covered are not built, their reason is reported instead
+COV_LISTED := $(shell awk '!/^[[:space:]]*\#/ && NF > 1 { print $$1 }' $(COV_UNCOVERED_BENCHES))
+COV_RESULTS := $(foreach t,$(TESTS),$(if $(filter $(t) $(COV_BENCH.$(t)),$(COV_LISTED)),,$(COV_DIR)/run/$(t)/result))
 COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
 
 .PHONY: coverage
