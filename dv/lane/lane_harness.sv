@@ -175,9 +175,9 @@ module lane_harness
     return values;
   endfunction
 
-  function automatic int first_step();
+  function automatic int first_step(input bit capped);
     int first;
-    first = width;
+    first = capped ? width : 1 << 30;
     for (int k = 0; k < PES && k < rows; k++) begin
       for (int m = 0; m < width; m++) begin
         if (ref_computed(job, k, k + job.band_lo + m)) begin
@@ -280,7 +280,8 @@ module lane_harness
     end
   endtask
 
-  task automatic run_job(input ref_job_t new_job, input int stall_permille, input string name);
+  task automatic run_job(input ref_job_t new_job, input int stall_permille, input string name,
+                         input bit late_start = 0);
     ref_result_t expect_best;
     int          step;
     int          issue_step;
@@ -305,7 +306,10 @@ module lane_harness
     period = ref_max(width, 2 * PES + wrap_margin(0));
     passes = (rows + PES - 1) / PES;
     step_end = (passes - 1) * period + 2 * (PES - 1) + width - 1;
-    step_begin = ref_min(first_step(), width) - 5;
+    step_begin = ref_min(first_step(1), width) - 5;
+
+    // start the schedule past PEs whose pass 0 band holds no cell
+    if (late_start && first_step(0) < (1 << 30)) step_begin = first_step(0) - 5;
     ref_fill(job, dp);
     ref_best(job, dp, expect_best);
     errors = 0;

@@ -49,15 +49,15 @@ module tb_lane;
     return job;
   endfunction
 
-  task automatic run(input ref_job_t job, input string name);
+  task automatic run(input ref_job_t job, input string name, input bit late_start = 0);
     if (pes == 64) begin
-      u_lane64.run_job(job, stall, name);
+      u_lane64.run_job(job, stall, name, late_start);
       total_errors += u_lane64.errors;
     end else if (pes == 32) begin
-      u_lane32.run_job(job, stall, name);
+      u_lane32.run_job(job, stall, name, late_start);
       total_errors += u_lane32.errors;
     end else begin
-      u_lane16.run_job(job, stall, name);
+      u_lane16.run_job(job, stall, name, late_start);
       total_errors += u_lane16.errors;
     end
     jobs++;
@@ -153,6 +153,34 @@ module tb_lane;
     run(job, "N codes everywhere");
   endtask
 
+  // band reaching column 0 only from row first_row on, the schedule starting just before it
+  task automatic late_start_jobs();
+    ref_job_t job;
+    int band_lo;
+    for (int first_row = 2; first_row < pes / 2; first_row += 3) begin
+      for (int band_width = 3; band_width <= 40; band_width += 37 - band_width / 2) begin
+        band_lo = 1 - band_width - first_row;
+        for (int mode = 0; mode < 3; mode++) begin
+          job = make_job(
+              mode,
+              2 * pes + first_row,
+              2 * pes + first_row + band_lo + band_width / 2,
+              band_lo,
+              band_width
+          );
+          if (!ref_valid(job, 1, 0)) begin
+            $display("lane: late start row %0d band %0d mode %0d rejected by the model", first_row,
+                     band_width, mode);
+            total_errors++;
+            continue;
+          end
+          run(job, $sformatf("late start row %0d band %0d mode %0d", first_row, band_width, mode),
+              1);
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("pes=%d", pes)) pes = 16;
@@ -164,8 +192,9 @@ module tb_lane;
     repeat (2) @(negedge clk);
 
     case (test)
-      "random":   random_jobs(pes == 64 ? 8 : 24);
+      "random": random_jobs(pes == 64 ? 8 : 24);
       "directed": directed_jobs();
+      "late_start": late_start_jobs();
       default: begin
         $display("TEST lane_%s FAIL unknown test", test);
         $fatal(1);

@@ -726,6 +726,32 @@ module tb_lane_core
     run_job(new_job, group_log2, "N codes everywhere");
   endtask
 
+  // boundary row of pass 0 starting next to a target word edge
+  task automatic boundary_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+    for (int band_lo = 63; band_lo <= 66; band_lo++) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        new_job = make_job(mode, 2 * rows + 5, 2 * rows + band_lo + 15, band_lo, 24);
+        foreach (new_job.target[j]) new_job.target[j] = (j / 64 + j) % 4;
+        foreach (new_job.query[i]) new_job.query[i] = new_job.target[i+band_lo+3];
+        if (!ref_valid(new_job, NUM_CORES, group_log2)) begin
+          fail($sformatf("band lo %0d mode %0d: job rejected by the model", band_lo, mode));
+          total_errors++;
+          continue;
+        end
+        run_job(new_job, group_log2, $sformatf("band lo %0d mode %0d", band_lo, mode));
+      end
+    end
+
+    // boundary row starting in column 0
+    for (int mode = 0; mode < 3; mode++) begin
+      new_job = make_job(mode, rows + 3, rows + 40, 1, 12);
+      run_job(new_job, group_log2, $sformatf("band lo 1 mode %0d", mode));
+    end
+  endtask
+
   string test;
   initial begin
     score_only = 0;
@@ -754,6 +780,10 @@ module tb_lane_core
       "core_directed": begin
         directed_jobs(0);
         directed_jobs(1);
+      end
+      "core_boundary": begin
+        boundary_jobs(0);
+        boundary_jobs(1);
       end
       "core_abort": abort_jobs(6, 1);
       "core_rate": begin

@@ -123,3 +123,15 @@ lane_core_directed_64.files := dv/lane/lane_core_64.f
 lane_core_directed_64.top := tb_lane_core_64
 lane_core_directed_64.args := +test=core_directed
 lane_core_directed_64.seed := 1
+
+TESTS += lane_core_boundary
+lane_core_boundary.files := dv/lane/lane_core.f
+lane_core_boundary.top := tb_lane_core
+lane_core_boundary.args := +test=core_boundary
+lane_core_boundary.seed := 1
+
+TESTS += lane_late_start
+lane_late_start.files := dv/lane/lane.f
+lane_late_start.top := tb_lane
+lane_late_start.args := +test=late_start +pes=16 +stall=300
+lane_late_start.seed := 1
