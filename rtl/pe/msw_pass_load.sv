@@ -54,6 +54,8 @@ module msw_pass_load
   logic        [        1:0] responses;
   sbuf_data_t                query_word;
   sbuf_data_t                edge_words       [2];
+  sbuf_lanes_t               query_poison;
+  sbuf_lanes_t               edge_poison      [2];
   logic        [INDEX_W-1:0] row_index;
 
   // first row and first edge column of this pass
@@ -108,6 +110,14 @@ module msw_pass_load
   assign edge_second = (edge_j[14:6] != edge_word_first);
   assign edge_base = wave_nibble(edge_second ? edge_words[1] : edge_words[0], edge_nibble);
 
+  // poison of the lanes this row reads
+  logic row_poisoned;
+  logic query_lane_poisoned;
+  logic edge_lane_poisoned;
+  assign query_lane_poisoned = query_poison[query_nibble[5:3]];
+  assign edge_lane_poisoned = edge_second ? edge_poison[1][edge_nibble[5:3]] :
+      edge_poison[0][edge_nibble[5:3]];
+
   row_load_t row_values;
   always_comb begin
     for (int t = 0; t < NUM_SYMBOLS; t++) begin
@@ -125,6 +135,10 @@ module msw_pass_load
     row_values.row_final = (row <= last_row) && (row + (row_t'(1) <<< group_rows_log2) > last_row);
     row_values.column_h  = row_values.row_valid ? row_column_h : SCORE_NEG_INF;
   end
+
+  // never-written lanes past Nq or Nt read as poisoned, so only lanes of used bases count
+  assign row_poisoned = row_values.row_valid &&
+      (query_lane_poisoned || (row_values.edge_col.valid && edge_lane_poisoned));
 
   logic load_accept;
   assign load_accept = load_valid && (load_active || load_ready);
@@ -156,7 +170,6 @@ module msw_pass_load
           if (rd_req_valid && rd_req_ready) requests <= requests + 1'b1;
           if (rd_rsp_valid) begin
             responses <= responses + 1'b1;
-            if (rd_rsp_poison != '0) poisoned <= 1'b1;
             if (responses == 2'd0) query_taken <= 16'(pass) + 1'b1;
             if (responses == 2'd2) begin
               state     <= LOAD_WRITE;
@@ -170,6 +183,7 @@ module msw_pass_load
             load_active <= (pass == '0);
             load_index  <= row_index;
             row_index   <= row_index + 1'b1;
+            if (row_poisoned) poisoned <= 1'b1;
             if (row_index == INDEX_W'(PES - 1)) begin
               state <= LOAD_DONE;
             end
@@ -206,9 +220,18 @@ module msw_pass_load
 
     if (state == LOAD_FETCH && rd_rsp_valid) begin
       case (responses)
-        2'd0: query_word <= rd_rsp_data;
-        2'd1: edge_words[0] <= rd_rsp_data;
-        default: edge_words[1] <= rd_rsp_data;
+        2'd0: begin
+          query_word   <= rd_rsp_data;
+          query_poison <= rd_rsp_poison;
+        end
+        2'd1: begin
+          edge_words[0]  <= rd_rsp_data;
+          edge_poison[0] <= rd_rsp_poison;
+        end
+        default: begin
+          edge_words[1]  <= rd_rsp_data;
+          edge_poison[1] <= rd_rsp_poison;
+        end
       endcase
       row          <= pass_row;
       edge_j       <= pass_edge;

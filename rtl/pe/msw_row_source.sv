@@ -266,8 +266,10 @@ module msw_row_source
         else ring_hold <= 1'b0;
       end
 
-      if (response_pop && ((source == SOURCE_BOUNDARY && response_poison[boundary_nibble[5:3]]) ||
-                           (source == SOURCE_SPILL && response_poison[spill_lane]))) begin
+      // poison of every cell taken
+      if (push_fire && ((source == SOURCE_BOUNDARY && boundary_needs_word &&
+                         response_poison[boundary_nibble[5:3]]) ||
+                        (source == SOURCE_SPILL && response_poison[spill_lane]))) begin
         poisoned <= 1'b1;
       end
     end
