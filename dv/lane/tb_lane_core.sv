@@ -13,23 +13,26 @@ module tb_lane_core
 
   logic                               start;
   logic                               abort;
-  job_ctx_t                           ctx          [NUM_CORES];
-  logic                               busy         [NUM_CORES];
-  logic                               evt_valid    [NUM_CORES];
-  core_evt_t                          evt          [NUM_CORES];
+  job_ctx_t                           ctx              [NUM_CORES];
+  logic                               busy             [NUM_CORES];
+  logic                               evt_valid        [NUM_CORES];
+  core_evt_t                          evt              [NUM_CORES];
   logic                               target_ready;
   logic         [               15:0] query_ready;
-  logic         [               15:0] query_taken  [NUM_CORES];
+  logic         [               15:0] query_taken      [NUM_CORES];
   spill_count_t                       spill_commit;
-  logic                               walk_valid   [NUM_CORES];
-  walk_start_t                        walk_start   [NUM_CORES];
-  logic         [PERF_PE_COUNT_W-1:0] perf_cells   [NUM_CORES];
-  logic         [PERF_PE_COUNT_W-1:0] perf_active  [NUM_CORES];
+  logic                               walk_valid       [NUM_CORES];
+  walk_start_t                        walk_start       [NUM_CORES];
+  logic         [PERF_PE_COUNT_W-1:0] perf_cells       [NUM_CORES];
+  logic         [PERF_PE_COUNT_W-1:0] perf_active      [NUM_CORES];
 
   // test knobs
   logic                               score_only;
   logic                               overflow;
   logic                               poison_spill;
+  logic                               poison_unwritten;
+  int                                 poison_address;
+  sbuf_lanes_t                        poison_lanes;
   logic                               checking;
   logic                               error_seen;
 
@@ -77,15 +80,29 @@ module tb_lane_core
   end
 
   // shared buffer model: in-order reads and writes per client, random latency
-  sbuf_data_t memory                             [int];
-  int         read_latency_max = 12;
-  int         ring_latency_min = 1;
-  int         ring_latency_max = HOP_LATENCY_MAX;
-  int         busy_permille = 200;
+  sbuf_data_t  memory                             [int];
+  sbuf_lanes_t written                            [int];
+  int          read_latency_max = 12;
+  int          ring_latency_min = 1;
+  int          ring_latency_max = HOP_LATENCY_MAX;
+  int          busy_permille = 200;
 
   function automatic sbuf_data_t read_word(input int address);
     if (memory.exists(address)) return memory[address];
     return '0;
+  endfunction
+
+  // poisoned lanes of a read, where a lane never written reads as uncorrectable
+  function automatic sbuf_lanes_t lane_poison(input int address);
+    if (address == poison_address) return poison_lanes;
+    if (!poison_unwritten) return '0;
+    if (written.exists(address)) return ~written[address];
+    return '1;
+  endfunction
+
+  function automatic void mark_written(input int address, input sbuf_lanes_t lanes);
+    if (written.exists(address)) written[address] |= lanes;
+    else written[address] = lanes;
   endfunction
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -141,6 +158,7 @@ module tb_lane_core
         end
         if (write_spill[0]) spill_commit <= spill_commit + 16'($countones(write_lanes[0]));
         memory[write_address[0]] = word;
+        mark_written(write_address[0], write_lanes[0]);
         void'(write_address.pop_front());
         void'(write_data.pop_front());
         void'(write_lanes.pop_front());
@@ -155,7 +173,7 @@ module tb_lane_core
       if (read_time.size() > 0 && read_time[0] <= now) begin
         sbuf_rd[c].rsp_valid  <= 1'b1;
         sbuf_rd[c].rsp_data   <= read_word(read_address[0]);
-        sbuf_rd[c].rsp_poison <= read_poison[0] ? 8'hFF : 8'h00;
+        sbuf_rd[c].rsp_poison <= read_poison[0] ? 8'hFF : lane_poison(read_address[0]);
       end else begin
         sbuf_rd[c].rsp_valid <= 1'b0;
       end
@@ -294,7 +312,8 @@ module tb_lane_core
   endtask
 
   task automatic check_event(input int core, input core_evt_t event_seen);
-    if (event_seen.kind == CORE_EVT_ERROR && poison_spill && event_seen.poisoned) begin
+    if (event_seen.kind == CORE_EVT_ERROR && (poison_spill || poison_address >= 0) &&
+        event_seen.poisoned) begin
       error_seen = 1;
       return;
     end
@@ -347,12 +366,14 @@ module tb_lane_core
     word = read_word(address);
     word[nibble*4+:4] = 4'(code);
     memory[address] = word;
+    mark_written(address, sbuf_lanes_t'(1) << (nibble / 8));
   endtask
 
   task automatic write_slice(input int slice);
     for (int r = 0; r < group_rows; r++) begin
       int i;
       i = slice * group_rows + r;
+      if (poison_unwritten && i >= job.query.size()) continue;
       write_nibble(REGION_QUERY + REGION_QUERY_SLICE_WORDS * (slice % 2) + r / 64, r % 64,
                    (i < job.query.size()) ? job.query[i] : 4);
     end
@@ -395,6 +416,7 @@ module tb_lane_core
     epoch = epoch + 1'b1;
 
     memory.delete();
+    written.delete();
     foreach (job.target[j]) write_nibble(REGION_TARGET + j / 64, j % 64, job.target[j]);
     slices_written = 0;
     query_ready = '0;
@@ -477,6 +499,7 @@ module tb_lane_core
     repeat (5) @(negedge clk);
     if (!expect_result.empty && !walk_seen && !score_only && !overflow) fail("no walk start");
     if (poison_spill && passes > 1 && !error_seen) fail("no error event on poisoned data");
+    if (poison_address >= 0 && !error_seen) fail("no error event on a poisoned lane in use");
     if (perf_cells_total != ref_computed_cells(job)) begin
       fail($sformatf("%0d cells counted, %0d computed", perf_cells_total, ref_computed_cells(job)));
     end
@@ -752,11 +775,43 @@ module tb_lane_core
     end
   endtask
 
+  // reads that reach past Nq and Nt into lanes that were never written
+  task automatic unwritten_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+    for (int mode = 0; mode < 3; mode++) begin
+      new_job = make_job(mode, 2, 2, -2, 4);
+      run_job(new_job, group_log2, $sformatf("two bases mode %0d", mode));
+      new_job = make_job(mode, rows + 3, rows + 8, -4, 16);
+      run_job(new_job, group_log2, $sformatf("one row past a pass mode %0d", mode));
+      new_job = make_job(mode, 2 * rows + 5, 2 * rows + 45, 30, 24);
+      run_job(new_job, group_log2, $sformatf("band right of the diagonal mode %0d", mode));
+      new_job = make_job(mode, rows - 3, 70, 70 - rows - 5, 12);
+      run_job(new_job, group_log2, $sformatf("band at the window end mode %0d", mode));
+    end
+    random_jobs(6, group_log2);
+  endtask
+
+  // one written lane in use reads as uncorrectable
+  task automatic used_poison_job(input int mode, input int address, input int lane,
+                                 input string name);
+    ref_job_t new_job;
+    new_job = make_job(mode, 100, 105, -4, 16);
+    poison_address = address;
+    poison_lanes = sbuf_lanes_t'(1) << lane;
+    run_job(new_job, 0, name);
+    poison_address = -1;
+  endtask
+
   string test;
   initial begin
     score_only = 0;
     overflow = 0;
     poison_spill = 0;
+    poison_unwritten = 0;
+    poison_address = -1;
+    poison_lanes = '0;
     checking = 1;
     error_seen = 0;
     start = 0;
@@ -802,6 +857,17 @@ module tb_lane_core
       "core_overflow": begin
         overflow = 1;
         random_jobs(4, 0);
+      end
+      "core_unwritten": begin
+        poison_unwritten = 1;
+        unwritten_jobs(0);
+        unwritten_jobs(1);
+        for (int mode = 0; mode < 3; mode++) begin
+          used_poison_job(mode, REGION_QUERY, 0, "first query lane");
+          used_poison_job(mode, REGION_QUERY + REGION_QUERY_SLICE_WORDS, 1, "second slice lane");
+          used_poison_job(mode, REGION_TARGET, 0, "first target lane");
+          used_poison_job(mode, REGION_TARGET + 1, 0, "edge target lane");
+        end
       end
       "core_poison": begin
         poison_spill = 1;

@@ -135,3 +135,13 @@ lane_late_start.files := dv/lane/lane.f
 lane_late_start.top := tb_lane
 lane_late_start.args := +test=late_start +pes=16 +stall=300
 lane_late_start.seed := 1
+
+TESTS += lane_core_unwritten lane_core_unwritten_64
+lane_core_unwritten.files := dv/lane/lane_core.f
+lane_core_unwritten.top := tb_lane_core
+lane_core_unwritten.args := +test=core_unwritten
+lane_core_unwritten.seed := 1
+lane_core_unwritten_64.files := dv/lane/lane_core_64.f
+lane_core_unwritten_64.top := tb_lane_core_64
+lane_core_unwritten_64.args := +test=core_unwritten
+lane_core_unwritten_64.seed := 2
