@@ -500,6 +500,34 @@ task automatic test_err_cpl();
   end
 endtask
 
+// finished jobs wait behind a stopped completion writer for far longer than their
+// watchdog limit, and must still complete once, good and without a retry
+
+task automatic test_cpl_wait();
+  tb_job_t t;
+  logic [31:0] value;
+  start(4, 4);
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, 200);
+  u_mem.errors_by_range.delete();
+  u_mem.add_error(CQ_BASE + 32 * 1, CQ_BASE + 32 * 1 + 31, 1, AXI_RESP_SLVERR, 1);
+  for (int n = 0; n < 4; n++) begin
+    random_job(t, n % 3, 0, 0, 40, 60, 32);
+    queue_job(t);
+  end
+  ring_tail();
+  repeat (12000) @(posedge clk);
+  reg_read(REG_STATUS, value);
+  if (!value[3]) fail("STATUS.cq_error not set");
+  reg_expect(REG_CQ_TAIL, 32'hFFFF, 1, "CQ_TAIL before the failed entry");
+  if (pending.size() != 3) fail($sformatf("%0d jobs pending, expected 3", pending.size()));
+  reg_write(REG_CQ_ERROR, 1);
+  wait_all(100000);
+  reg_expect(REG_CQ_TAIL, 32'hFFFF, 4, "CQ_TAIL after the rewrite");
+  wait_idle(2000);
+  stop_monitor();
+endtask
+
 // watchdog with a memory that does not answer
 
 task automatic test_watchdog();
@@ -857,6 +885,7 @@ task automatic run_test(input string name);
     "err_seq": test_err_seq();
     "err_cigar": test_err_cigar();
     "err_cpl": test_err_cpl();
+    "cpl_wait": test_cpl_wait();
     "watchdog": test_watchdog();
     "commit_race": test_commit_race();
     "abort": test_abort();

@@ -1,5 +1,5 @@
 TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall \
-  query_latency err_desc err_seq err_cigar err_cpl watchdog commit_race abort drain reset \
+  query_latency err_desc err_seq err_cigar err_cpl cpl_wait watchdog commit_race abort drain reset \
   crc sram_single sram_double store_double
 
 # the three measured targets run longer
