@@ -26,8 +26,8 @@ Review of the plan
      - Row -1 and column -1 are boundary cells with the mode's H and E = F =
        NEG_INF, whatever the band. Column -1 values are loaded with the query
        base at pass load.
-     - Directed cases in each mode whose optimum starts below row 0 in
-       column 0 or with a leading insertion or deletion
+     - ``ref_selftest``, ``lane_directed``, ``lane_core_boundary``,
+       ``top_corner``
    * - 2
      - The first core could read a spill cell before the last core's write
        landed. In a 2-core group with W = 256 it computes pass 1 from the
@@ -37,9 +37,8 @@ Review of the plan
      - The spill row has a per-slot commit count advanced by the bank write.
        Each write is acknowledged, and a client hands data on only after its
        writes are acknowledged.
-     - Spill wrap with the last core's writes held back by bank contention,
-       query slices under random memory latency, a multi-core walk with a
-       delayed last staging write
+     - ``sbuf_spill``, ``top_spill_stall``, ``top_query_latency``,
+       ``walk_group4``
    * - 3
      - With T = 2N and one enable per core, a first PE waiting at the wrap
        also stops the last PE, and the loop gains only G steps per trip. The
@@ -49,8 +48,8 @@ Review of the plan
      - T = max(W, 2N + R), with R per group size covering
        (G-1)(Lh-1) + (Ls-1) plus a margin, and Lh and Ls bounded by the
        design.
-     - 16-core score-only target, 1-core W = 128 and 2-core W = 256 jobs
-       against their expected cycle counts
+     - ``top_perf_score16`` (93.30%), ``lane_core_rate``,
+       ``lane_core_rate16``
    * - 4
      - Go-back-N either requested a replay on each flit after a loss, and the
        sender rewound again and again, or requested once and hung when that
@@ -59,8 +58,9 @@ Review of the plan
      - One replay request per gap, a loss detected from the sequence gap in
        the next good flit, a replay timer at the sender, and
        acknowledgements and credits taken from each good flit.
-     - Murphi models of the link, ring-stop bench with consecutive CRC
-       errors on the flits carrying a replay request and a credit return
+     - ``make model``, ``ring_burst_error``, ``ring_nak_error``,
+       ``ring_credit_error``, ``ring_ack_during_replay``,
+       ``ring_rewind_under_load``
    * - 5
      - The CRC cost was budgeted per link, but each replay on any of the
        group's 15 links delays the whole loop, and corrupted idle flits also
@@ -68,8 +68,8 @@ Review of the plan
      - high
      - Corrupted idle flits cost nothing, a replay costs at most 18 cycles
        and the acknowledgement round trip stays under 32 cycles.
-     - 16-core job with one forced error per 10,000 wire flits on each
-       link, against the same job without
+     - ``top_crc_cost`` (0.17%), ``ring_idle_error``,
+       ``ring_throughput_errors``
    * - 6
      - A walker at one step every two cycles, a decoder of one step per cycle
        and pass jumps without prefetch put the 16 one-core jobs at 60% to
@@ -78,7 +78,8 @@ Review of the plan
      - One move per cycle including diagonal moves, two decoded steps per
        cycle, prefetch of the next block including pass jumps, and local
        handoff in one-core groups.
-     - Walker bench measuring moves per cycle, 16 one-core job target
+     - ``walk_rate`` and ``walk_rate_16``, both failing and listed in Known
+       issues, and ``top_perf_onecore16``
    * - 7
      - The 65% estimate left out the second wave of dispatch reads (32 reads
        against 16 IDs), one of two serial write-response waits, and bursts
@@ -87,7 +88,8 @@ Review of the plan
      - Bursts run up to the 4 KiB boundary, the query is fetched as far
        ahead as the slot allows, leading masked steps are skipped, and the
        budget carries all terms.
-     - 16 one-core job target
+     - ``top_perf_onecore16``, which misses its target and is listed in
+       Known issues
    * - 8
      - An error response on a completion write had no outcome. The host
        did not see the job and got no interrupt, or read a stale entry.
@@ -95,7 +97,7 @@ Review of the plan
      - The completion writer holds the entry, sets the completion queue
        error with the ring index and raises the interrupt. The write is
        retried on the host's clear, not the job.
-     - SLVERR and DECERR on completion writes
+     - ``top_err_cpl``, ``dma_cpl``
    * - 9
      - Isolating a core on its first uncorrectable error leaves a 16-core job
        with no healthy run for its retry. One transient upset then loses the
@@ -104,8 +106,7 @@ Review of the plan
      - A core is isolated on its second uncorrectable error or when its
        corrected count passes the threshold. The retry may use the same
        cores.
-     - Double-bit flip in one core's store during a 16-core traceback job,
-       retried to a good result
+     - ``top_store_double``, ``host_isolate``
    * - 10
      - A watchdog expiry or abort after the completion write was issued ran
        the job again, rewriting the CIGAR into a buffer the host may have
@@ -114,16 +115,14 @@ Review of the plan
      - The job commits before its completion write, and the watchdog and
        aborts leave a committed job alone. Second-review case 2 moved the
        commit point.
-     - Abort by tag and watchdog expiry racing the commit under held B
-       responses
+     - ``top_commit_race``, ``top_cpl_wait``
    * - 11
      - The watchdog limit had no fixed term. A small job under 200-cycle
        memory latency expired with a scale set for large jobs, twice.
      - medium
      - The limit adds the job's serial memory round trips times
        ``WDOG_LATENCY``.
-     - Small jobs under random latency complete, and a memory that does not
-       answer expires
+     - ``top_query_latency``, ``top_watchdog``, ``host_wdog``
    * - 12
      - The spill clamp rebuilt F numerically. With H at the saturation floor
        and F at NEG_INF, the rebuilt F tied with the open value and could
@@ -131,7 +130,7 @@ Review of the plan
      - medium
      - The top clamp code means that F cannot win, and the reader forces the
        open choice.
-     - Global job at the saturation floor across a pass wrap
+     - ``lane_directed``, ``ref_selftest``
 
 Second review
 -------------
@@ -156,17 +155,16 @@ of the interface specification and the architecture.
      - high
      - The writes of one client are performed and acknowledged in order, so
        the commit count advances only over an unbroken run of cells.
-     - Shared buffer bench holding one bank busy while a client writes to
-       two banks
-     - open
+     - ``sbuf_spill``, ``top_spill_stall``
+     - already handled
    * - 2
      - Jobs that had finished waited for the completion writer while their
        watchdogs ran on and expired, and good results were retried.
      - high
      - A job commits when its result is final, its CIGAR B responses are in
        and its completion entry is queued. The watchdog stops there.
-     - Top-level test with completion writes held back by the memory model
-     - open
+     - ``top_cpl_wait``, ``top_commit_race``
+     - already handled
    * - 3
      - A legal CIGAR longer than the staging area filled it, and the walk
        deadlocked because the DMA drained only at the end.
@@ -175,9 +173,9 @@ of the interface specification and the architecture.
        walk, and the walker waits for space. Handoffs carry the write
        position. Words past the host buffer's capacity are discarded and the
        job completes with CIGAR_OVERFLOW.
-     - Walk longer than the staging ring, with a host buffer that is large
-       enough and one that is too small
-     - open
+     - ``dma_cigar`` (2,500 words through a 1,792-word ring), the walk
+       bench's staging-ring wait
+     - already handled
    * - 4
      - A job that failed during a drain was not retried, because drain
        blocked all dispatches, and the drain did not finish.
@@ -185,8 +183,8 @@ of the interface specification and the architecture.
      - Drain blocks first-time dispatches only. A pending retry still
        dispatches, and the drain is done only when no job is running,
        waiting for its retry or waiting for its completion write.
-     - Drain with a pending retry
-     - open
+     - ``host_drain``
+     - already handled
    * - 5
      - Serial completion writes cost throughput, and overlapped writes left
        no rule for a failed entry among good ones.
@@ -195,5 +193,5 @@ of the interface specification and the architecture.
        response. ``CQ_TAIL`` advances only over OKAY entries in ring order
        and stops at the first failed one. Clearing ``CQ_ERROR`` rewrites only
        the failed entries.
-     - Completion ring with a failed entry among good ones
-     - open
+     - ``dma_cpl``, ``top_err_cpl``
+     - already handled
