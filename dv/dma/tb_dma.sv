@@ -143,9 +143,11 @@ module tb_dma;
 
   // writes: address and data may arrive in either order
   longint aw_queue[$];
+  int aw_beats[$];
   logic [3:0] aw_ids[$];
   logic [255:0] w_data[$];
   logic [31:0] w_strb[$];
+  logic w_last[$];
   logic [3:0] b_ids[$];
   logic [1:0] b_codes[$];
   int b_due[$];
@@ -153,33 +155,45 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (rst_n && axi.awvalid && axi.awready) begin
-      if (axi.awlen != 0 || axi.awsize != 3'd5 || axi.awaddr[4:0] != 0) fail("write burst shape");
+      if (axi.awlen > 1 || axi.awsize != 3'd5 || axi.awaddr[4:0] != 0) fail("write burst shape");
+      if (axi.awaddr[11:0] + (int'(axi.awlen) + 1) * 32 > 4096) fail("write burst crosses 4 KiB");
       aw_queue.push_back(longint'(axi.awaddr));
+      aw_beats.push_back(int'(axi.awlen) + 1);
       aw_ids.push_back(axi.awid);
     end
     if (rst_n && axi.wvalid && axi.wready) begin
-      if (!axi.wlast) fail("wlast");
       w_data.push_back(axi.wdata);
       w_strb.push_back(axi.wstrb);
+      w_last.push_back(axi.wlast);
     end
-    while (aw_queue.size() != 0 && w_data.size() != 0) begin
+    while (aw_queue.size() != 0 && w_data.size() >= aw_beats[0]) begin
       longint address;
+      int beats;
       logic [255:0] data;
       logic [31:0] strobe;
       logic [1:0] code;
       address = aw_queue.pop_front();
-      data = w_data.pop_front();
-      strobe = w_strb.pop_front();
-      code = write_error.exists(address) ? write_error[address] : AXI_RESP_OKAY;
-      if (!write_count.exists(address)) write_count[address] = 0;
-      write_count[address]++;
-      if (code == AXI_RESP_OKAY) begin
-        for (int b = 0; b < 32; b++) begin
-          if (strobe[b]) begin
-            memory[address+b] = data[b*8+:8];
-            written_bytes[address+b] = 1;
+      beats = aw_beats.pop_front();
+      code = AXI_RESP_OKAY;
+      for (int n = 0; n < beats; n++) begin
+        if (write_error.exists(address + 32 * n) && code == AXI_RESP_OKAY)
+          code = write_error[address+32*n];
+      end
+      for (int n = 0; n < beats; n++) begin
+        data   = w_data.pop_front();
+        strobe = w_strb.pop_front();
+        if (w_last.pop_front() != (n == beats - 1)) fail("wlast");
+        if (!write_count.exists(address)) write_count[address] = 0;
+        write_count[address]++;
+        if (code == AXI_RESP_OKAY) begin
+          for (int b = 0; b < 32; b++) begin
+            if (strobe[b]) begin
+              memory[address+b] = data[b*8+:8];
+              written_bytes[address+b] = 1;
+            end
           end
         end
+        address += 32;
       end
       b_ids.push_back(aw_ids.pop_front());
       b_codes.push_back(code);

@@ -113,6 +113,9 @@ module msw_dma
   logic   [            63:0] cigar_write_addr;
   logic   [  AXI_DATA_W-1:0] cigar_write_data;
   logic   [AXI_DATA_W/8-1:0] cigar_write_strb;
+  logic                      cigar_write_pair;
+  logic   [  AXI_DATA_W-1:0] cigar_write_next_data;
+  logic   [AXI_DATA_W/8-1:0] cigar_write_next_strb;
   logic   [SLOT_INDEX_W-1:0] cigar_write_slot;
   epoch_t                    cigar_write_epoch;
   logic                      cigar_resp_valid;
@@ -263,6 +266,9 @@ module msw_dma
       .write_addr      (cigar_write_addr),
       .write_data      (cigar_write_data),
       .write_strb      (cigar_write_strb),
+      .write_pair      (cigar_write_pair),
+      .write_next_data (cigar_write_next_data),
+      .write_next_strb (cigar_write_next_strb),
       .write_slot      (cigar_write_slot),
       .write_epoch     (cigar_write_epoch),
       .resp_valid      (cigar_resp_valid),
@@ -358,7 +364,7 @@ module msw_dma
   assign axi.arcache = CACHE_MODIFIABLE;
   assign axi.arprot  = '0;
 
-  // write channels, one single-beat write at a time
+  // write channels, one write of one or two beats at a time
   logic                             write_id_ready;
   logic [             AXI_ID_W-1:0] write_id;
   logic [AXI_READS_OUTSTANDING-1:0] write_ids_busy;
@@ -368,10 +374,13 @@ module msw_dma
   logic                             write_busy;
   logic                             aw_done;
   logic                             w_done;
+  logic                             w_more;
+  logic [           AXI_DATA_W-1:0] w_next_data;
+  logic [         AXI_DATA_W/8-1:0] w_next_strb;
   logic                             write_finish;
 
   assign aw_pick_cpl = cpl_write_valid && (aw_cpl_first || !cigar_write_valid);
-  assign write_finish = write_busy && (aw_done || axi.awready) && (w_done || axi.wready);
+  assign write_finish = write_busy && (aw_done || axi.awready) && (w_done || (axi.wready && !w_more));
   assign aw_load = (cigar_write_valid || cpl_write_valid) && write_id_ready
       && (!write_busy || write_finish);
   assign cigar_write_ready = aw_load && !aw_pick_cpl;
@@ -399,35 +408,45 @@ module msw_dma
       write_busy <= 1'b0;
       aw_done <= 1'b0;
       w_done <= 1'b0;
+      w_more <= 1'b0;
       aw_cpl_first <= 1'b0;
     end else begin
       if (aw_load) begin
         write_busy <= 1'b1;
         aw_done <= 1'b0;
         w_done <= 1'b0;
+        w_more <= !aw_pick_cpl && cigar_write_pair;
         aw_cpl_first <= !aw_pick_cpl;
       end else if (write_finish) begin
         write_busy <= 1'b0;
       end else begin
         if (axi.awvalid && axi.awready) aw_done <= 1'b1;
-        if (axi.wvalid && axi.wready) w_done <= 1'b1;
+        if (axi.wvalid && axi.wready) begin
+          if (w_more) w_more <= 1'b0;
+          else w_done <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awid   <= write_id;
-      axi.awaddr <= aw_pick_cpl ? cpl_write_addr : cigar_write_addr;
-      axi.wdata  <= aw_pick_cpl ? cpl_write_data : cigar_write_data;
-      axi.wstrb  <= aw_pick_cpl ? '1 : cigar_write_strb;
+      axi.awid    <= write_id;
+      axi.awaddr  <= aw_pick_cpl ? cpl_write_addr : cigar_write_addr;
+      axi.awlen   <= 8'(!aw_pick_cpl && cigar_write_pair);
+      axi.wdata   <= aw_pick_cpl ? cpl_write_data : cigar_write_data;
+      axi.wstrb   <= aw_pick_cpl ? '1 : cigar_write_strb;
+      w_next_data <= cigar_write_next_data;
+      w_next_strb <= cigar_write_next_strb;
+    end else if (axi.wvalid && axi.wready && w_more) begin
+      axi.wdata <= w_next_data;
+      axi.wstrb <= w_next_strb;
     end
   end
 
   assign axi.awvalid = write_busy && !aw_done;
   assign axi.wvalid = write_busy && !w_done;
-  assign axi.wlast = 1'b1;
-  assign axi.awlen = '0;
+  assign axi.wlast = !w_more;
   assign axi.awsize = SIZE_BEAT;
   assign axi.awburst = BURST_INCR;
   assign axi.awcache = CACHE_MODIFIABLE;

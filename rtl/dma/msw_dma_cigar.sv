@@ -37,12 +37,15 @@ module msw_dma_cigar
 
     msw_sbuf_rd_if.client sbuf_rd,
 
-    // single-beat writes
+    // writes of one beat, or of two when write_pair is set
     output logic                           write_valid,
     input  logic                           write_ready,
     output logic   [                 63:0] write_addr,
     output logic   [       AXI_DATA_W-1:0] write_data,
     output logic   [     AXI_DATA_W/8-1:0] write_strb,
+    output logic                           write_pair,
+    output logic   [       AXI_DATA_W-1:0] write_next_data,
+    output logic   [     AXI_DATA_W/8-1:0] write_next_strb,
     output logic   [$clog2(NUM_CORES)-1:0] write_slot,
     output epoch_t                         write_epoch,
 
@@ -252,6 +255,7 @@ module msw_dma_cigar
   logic [          31:0] lower_strb;
   logic                  rsp_live;
   logic                  pair_ready;
+  logic                  pair_joined;
   logic [           1:0] pair_writes;
 
   always_comb begin
@@ -275,10 +279,14 @@ module msw_dma_cigar
   assign sbuf_rd.rsp_ready = pair_ready;
   assign rsp_live = sbuf_rd.rsp_valid && pair_ready && (tag_epoch == epoch[tag_index])
       && !halted[tag_index];
-  assign pair_writes = rsp_live ? 2'(upper_strb != '0) + 2'(lower_strb != '0) : 2'd0;
+  // both beats go in one burst unless the upper beat starts a 4 KiB page
+  assign pair_joined = (upper_strb != '0) && (lower_strb != '0) && (tag_beat[6:0] != '0);
+  assign pair_writes = !rsp_live ? 2'd0
+      : pair_joined ? 2'd1 : 2'(upper_strb != '0) + 2'(lower_strb != '0);
 
-  // one beat pair at a time, split into single writes
+  // one beat pair at a time, as one burst or split into single writes
   logic                      pair_valid;
+  logic                      pair_burst;
   logic   [             1:0] pair_left;
   logic   [  AXI_DATA_W-1:0] pair_upper_data;
   logic   [  AXI_DATA_W-1:0] pair_lower_data;
@@ -293,13 +301,16 @@ module msw_dma_cigar
   assign write_valid = pair_valid;
   assign write_slot = pair_index;
   assign write_epoch = pair_epoch;
+  assign write_pair = pair_burst;
+  assign write_next_data = pair_upper_data;
+  assign write_next_strb = pair_upper_strb;
   assign write_addr = {
-    (pair_upper_sent || pair_upper_strb == '0) ? pair_beat - 1'b1 : pair_beat, 5'd0
+    (pair_burst || pair_upper_sent || pair_upper_strb == '0) ? pair_beat - 1'b1 : pair_beat, 5'd0
   };
-  assign write_data = (pair_upper_sent || pair_upper_strb == '0) ? pair_lower_data
-                                                                  : pair_upper_data;
-  assign write_strb = (pair_upper_sent || pair_upper_strb == '0) ? pair_lower_strb
-                                                                  : pair_upper_strb;
+  assign write_data = (pair_burst || pair_upper_sent || pair_upper_strb == '0) ? pair_lower_data
+                                                                               : pair_upper_data;
+  assign write_strb = (pair_burst || pair_upper_sent || pair_upper_strb == '0) ? pair_lower_strb
+                                                                               : pair_upper_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -327,6 +338,7 @@ module msw_dma_cigar
       pair_upper_strb <= upper_strb;
       pair_lower_strb <= lower_strb;
       pair_beat <= tag_beat;
+      pair_burst <= pair_joined;
       pair_index <= tag_index;
       pair_epoch <= tag_epoch;
     end

@@ -90,6 +90,7 @@ module msw_dma_fetch
   logic       [BEAT_BYTES_LOG2-1:0] stream_offset   [STREAMS];
   logic       [        STREAMS-1:0] stream_primed;
   logic       [        STREAMS-1:0] stream_urgent;
+  logic       [        STREAMS-1:0] stream_resumed;
   logic       [     AXI_DATA_W-1:0] stream_prev     [STREAMS];
 
   // slices each slot may start now
@@ -190,6 +191,8 @@ module msw_dma_fetch
 
   // burst issue
   logic [ STREAMS-1:0] issue_waiting;
+  logic [ STREAMS-1:0] issue_first;
+  logic [ STREAMS-1:0] issue_second;
   logic [ STREAMS-1:0] issue_request;
   logic [ STREAMS-1:0] issue_grant;
   logic [STREAM_W-1:0] issue_index;
@@ -203,9 +206,12 @@ module msw_dma_fetch
     end
   end
 
-  // a job's target and first slice go ahead of later slices, since read ids are scarce
-  assign issue_request = ((issue_waiting & stream_urgent) != '0) ? (issue_waiting & stream_urgent)
-                                                                 : issue_waiting;
+  // read ids are scarce, so the rest of a window split at a 4 KiB page goes first, then the
+  // window and first slice of a job, then later slices
+  assign issue_first = issue_waiting & stream_urgent & stream_resumed;
+  assign issue_second = issue_waiting & stream_urgent;
+  assign issue_request = (issue_first != '0) ? issue_first
+      : (issue_second != '0) ? issue_second : issue_waiting;
 
   msw_rr_arb #(
       .N(STREAMS)
@@ -365,6 +371,7 @@ module msw_dma_fetch
         stream_valid[pick_stream] <= 1'b1;
         stream_primed[pick_stream] <= 1'b0;
         stream_urgent[pick_stream] <= !pick_query || (next_slice[pick_slot] == '0);
+        stream_resumed[pick_stream] <= 1'b0;
         stream_beat_addr[pick_stream] <= pick_addr[AXI_ADDR_W-1:BEAT_BYTES_LOG2];
         stream_offset[pick_stream] <= pick_addr[BEAT_BYTES_LOG2-1:0];
         stream_beats[pick_stream] <= chunk_beats;
@@ -378,6 +385,7 @@ module msw_dma_fetch
       // burst issue
       if (issue) begin
         burst_open[issue_index] <= 1'b1;
+        stream_resumed[issue_index] <= 1'b1;
         stream_beat_addr[issue_index] <= stream_beat_addr[issue_index] + BEAT_ADDR_W'(issue_beats);
         stream_beats[issue_index] <= stream_beats[issue_index] - issue_beats;
       end
