@@ -27,6 +27,6 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
-# lane utilization measures 61.5%, below the 65% target
+# lane utilization measures 64.0%, below the 65% target
 KNOWN_ISSUES += top_perf_onecore16
 
