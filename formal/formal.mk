@@ -7,7 +7,8 @@ FORMAL_PROOFS := \
   rr_arb.n4 rr_arb.n5 \
   sbuf_wr_mux.outstanding3 sbuf_wr_mux.outstanding4 \
   sched.cores4 sched.cores8 \
-  sbuf.cores2
+  sbuf.cores2 \
+  ring_link.bmc
 
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(p).result)
 
