@@ -8,13 +8,10 @@ module msw_handshake_chk #(
     input logic [WIDTH-1:0] payload
 );
 
-  // the first reset edge clears the source, so valid is checked from the next
-  logic reset_seen;
-
-  always_ff @(posedge clk) reset_seen <= !rst_n;
-
+  // the first reset edge clears the source, so valid is checked from the next; the
+  // sequence keeps no flop that a random start could set
   no_valid_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !valid)
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !valid)
   else $error("%m: valid asserted in reset");
 
   valid_known :

@@ -9,6 +9,8 @@ dv/models/fakeram7_2048x39.sv
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
 dv/common/msw_common_bind.sv
+dv/checkers/msw_formal_fifo_chk.sv
+dv/checkers/msw_formal_rr_arb_chk.sv
 dv/common/tb_common_ecc.sv
 dv/common/tb_common_crc.sv
 dv/common/tb_common_fifo.sv

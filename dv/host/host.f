@@ -19,5 +19,8 @@ dv/checkers/msw_fifo_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_host_if_chk.sv
 dv/checkers/msw_sched_chk.sv
+dv/checkers/msw_formal_fifo_chk.sv
+dv/checkers/msw_formal_rr_arb_chk.sv
+dv/checkers/msw_formal_sched_chk.sv
 dv/host/tb_host.sv
 dv/host/tb_host_full.sv
