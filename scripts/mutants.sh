@@ -74,13 +74,18 @@ printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one
 killed=0
 survived=0
 waived=0
+equivalent=0
 errors=0
+equivalent_file=$(dirname "$waivers_file")/equivalent.txt
 while IFS=$'\t' read -r id _; do
   verdict=$(cat "$out/$id/verdict" 2>/dev/null || echo error)
   case $verdict in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if grep -q -P "^$id\t\S" "$waivers_file" 2>/dev/null; then
+      if grep -q -P "^$id\t\S" "$equivalent_file" 2>/dev/null; then
+        equivalent=$((equivalent + 1))
+        echo "equivalent $id: $(grep -P "^$id\t" "$equivalent_file" | cut -f2-)"
+      elif grep -q -P "^$id\t\S" "$waivers_file" 2>/dev/null; then
         waived=$((waived + 1))
         echo "waived $id: $(grep -P "^$id\t" "$waivers_file" | cut -f2-)"
       else
@@ -95,6 +100,6 @@ while IFS=$'\t' read -r id _; do
   esac
 done <<< "$rows"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $errors not run to a verdict"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $errors not run to a verdict"
 [ "$waived" -le 2 ] || { echo "more than two waivers"; exit 1; }
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
