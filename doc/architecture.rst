@@ -455,7 +455,7 @@ Budgets
        steps (92.4%). The whole-job ratio cannot pass 88.9%, because the
        longest dependency chain is 2Nq + W cells.
      - top-level test, performance counters
-     - not measured yet
+     - 93.30% active-PE ratio, whole-job ratio 79.42% (``top_perf_score16``)
    * - 16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle
        memory latency, lane utilization at least 65%
      - 4.56 M in-window cells allow 6,840 cycles. Descriptors take about 230
@@ -464,18 +464,18 @@ Budgets
        the walk about 320 and two serial write-response waits about 410, for
        about 6,500 to 6,900 cycles.
      - top-level test
-     - not measured yet
+     - 64.02%, 6,949 cycles, missed (``top_perf_onecore16``)
    * - One CRC error per 10,000 ring flits costs at most 3%
      - About 12 data flits of the 16-core job are hit, and each replay
        delays the loop by at most 18 cycles (about 1.2%). Corrupted idle
        flits cost nothing.
      - top-level test with and without forced corruption
-     - not measured yet
+     - 0.17%, 70 flits corrupted (``top_crc_cost``)
    * - Compressed store at most 50% of raw pointer bits
      - Code chosen by measurement on pairs with 5% substitutions and 1%
        indels
      - ``make tbcode``
-     - not measured yet
+     - 46.2% local, 43.5% global, 45.1% semi-global at a 256-column band
 
 .. list-table:: Design figures
    :header-rows: 1
@@ -486,22 +486,22 @@ Budgets
      - Measured
    * - Hop latency Lh
      - 9 cycles
-     - not measured yet
+     - 5 cycles from injection to delivery by the ring stop, 9 from the last PE to the next core's first PE (``ring_latency``, core bench)
    * - Spill latency Ls
      - 32 cycles
-     - not measured yet
+     - about 30 cycles with the core bench's buffer model (``lane_core_rate``)
    * - Replay cost, bad flit to resent flit arriving
      - 18 cycles
-     - not measured yet
+     - 7 cycles, 21 when the replay request is also lost (``ring_single_error``, ``ring_nak_error``)
    * - Acknowledgement round trip
      - below 32 cycles
-     - not measured yet
+     - 5 cycles, from the pipeline depth
    * - Walker rate on diagonal runs and pass jumps
      - 1 move per cycle
-     - not measured yet
+     - 0.93 at 64 PEs, 0.85 at 16 PEs, missed (``walk_rate``, ``walk_rate_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
-     - not measured yet
+     - +15 ps (``make synth-unit UNIT=msw_pe``)
    * - 16-PE lane array worst setup slack, slow corner, 360 MHz
      - 0 ns or more
-     - not measured yet
+     - +3 ps (``make synth-unit UNIT=msw_lane_array UNIT_PARAMS=PES=16``)

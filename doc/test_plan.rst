@@ -157,6 +157,10 @@ allowed statuses and the ``retried`` bit are set per job.
    * - ``top_err_cpl``
      - SLVERR and DECERR on a completion write: ``CQ_ERROR``, ``CQ_TAIL``
        held before the entry, the rewrite on clear, and one completion per job
+   * - ``top_cpl_wait``
+     - Finished jobs wait behind a completion writer stopped by SLVERR for
+       several times their watchdog limit, then complete OK once, without a
+       retry, after the host clears ``CQ_ERROR``
    * - ``top_watchdog``
      - Sequence reads held past the watchdog limit of both runs give WATCHDOG
        with ``retried``, and the cores run the next job. A stopped group waits
@@ -246,7 +250,8 @@ Unit benches
 Cover points
 ------------
 
-Each cover point is hit by the test named beside it.
+Each cover point names the test meant to hit it. The points are not yet
+written as cover statements, so no run records that they are hit.
 
 .. list-table::
    :header-rows: 1
@@ -294,10 +299,9 @@ Each cover point is hit by the test named beside it.
 Results
 -------
 
-Every top-level test passes against the RTL at the default build except
-two. ``top_perf_onecore16`` measures a figure below its target, and in
-``top_store_double`` the job completes with MEM_ERROR after its first run,
-without the retry. The measured targets are:
+Every top-level test passes against the RTL at the default build, from a
+random initial state of ``msw_top``, except ``top_perf_onecore16``, whose
+figure is below its target. The measured targets are:
 
 .. list-table::
    :header-rows: 1
@@ -310,13 +314,8 @@ without the retry. The measured targets are:
      - 93.30% (whole-job ratio 79.42%, 20,629 cycles)
      - at least 90%
    * - 16 one-core jobs, lane utilization
-     - 61.52% (4,555,200 cells in 7,231 cycles)
+     - 64.02% (4,555,200 cells in 6,949 cycles)
      - at least 65%
    * - CRC errors at one per 10,000 flits, extra cycles
      - 0.17% (70 flits corrupted)
      - at most 3%
-
-The tests were also run from a random initial state of ``msw_top``, which
-fills the memories with random contents. In that case jobs fail with
-MEM_ERROR, because uncorrectable errors are reported for shared-buffer words
-that no transfer of the job wrote. This is listed in Known issues.
