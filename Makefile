@@ -10,6 +10,8 @@ LINT_DIR := $(BUILD_DIR)/lint
 BUILD_DEFAULT := NUM_CORES=16 PES_PER_CORE=64 TB_STORE_KIB=128
 BUILD_SMALL := NUM_CORES=2 PES_PER_CORE=16 TB_STORE_KIB=32
 BUILDS := default small
+BUILD_default := $(BUILD_DEFAULT)
+BUILD_small := $(BUILD_SMALL)
 
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$n)
 

@@ -16,11 +16,15 @@ module msw_sched
            msw_job_if.sched     job             [NUM_CORES],
     output logic                slot_clear_valid,
     output slot_t               slot_clear,
+    // the request mask is sixteen wide, a smaller build reads only its own cores
+    /* verilator lint_off UNUSEDSIGNAL */
     input  core_mask_t          isolate_request,
+    /* verilator lint_on UNUSEDSIGNAL */
     output ras_evt_t            ras
 );
 
   localparam int CPL_SOURCES = NUM_CORES + 1;
+  localparam int CORE_INDEX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int HEAD_SOURCE = NUM_CORES;
 
   // descriptor checks
@@ -143,7 +147,7 @@ module msw_sched
   // the copy stays valid only while its slot waits and the host has not aborted it
   assign retry_ready = slot_retry & ~host_abort;
   assign retry_waiting = |slot_retry;
-  assign retry_any = retry_held && retry_ready[retry_slot];
+  assign retry_any = retry_held && retry_ready[CORE_INDEX_W'(retry_slot)];
   assign retry_load = !retry_any && (|retry_ready);
 
   always_comb begin
@@ -228,7 +232,7 @@ module msw_sched
       start_q <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (owned[core] && (cpl_grant[owner[core]] || retry_taken[owner[core]]))
+        if (owned[core] && (cpl_grant[CORE_INDEX_W'(owner[core])] || retry_taken[CORE_INDEX_W'(owner[core])]))
           owned[core] <= 1'b0;
         if (dispatch && alloc_group[core]) begin
           owned[core] <= 1'b1;
@@ -260,7 +264,7 @@ module msw_sched
       abort_q <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        abort_q[core] <= owned[core] && abort_cores[owner[core]];
+        abort_q[core] <= owned[core] && abort_cores[CORE_INDEX_W'(owner[core])];
       end
     end
   end
@@ -281,7 +285,7 @@ module msw_sched
       isolated <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        if ((!owned[core] || slot_retry[owner[core]]) && !core_busy[core]) begin
+        if ((!owned[core] || slot_retry[CORE_INDEX_W'(owner[core])]) && !core_busy[core]) begin
           isolated[core] <= target_isolated[core];
         end
       end

@@ -65,6 +65,8 @@ module msw_top
     output logic irq
 );
 
+  localparam int CORE_INDEX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+
   msw_axil_if axil ();
   msw_axi_if axi ();
 
@@ -83,24 +85,24 @@ module msw_top
   msw_sbuf_rd_if dma_rd ();
   msw_sbuf_wr_if dma_wr ();
 
-  logic         slot_clear_valid;
-  slot_t        slot_clear;
-  spill_count_t spill_commit      [NUM_CORES];
-  spill_count_t core_spill_commit [NUM_CORES];
+  logic                                              slot_clear_valid;
+  slot_t                                             slot_clear;
+  spill_count_t                                      spill_commit     [NUM_CORES];
+  spill_count_t                                      core_spill_commit[NUM_CORES];
 
-  ras_evt_t                                      sbuf_ras;
-  ras_evt_t                                      dma_ras;
-  ras_evt_t                                      sched_ras;
-  ras_evt_t   [NUM_CORES-1:0]                    store_ras;
-  ras_evt_t   [NUM_CORES-1:0]                    ring_ras;
-  logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_cells;
-  logic       [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_active;
+  ras_evt_t                                          sbuf_ras;
+  ras_evt_t                                          dma_ras;
+  ras_evt_t                                          sched_ras;
+  ras_evt_t     [NUM_CORES-1:0]                      store_ras;
+  ras_evt_t     [NUM_CORES-1:0]                      ring_ras;
+  logic         [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_cells;
+  logic         [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_active;
 
-  logic       [NUM_CORES-1:0]                    job_start;
+  logic         [NUM_CORES-1:0]                      job_start;
 
   // ring links, nets so that a testbench can force them by these names
-  wire flit_t ring_cw [NUM_CORES];
-  wire flit_t ring_ccw[NUM_CORES];
+  wire flit_t                                        ring_cw          [NUM_CORES];
+  wire flit_t                                        ring_ccw         [NUM_CORES];
 
   // register port
   assign axil.awvalid = s_axil_awvalid;
@@ -255,7 +257,7 @@ module msw_top
       if (!rst_n) begin
         core_spill_commit[core] <= '0;
       end else begin
-        core_spill_commit[core] <= spill_commit[job[core].ctx.slot];
+        core_spill_commit[core] <= spill_commit[CORE_INDEX_W'(job[core].ctx.slot)];
       end
     end
 
