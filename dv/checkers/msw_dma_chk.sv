@@ -54,11 +54,9 @@ module msw_dma_chk
     input logic [3:0] cigar_tag_level
 );
 
-  logic reset_seen;
   logic [AXI_READS_OUTSTANDING-1:0] read_open;
   logic [AXI_READS_OUTSTANDING-1:0] write_open;
 
-  always_ff @(posedge clk) reset_seen <= !rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,7 +89,7 @@ module msw_dma_chk
   else $error("%m: write data dropped before it was taken");
 
   quiet_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !arvalid && !awvalid && !wvalid
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !arvalid && !awvalid && !wvalid
       && !rready && !bready)
   else $error("%m: channel active in reset");
 

@@ -14,16 +14,13 @@ module msw_fifo_chk #(
   logic push;
   logic pop;
 
-  // registered handshakes settle one edge into reset
-  logic reset_seen;
-
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  always_ff @(posedge clk) reset_seen <= !rst_n;
 
+  // registered handshakes settle one edge into reset
   no_transfer_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !in_ready && !out_valid)
   else $error("%m: handshake open in reset");
 
   level_bound :

@@ -17,12 +17,10 @@ module msw_host_if_chk (
     input logic        irq
 );
 
-  logic reset_seen;
 
-  always_ff @(posedge clk) reset_seen <= !rst_n;
 
   closed_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !awready && !wready && !arready
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !awready && !wready && !arready
       && !bvalid && !rvalid)
   else $error("%m: register port open in reset");
 

@@ -20,9 +20,7 @@ module msw_sbuf_chk #(
     input logic [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level
 );
 
-  logic reset_seen;
 
-  always_ff @(posedge clk) reset_seen <= !rst_n;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : gen_client
     int reads_open;
@@ -40,7 +38,7 @@ module msw_sbuf_chk #(
     end
 
     closed_in_reset :
-    assert property (@(posedge clk) (!rst_n && reset_seen)
+    assert property (@(posedge clk) (!rst_n ##1 !rst_n)
         |-> !rd_req_ready[c] && !wr_req_ready[c] && !rd_rsp_valid[c] && !wr_ack[c])
     else $error("%m: client %0d port open in reset", c);
 

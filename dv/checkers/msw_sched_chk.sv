@@ -28,9 +28,7 @@ module msw_sched_chk
     input cpl_t                      cpl
 );
 
-  logic reset_seen;
 
-  always_ff @(posedge clk) reset_seen <= !rst_n;
 
   msw_handshake_chk #(
       .WIDTH(256)
@@ -63,7 +61,7 @@ module msw_sched_chk
   );
 
   no_descriptor_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !desc_ready)
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !desc_ready)
   else $error("%m: descriptor accepted in reset");
 
   // drain holds back first-time jobs only

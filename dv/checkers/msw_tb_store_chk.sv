@@ -20,10 +20,8 @@ module msw_tb_store_chk
   // last step taken in this job
   logic  stepping;
   step_t last_step;
-  logic  reset_seen;
 
   always_ff @(posedge clk) begin
-    reset_seen <= !rst_n;
     if (!rst_n || start) begin
       stepping <= 1'b0;
     end else if (ptr_valid && enabled) begin
@@ -38,7 +36,7 @@ module msw_tb_store_chk
   else $error("%m: pointer step %0d after %0d", ptr_step, last_step);
 
   reads_closed_in_reset :
-  assert property (@(posedge clk) (!rst_n && reset_seen) |-> !word_req_ready && !index_req_ready)
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !word_req_ready && !index_req_ready)
   else $error("%m: walker read port open in reset");
 
   store_port_shared :
