@@ -44,13 +44,14 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
 # benches and tests listed as not covered are not built, their reason is reported instead
 COV_LISTED := $(shell awk '!/^[[:space:]]*\#/ && NF > 1 { print $$1 }' $(COV_UNCOVERED_BENCHES))
 COV_RESULTS := $(foreach t,$(TESTS),$(if $(filter $(t) $(COV_BENCH.$(t)),$(COV_LISTED)),,$(COV_DIR)/run/$(t)/result))
+COV_SKIPS := $(foreach t,$(TESTS),$(if $(filter $(t) $(COV_BENCH.$(t)),$(COV_LISTED)),$(COV_DIR)/run/$(t)/bench))
 COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
 
 .PHONY: coverage
 
 coverage:
 	@rm -rf $(COV_DIR)/run $(COV_DIR)/inventory $(COV_DIR)/*/built
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) $(COV_INVENTORY) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) $(COV_SKIPS) $(COV_INVENTORY) || true
 	@scripts/coverage_report.sh $(COV_DIR) "$(TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES)
 
@@ -86,3 +87,8 @@ $(COV_DIR)/inventory/result:
 	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \
 	  && (cd $(@D) && timeout 60 obj/sim > sim.log 2>&1); echo $$? > $(@D)/exit_code
 	@touch $@
+
+# a listed test is not run; its bench name lets the report find the listing
+$(COV_DIR)/run/%/bench:
+	@mkdir -p $(@D)
+	@echo $(COV_BENCH.$*) > $@
