@@ -336,10 +336,19 @@ the first core reads it back in the next pass.
      - H of the cell
    * - 22:20
      - base
-     - Target base of the column
+     - Target base of the next column (band step m + 1), which the next
+       row uses at step m one step earlier than a base of its own column
+       would arrive
    * - 31:23
      - d
      - H - F when F is real and H - F ≤ 510, otherwise 511
+
+A row flit carries two cells in payload bits 85:0, each cell holding H in
+bits 19:0, F in bits 39:20 and the next column's base in bits 42:40. Bit 86
+marks the second cell valid, bits 98:87 give the band step of the first
+cell and bits 109:99 the pass. A reduction flit carries the best column in
+bits 15:0, its row in bits 31:16, the score in bits 51:32, a found bit (52),
+the OR of the cores' traceback overflow flags (53) and a poison bit (54).
 
 The reader rebuilds F = H - d for d below 511. The code 511 means that F
 cannot win any later comparison, and the reader forces F to NEG_INF. Because
@@ -390,7 +399,8 @@ Ring
 
 Each ring stop has a clockwise and a counter-clockwise link to each
 neighbour, carrying one flit per cycle in each direction, idle flits included.
-Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and base) and
+Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and the
+next column's base) and
 the best-cell reduction (``FLIT_REDUCE``). Counter-clockwise links carry the
 walk start (``FLIT_WALK_START``) and the handoffs (``FLIT_HANDOFF``). A stop
 delivers a flit whose destination is its core and forwards the rest. A
