@@ -68,9 +68,9 @@ Limitations and weaknesses
   not written. The core bench's ``lane_core_rate`` and ``lane_core_rate16``
   compare steps with cycles for bands of 32 and 128 columns at every group
   size instead.
-* CI (lint, test, elaboration, mutants, formal and coverage) took 16 minutes
-  on an 8-core machine, most of it in the coverage builds. On two cores it
-  will take well over the ten minutes it aims at.
+* CI (lint, test, elaboration, mutants, formal and coverage) took 11 minutes
+  and 50 processor minutes on an 8-core machine, most of it in the coverage
+  builds. On two cores it will take well over the ten minutes it aims at.
 
 * The top-level testbench does not build in Verilator within 20 minutes at
   the default size, so ``make coverage`` counts the unit benches only, and
