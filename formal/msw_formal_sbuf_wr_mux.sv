@@ -46,7 +46,8 @@ module msw_formal_sbuf_wr_mux
       .rst_n (rst_n),
       .first (first),
       .second(second),
-      .merged(merged)
+      .merged(merged),
+      .in_flight()
   );
 
   // reset in the first cycle

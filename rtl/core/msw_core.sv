@@ -10,21 +10,21 @@ module msw_core
     input logic clk,
     input logic rst_n,
 
-    msw_job_if.core       job,
-    msw_fill_if.core      fill,
-    msw_sbuf_rd_if.client sbuf_rd,
-    msw_sbuf_wr_if.client sbuf_wr,
-    input spill_count_t   spill_commit,
+          msw_job_if.core       job,
+          msw_fill_if.core      fill,
+          msw_sbuf_rd_if.client sbuf_rd,
+          msw_sbuf_wr_if.client sbuf_wr,
+    input spill_count_t         spill_commit,
 
     input  flit_t cw_in,
     input  flit_t ccw_in,
     output flit_t cw_out,
     output flit_t ccw_out,
 
-    output ras_evt_t                             ras_store,
-    output ras_evt_t                             ras_ring,
-    output logic     [PERF_PE_COUNT_W-1:0]       perf_cells,
-    output logic     [PERF_PE_COUNT_W-1:0]       perf_active
+    output ras_evt_t                       ras_store,
+    output ras_evt_t                       ras_ring,
+    output logic     [PERF_PE_COUNT_W-1:0] perf_cells,
+    output logic     [PERF_PE_COUNT_W-1:0] perf_active
 );
 
   localparam int STORE_LANES = TB_STORE_KIB / 8;
@@ -39,34 +39,35 @@ module msw_core
   msw_sbuf_wr_if spill_wr ();
   msw_sbuf_wr_if stage_wr ();
 
-  logic        wave_busy;
-  logic        wave_evt_valid;
-  core_evt_t   wave_evt;
-  logic        walk_evt_valid;
-  core_evt_t   walk_evt;
-  logic        tb_overflow;
-  logic        walk_start_valid;
-  walk_start_t walk_start;
+  logic                             wave_busy;
+  logic                             wave_evt_valid;
+  core_evt_t                        wave_evt;
+  logic                             walk_evt_valid;
+  core_evt_t                        walk_evt;
+  logic                             tb_overflow;
+  logic                             walk_start_valid;
+  walk_start_t                      walk_start;
+  logic                             writes_in_flight;
 
-  logic                         index_req_valid;
-  logic                         index_req_ready;
-  logic [    BLOCK_INDEX_W-1:0] index_req_addr;
-  logic                         index_rsp_valid;
-  index_entry_t                 index_rsp_data;
-  logic                         index_rsp_error;
-  logic                         word_req_valid;
-  logic                         word_req_ready;
-  logic [     STORE_ADDR_W-1:0] word_req_addr;
-  logic                         word_rsp_valid;
-  logic [           WORD_W-1:0] word_rsp_data;
-  logic                         word_rsp_error;
+  logic                             index_req_valid;
+  logic                             index_req_ready;
+  logic         [BLOCK_INDEX_W-1:0] index_req_addr;
+  logic                             index_rsp_valid;
+  index_entry_t                     index_rsp_data;
+  logic                             index_rsp_error;
+  logic                             word_req_valid;
+  logic                             word_req_ready;
+  logic         [ STORE_ADDR_W-1:0] word_req_addr;
+  logic                             word_rsp_valid;
+  logic         [       WORD_W-1:0] word_rsp_data;
+  logic                             word_rsp_error;
   // the walker learns the store's extent from the info fields alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         info_done;
+  logic                             info_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  step_t                        info_first_step;
-  logic [      BLOCK_INDEX_W:0] info_blocks;
-  logic [    LANE_ADDR_MAX_W:0] info_end_lane;
+  step_t                            info_first_step;
+  logic         [  BLOCK_INDEX_W:0] info_blocks;
+  logic         [LANE_ADDR_MAX_W:0] info_end_lane;
 
   // wavefront
   msw_pass_ctrl #(
@@ -192,7 +193,8 @@ module msw_core
       .rst_n(rst_n),
       .first(spill_wr),
       .second(stage_wr),
-      .merged(sbuf_wr)
+      .merged(sbuf_wr),
+      .in_flight(writes_in_flight)
   );
 
   // events to the scheduler
@@ -207,6 +209,7 @@ module msw_core
       .out_evt(job.evt)
   );
 
-  assign job.busy = wave_busy;
+  // a core is free only once the walker's staging writes are in as well
+  assign job.busy = wave_busy || writes_in_flight;
 
 endmodule

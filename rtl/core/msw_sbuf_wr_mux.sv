@@ -6,7 +6,9 @@ module msw_sbuf_wr_mux #(
 
     msw_sbuf_wr_if.server first,
     msw_sbuf_wr_if.server second,
-    msw_sbuf_wr_if.client merged
+    msw_sbuf_wr_if.client merged,
+
+    output logic in_flight
 );
   import msw_pkg::*;
 
@@ -51,7 +53,9 @@ module msw_sbuf_wr_mux #(
       .level(owner_level)
   );
 
-  assign first.ack = merged.ack && owner_out_valid && !owner_out_data;
+  assign first.ack  = merged.ack && owner_out_valid && !owner_out_data;
   assign second.ack = merged.ack && owner_out_valid && owner_out_data;
+
+  assign in_flight  = owner_out_valid;
 
 endmodule
