@@ -86,6 +86,9 @@ Limitations and weaknesses
   completes good. The log can fill and the RAS interrupt can be raised.
   Writing the unused tail of the target window and query slices would
   avoid it.
+* The RAS manager counts every corrected read against ``RAS_CORR_THRESH``,
+  so one single-bit upset that a walk reads many times counts many times.
+  Uncorrectable errors already count once per job run.
 * A poisoned CIGAR staging word fails the job with DMA_SLVERR rather than
   MEM_ERROR.
 * A stopped group waits for every read it has outstanding. A memory that
