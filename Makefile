@@ -1,5 +1,8 @@
 SHELL := /bin/bash
 
+# platform macros the RAM wrappers map onto; each has a model in dv/models and a Liberty file in the platform
+export RAM_MACROS := fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+
 include tools/tools.mk
 
 BUILD_DIR := build
@@ -24,7 +27,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 include $(wildcard coverage/coverage.mk formal/formal.mk)
 
 # unit tops, linted while the top level is missing
-LINT_TOP.common := msw_ram_sp msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
+LINT_TOP.common := msw_ram_sp msw_ram_1r1w msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
 LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl
 LINT_TOP.tb_store := msw_tb_store
 LINT_TOP.tb_walk := msw_tb_walk
@@ -41,7 +44,7 @@ BASE_LISTS := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f
 PRESENT_UNITS := $(filter-out pkg if,$(patsubst rtl/%/,%,$(dir $(wildcard rtl/*/*.f))))
 LINT_UNITS := $(if $(wildcard rtl/top/top.f),top,$(PRESENT_UNITS))
 unit_tops = $(foreach t,$(or $(LINT_TOP.$(1)),msw_$(1)),$(if $(wildcard rtl/$(1)/$(t).sv),$(t)))
-LINT_MODEL := dv/models/fakeram7_2048x39.sv
+LINT_MODEL := $(RAM_MACROS:%=dv/models/%.sv)
 LINT_RULES := lint/verilator.vlt
 lint_rules = $(LINT_RULES) $(if $(filter top,$(1)),,lint/unit.vlt)
 

@@ -3,8 +3,8 @@
 // the package holds constants for every unit, so each unit leaves most of them unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/msw_pkg.sv"
 
-// the macro model keeps the argument names that tests call flip_bit with
-lint_off -rule VARHIDDEN -file "*dv/models/fakeram7_2048x39.sv"
+// the macro models keep the argument names that tests call flip_bit with
+lint_off -rule VARHIDDEN -file "*dv/models/*.sv"
 
 // the descriptor interface carries a field named like the port that holds it
 lint_off -rule VARHIDDEN -file "*rtl/if/msw_desc_if.sv" -match "*'desc'*"

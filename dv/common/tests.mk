@@ -1,4 +1,4 @@
-TESTS += common_ecc common_crc common_fifo common_arb common_ram
+TESTS += common_ecc common_crc common_fifo common_arb common_ram common_ram_1r1w
 
 common_ecc.files := dv/common/common_tb.f
 common_ecc.top := tb_common_ecc
@@ -19,3 +19,7 @@ common_arb.seed := 1
 common_ram.files := dv/common/common_tb.f
 common_ram.top := tb_common_ram
 common_ram.seed := 1
+
+common_ram_1r1w.files := dv/common/common_tb.f
+common_ram_1r1w.top := tb_common_ram_1r1w
+common_ram_1r1w.seed := 1
