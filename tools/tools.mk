@@ -9,7 +9,7 @@ sim_cmd = timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $
 
 # elaboration checks by the synthesis front end
 ELAB := gatesyn lint
-ELAB_FLAGS := --rules chip --no-latches --blackbox fakeram7_2048x39 --ours dv/models/fakeram7_2048x39.sv
+ELAB_FLAGS := --rules chip --no-latches $(foreach m,$(RAM_MACROS),--blackbox $(m) --ours dv/models/$(m).sv)
 
 # $(call elab_cmd,top,NAME=VALUE list,file list)
 elab_cmd = $(ELAB) --top $(1) $(ELAB_FLAGS) $(foreach p,$(2),-G $(p)) -f $(3)
