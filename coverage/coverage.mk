@@ -82,7 +82,7 @@ $(COV_DIR)/inventory/result:
 	@mkdir -p $(@D)
 	@echo "coverage inventory $(COV_INVENTORY_TOP)"
 	@scripts/filelist.sh $(COV_INVENTORY_LIST) > $(@D)/all.f
-	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f dv/models/fakeram7_2048x39.sv \
+	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f $(LINT_MODEL) \
 	  --top-module $(COV_INVENTORY_TOP) $(foreach p,$(BUILD_SMALL),-G$(p)) \
 	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \
 	  && (cd $(@D) && timeout 60 obj/sim > sim.log 2>&1); echo $$? > $(@D)/exit_code

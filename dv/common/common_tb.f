@@ -14,6 +14,7 @@ dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/common/tb_common_ecc.sv
 dv/common/tb_common_crc.sv
+dv/common/tb_common_fifo_case.sv
 dv/common/tb_common_fifo.sv
 dv/common/tb_common_arb.sv
 dv/common/tb_common_ram_case.sv

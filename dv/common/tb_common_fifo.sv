@@ -1,115 +1,74 @@
 module tb_common_fifo;
 
-  localparam int WIDTH = 16;
   localparam int CYCLES = 20000;
+  localparam int FULL_RATE_CYCLES = 200;
+  localparam int FLOP_CASES = 5;
+  localparam int RAM_CASES = 3;
+  localparam int CASES = FLOP_CASES + RAM_CASES;
 
   logic clk = 0;
   logic rst_n;
-  int   errors = 0;
+  logic full_rate;
+  int   errors      [CASES];
+  int   popped      [CASES];
+  int   rate_errors;
 
   always #5 clk = ~clk;
 
-  // one fifo per depth, each with its own traffic
-  for (genvar d = 1; d <= 5; d++) begin : gen_depth
-    localparam int LEVEL_W = $clog2(d + 1);
-
-    logic               in_valid;
-    logic               in_ready;
-    logic [  WIDTH-1:0] in_data;
-    logic               out_valid;
-    logic               out_ready;
-    logic [  WIDTH-1:0] out_data;
-    logic [LEVEL_W-1:0] level;
-    logic [  WIDTH-1:0] expected    [$];
-    logic [  WIDTH-1:0] next_data;
-    int                 in_percent;
-    int                 out_percent;
-    int                 popped;
-
-    msw_fifo #(
-        .WIDTH(WIDTH),
+  // register fifos, one per depth
+  for (genvar d = 1; d <= FLOP_CASES; d++) begin : gen_depth
+    tb_common_fifo_case #(
+        .WIDTH(16),
         .DEPTH(d)
-    ) u_fifo (
+    ) u_case (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .in_ready (in_ready),
-        .in_data  (in_data),
-        .out_valid(out_valid),
-        .out_ready(out_ready),
-        .out_data (out_data),
-        .level    (level)
+        .full_rate(full_rate),
+        .errors   (errors[d-1]),
+        .popped   (popped[d-1])
     );
-
-    msw_handshake_chk #(
-        .WIDTH(WIDTH)
-    ) u_in_chk (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .valid  (in_valid),
-        .ready  (in_ready),
-        .payload(in_data)
-    );
-
-    msw_handshake_chk #(
-        .WIDTH(WIDTH)
-    ) u_out_chk (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .valid  (out_valid),
-        .ready  (out_ready),
-        .payload(out_data)
-    );
-
-    // source holds its word until taken, sink checks order
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        in_valid <= 0;
-        out_ready <= 0;
-        next_data <= WIDTH'(d << 12);
-        popped <= 0;
-        expected.delete();
-        if (in_ready !== 1'b0 || out_valid !== 1'b0) begin
-          errors++;
-          $display("depth %0d: handshake open in reset", d);
-        end
-      end else begin
-        if (32'(level) != expected.size()) begin
-          errors++;
-          $display("depth %0d: level %0d, model holds %0d", d, level, expected.size());
-        end
-        if (out_valid && out_ready) begin
-          if (expected.size() == 0 || out_data !== expected[0]) begin
-            errors++;
-            $display("depth %0d: popped %h, expected %p", d, out_data, expected);
-          end
-          if (expected.size() != 0) void'(expected.pop_front());
-          popped <= popped + 1;
-        end
-        if (in_valid && in_ready) begin
-          expected.push_back(in_data);
-          next_data <= next_data + 1'b1;
-        end
-        if (!in_valid || in_ready) begin
-          in_valid <= ($urandom_range(99) < in_percent);
-          in_data  <= (in_valid && in_ready) ? next_data + 1'b1 : next_data;
-        end
-        out_ready <= ($urandom_range(99) < out_percent);
-      end
-    end
-
-    // traffic mix changes every thousand cycles
-    always @(posedge clk) begin
-      if (!rst_n || ($urandom_range(999) == 0)) begin
-        in_percent  <= $urandom_range(100, 10);
-        out_percent <= $urandom_range(100, 10);
-      end
-    end
   end
+
+  // fifos over the register limit, on the RAM wrapper
+  tb_common_fifo_case #(
+      .WIDTH(528),
+      .DEPTH(16)
+  ) u_descriptors (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .full_rate(full_rate),
+      .errors   (errors[FLOP_CASES]),
+      .popped   (popped[FLOP_CASES])
+  );
+
+  tb_common_fifo_case #(
+      .WIDTH(300),
+      .DEPTH(14)
+  ) u_odd_depth (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .full_rate(full_rate),
+      .errors   (errors[FLOP_CASES+1]),
+      .popped   (popped[FLOP_CASES+1])
+  );
+
+  tb_common_fifo_case #(
+      .WIDTH(2100),
+      .DEPTH(3)
+  ) u_shallow (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .full_rate(full_rate),
+      .errors   (errors[FLOP_CASES+2]),
+      .popped   (popped[FLOP_CASES+2])
+  );
 
   initial begin
     int total;
+    int started[CASES];
     rst_n = 0;
+    full_rate = 0;
+    rate_errors = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1;
     repeat (CYCLES) @(posedge clk);
@@ -120,15 +79,27 @@ module tb_common_fifo;
     rst_n <= 1;
     repeat (CYCLES) @(posedge clk);
 
-    total = gen_depth[1].popped + gen_depth[2].popped + gen_depth[3].popped +
-        gen_depth[4].popped + gen_depth[5].popped;
+    // every fifo of two or more entries moves a word a cycle at full rate
+    full_rate <= 1;
+    repeat (10) @(posedge clk);
+    started = popped;
+    repeat (FULL_RATE_CYCLES) @(posedge clk);
+    for (int c = 1; c < CASES; c++) begin
+      if (popped[c] - started[c] != FULL_RATE_CYCLES) begin
+        rate_errors++;
+        $display("case %0d: %0d words in %0d cycles at full rate", c, popped[c] - started[c],
+                 FULL_RATE_CYCLES);
+      end
+    end
+
+    total = popped.sum();
     if (total < CYCLES) begin
-      errors++;
+      rate_errors++;
       $display("only %0d words moved", total);
     end
-    if (errors == 0) $display("TEST common_fifo PASS");
+    if (errors.sum() + rate_errors == 0) $display("TEST common_fifo PASS");
     else begin
-      $display("TEST common_fifo FAIL %0d mismatches", errors);
+      $display("TEST common_fifo FAIL %0d mismatches", errors.sum() + rate_errors);
       $error("common_fifo failed");
     end
     $finish;

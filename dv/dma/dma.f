@@ -1,7 +1,7 @@
 rtl/pkg/msw_pkg.sv
 -f rtl/if/if.f
 -f rtl/common/common.f
-dv/models/fakeram7_2048x39.sv
+-f dv/models/models.f
 -f rtl/sbuf/sbuf.f
 -f rtl/dma/dma.f
 dv/checkers/msw_handshake_chk.sv

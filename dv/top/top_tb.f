@@ -1,5 +1,5 @@
 -f rtl/top/top.f
-dv/models/fakeram7_2048x39.sv
+-f dv/models/models.f
 dv/ref/msw_ref_pkg.sv
 -f dv/top/top_checkers.f
 +incdir+dv/top
