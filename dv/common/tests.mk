@@ -1,4 +1,4 @@
-TESTS += common_ecc common_crc common_fifo common_arb common_ram common_ram_1r1w
+TESTS += common_ecc common_crc common_fifo common_arb common_ram common_ram_1r1w common_store_read
 
 common_ecc.files := dv/common/common_tb.f
 common_ecc.top := tb_common_ecc
@@ -23,3 +23,7 @@ common_ram.seed := 1
 common_ram_1r1w.files := dv/common/common_tb.f
 common_ram_1r1w.top := tb_common_ram_1r1w
 common_ram_1r1w.seed := 1
+
+common_store_read.files := dv/common/store_tb.f
+common_store_read.top := tb_common_store_read
+common_store_read.seed := 1

@@ -29,7 +29,7 @@ module tb_tbcode;
   logic                             word_req_ready;
   logic                             word_rsp_valid;
   logic         [       WORD_W-1:0] word_rsp_data;
-  logic                             word_rsp_error;
+  logic         [  STORE_LANES-1:0] word_rsp_lane_error;
 
   msw_ptr_if #(.PES(PES)) ptr ();
 
@@ -37,31 +37,31 @@ module tb_tbcode;
       .PES         (PES),
       .TB_STORE_KIB(TB_STORE_KIB)
   ) u_store (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ptr            (ptr),
-      .start          (start),
-      .abort          (abort),
-      .ctx            (ctx),
-      .core_id        ('0),
-      .tb_overflow    (tb_overflow),
-      .index_req_valid(1'b0),
-      .index_req_ready(index_req_ready),
-      .index_req_addr ('0),
-      .index_rsp_valid(index_rsp_valid),
-      .index_rsp_data (index_rsp_data),
-      .index_rsp_error(index_rsp_error),
-      .word_req_valid (1'b0),
-      .word_req_ready (word_req_ready),
-      .word_req_addr  ('0),
-      .word_rsp_valid (word_rsp_valid),
-      .word_rsp_data  (word_rsp_data),
-      .word_rsp_error (word_rsp_error),
-      .info_done      (info_done),
-      .info_first_step(info_first_step),
-      .info_blocks    (info_blocks),
-      .info_end_lane  (info_end_lane),
-      .ras            (ras)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ptr                (ptr),
+      .start              (start),
+      .abort              (abort),
+      .ctx                (ctx),
+      .core_id            ('0),
+      .tb_overflow        (tb_overflow),
+      .index_req_valid    (1'b0),
+      .index_req_ready    (index_req_ready),
+      .index_req_addr     ('0),
+      .index_rsp_valid    (index_rsp_valid),
+      .index_rsp_data     (index_rsp_data),
+      .index_rsp_error    (index_rsp_error),
+      .word_req_valid     (1'b0),
+      .word_req_ready     (word_req_ready),
+      .word_req_addr      ('0),
+      .word_rsp_valid     (word_rsp_valid),
+      .word_rsp_data      (word_rsp_data),
+      .word_rsp_lane_error(word_rsp_lane_error),
+      .info_done          (info_done),
+      .info_first_step    (info_first_step),
+      .info_blocks        (info_blocks),
+      .info_end_lane      (info_end_lane),
+      .ras                (ras)
   );
 
   // pairs with 5% substitutions and 1% indels

@@ -47,7 +47,7 @@ module tb_walk #(
     logic         [ STORE_ADDR_W-1:0] word_req_addr;
     logic                             word_rsp_valid;
     logic         [       WORD_W-1:0] word_rsp_data;
-    logic                             word_rsp_error;
+    logic         [  STORE_LANES-1:0] word_rsp_lane_error;
     logic                             info_done;
     step_t                            info_first_step;
     logic         [  BLOCK_INDEX_W:0] info_blocks;
@@ -57,31 +57,31 @@ module tb_walk #(
         .PES         (PES),
         .TB_STORE_KIB(TB_STORE_KIB)
     ) u_store (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .ptr            (ptr[c]),
-        .start          (start),
-        .abort          (abort),
-        .ctx            (ctx[c]),
-        .core_id        (core_id_t'(c)),
-        .tb_overflow    (tb_overflow[c]),
-        .index_req_valid(index_req_valid),
-        .index_req_ready(index_req_ready),
-        .index_req_addr (index_req_addr),
-        .index_rsp_valid(index_rsp_valid),
-        .index_rsp_data (index_rsp_data),
-        .index_rsp_error(index_rsp_error),
-        .word_req_valid (word_req_valid),
-        .word_req_ready (word_req_ready),
-        .word_req_addr  (word_req_addr),
-        .word_rsp_valid (word_rsp_valid),
-        .word_rsp_data  (word_rsp_data),
-        .word_rsp_error (word_rsp_error),
-        .info_done      (info_done),
-        .info_first_step(info_first_step),
-        .info_blocks    (info_blocks),
-        .info_end_lane  (info_end_lane),
-        .ras            (ras[c])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .ptr                (ptr[c]),
+        .start              (start),
+        .abort              (abort),
+        .ctx                (ctx[c]),
+        .core_id            (core_id_t'(c)),
+        .tb_overflow        (tb_overflow[c]),
+        .index_req_valid    (index_req_valid),
+        .index_req_ready    (index_req_ready),
+        .index_req_addr     (index_req_addr),
+        .index_rsp_valid    (index_rsp_valid),
+        .index_rsp_data     (index_rsp_data),
+        .index_rsp_error    (index_rsp_error),
+        .word_req_valid     (word_req_valid),
+        .word_req_ready     (word_req_ready),
+        .word_req_addr      (word_req_addr),
+        .word_rsp_valid     (word_rsp_valid),
+        .word_rsp_data      (word_rsp_data),
+        .word_rsp_lane_error(word_rsp_lane_error),
+        .info_done          (info_done),
+        .info_first_step    (info_first_step),
+        .info_blocks        (info_blocks),
+        .info_end_lane      (info_end_lane),
+        .ras                (ras[c])
     );
 
     msw_tb_walk #(
@@ -115,7 +115,7 @@ module tb_walk #(
         .word_req_addr   (word_req_addr),
         .word_rsp_valid  (word_rsp_valid),
         .word_rsp_data   (word_rsp_data),
-        .word_rsp_error  (word_rsp_error),
+        .word_rsp_error  (|word_rsp_lane_error),
         .info_first_step (info_first_step),
         .info_blocks     (info_blocks),
         .info_end_lane   (info_end_lane)

@@ -60,7 +60,7 @@ module msw_core
   logic         [ STORE_ADDR_W-1:0] word_req_addr;
   logic                             word_rsp_valid;
   logic         [       WORD_W-1:0] word_rsp_data;
-  logic                             word_rsp_error;
+  logic         [  STORE_LANES-1:0] word_rsp_lane_error;
   // the walker learns the store's extent from the info fields alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             info_done;
@@ -123,7 +123,7 @@ module msw_core
       .word_req_addr(word_req_addr),
       .word_rsp_valid(word_rsp_valid),
       .word_rsp_data(word_rsp_data),
-      .word_rsp_error(word_rsp_error),
+      .word_rsp_lane_error(word_rsp_lane_error),
       .info_done(info_done),
       .info_first_step(info_first_step),
       .info_blocks(info_blocks),
@@ -162,7 +162,7 @@ module msw_core
       .word_req_addr(word_req_addr),
       .word_rsp_valid(word_rsp_valid),
       .word_rsp_data(word_rsp_data),
-      .word_rsp_error(word_rsp_error),
+      .word_rsp_error(|word_rsp_lane_error),
       .info_first_step(info_first_step),
       .info_blocks(info_blocks),
       .info_end_lane(info_end_lane)

@@ -30,7 +30,7 @@ module msw_tb_store
     input  logic           [ STORE_ADDR_W-1:0] word_req_addr,
     output logic                               word_rsp_valid,
     output logic           [       WORD_W-1:0] word_rsp_data,
-    output logic                               word_rsp_error,
+    output logic           [  STORE_LANES-1:0] word_rsp_lane_error,
     output logic                               info_done,
     output step_t                              info_first_step,
     output logic           [  BLOCK_INDEX_W:0] info_blocks,
@@ -123,18 +123,25 @@ module msw_tb_store
   assign info_done   = pack_done && !pack_overflow;
 
   // store array, SECDED on every lane
-  logic [CODE_W-1:0] store_code_in;
-  logic [CODE_W-1:0] store_code_out;
-  logic              word_read;
+  logic [      CODE_W-1:0] store_code_in;
+  logic [      CODE_W-1:0] store_code_out;
+  logic [      WORD_W-1:0] store_enc_data;
+  logic                    word_read;
+  logic                    word_scrub;
+  logic [ STORE_LANES-1:0] word_scrub_lanes;
+  logic [STORE_ADDR_W-1:0] word_addr_r;
+
+  // a scrub writes the corrected word back through the same encoders
+  assign store_enc_data = store_write ? store_data : word_rsp_data;
 
   for (genvar lane = 0; lane < STORE_LANES; lane++) begin : gen_store_enc
     msw_ecc_enc u_enc (
-        .data(store_data[lane*LANE_W+:LANE_W]),
+        .data(store_enc_data[lane*LANE_W+:LANE_W]),
         .code(store_code_in[lane*ECC_CODE_W+:ECC_CODE_W])
     );
   end
 
-  assign word_req_ready = rst_n && !store_write;
+  assign word_req_ready = rst_n && !store_write && !word_scrub;
   assign word_read = word_req_valid && word_req_ready;
 
   msw_ram_sp #(
@@ -143,24 +150,27 @@ module msw_tb_store
       .LANES(STORE_LANES)
   ) u_store (
       .clk  (clk),
-      .en   (rst_n && (store_write || word_read)),
-      .we   ({STORE_LANES{store_write}}),
-      .addr (store_write ? store_addr : word_req_addr),
+      .en   (rst_n && (store_write || word_scrub || word_read)),
+      .we   (store_write ? {STORE_LANES{1'b1}} : (word_scrub ? word_scrub_lanes : '0)),
+      .addr (store_write ? store_addr : (word_scrub ? word_addr_r : word_req_addr)),
       .wdata(store_code_in),
       .rdata(store_code_out)
   );
 
   // block index
-  logic [ECC_CODE_W-1:0] index_code_in;
-  logic [ECC_CODE_W-1:0] index_code_out;
-  logic                  index_read;
+  logic [   ECC_CODE_W-1:0] index_code_in;
+  logic [   ECC_CODE_W-1:0] index_code_out;
+  logic [   ECC_DATA_W-1:0] index_scrub_data;
+  logic                     index_read;
+  logic                     index_scrub;
+  logic [BLOCK_INDEX_W-1:0] index_addr_r;
 
   msw_ecc_enc u_index_enc (
-      .data({1'b0, index_data}),
+      .data(index_write ? ECC_DATA_W'(index_data) : index_scrub_data),
       .code(index_code_in)
   );
 
-  assign index_req_ready = rst_n && !index_write;
+  assign index_req_ready = rst_n && !index_write && !index_scrub;
   assign index_read = index_req_valid && index_req_ready;
 
   msw_ram_sp #(
@@ -169,9 +179,9 @@ module msw_tb_store
       .LANES(1)
   ) u_index (
       .clk  (clk),
-      .en   (rst_n && (index_write || index_read)),
-      .we   (index_write),
-      .addr (index_write ? index_addr : index_req_addr),
+      .en   (rst_n && (index_write || index_scrub || index_read)),
+      .we   (index_write || index_scrub),
+      .addr (index_write ? index_addr : (index_scrub ? index_addr_r : index_req_addr)),
       .wdata(index_code_in),
       .rdata(index_code_out)
   );
@@ -184,9 +194,7 @@ module msw_tb_store
   logic [       WORD_W-1:0] word_data;
   logic [  STORE_LANES-1:0] word_corrected;
   logic [  STORE_LANES-1:0] word_uncorrectable;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [   ECC_DATA_W-1:0] index_data_out;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                     index_corrected;
   logic                     index_uncorrectable;
 
@@ -218,44 +226,100 @@ module msw_tb_store
       .uncorrectable(index_uncorrectable)
   );
 
-  logic word_corrected_q;
-  logic index_corrected_q;
+  // Corrected lanes are written back (scrubbed) two cycles after the read, so a walk
+  // that reads the word again counts the upset once. The one read that can see the
+  // word before its scrub lands is the one taken the cycle before, and it is neither
+  // reported nor scrubbed again. An uncorrectable word is reported once per job run,
+  // so that repeated reads of one upset never add up to a second uncorrectable error.
+  logic word_stale;
+  logic index_stale;
+  logic word_new_corrected;
+  logic word_new_uncorrectable;
+  logic index_new_corrected;
+  logic index_new_uncorrectable;
+  logic word_bad_valid;
+  logic index_bad_valid;
+  logic [STORE_ADDR_W-1:0] word_bad_addr;
+  logic [BLOCK_INDEX_W-1:0] index_bad_addr;
+
+  assign word_stale = word_scrub && (word_addr_q == word_addr_r);
+  assign index_stale = index_scrub && (index_addr_q == index_addr_r);
+  assign word_new_corrected = word_read_q && (|word_corrected) && !word_stale;
+  assign word_new_uncorrectable = word_read_q && (|word_uncorrectable)
+      && !(word_bad_valid && (word_addr_q == word_bad_addr));
+  assign index_new_corrected = index_read_q && index_corrected && !index_stale;
+  assign index_new_uncorrectable = index_read_q && index_uncorrectable
+      && !(index_bad_valid && (index_addr_q == index_bad_addr));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_scrub <= 1'b0;
+      index_scrub <= 1'b0;
+      word_bad_valid <= 1'b0;
+      index_bad_valid <= 1'b0;
+    end else begin
+      word_scrub  <= word_new_corrected;
+      index_scrub <= index_new_corrected;
+      if (word_new_uncorrectable) word_bad_valid <= 1'b1;
+      if (index_new_uncorrectable) index_bad_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_new_uncorrectable) word_bad_addr <= word_addr_q;
+    if (index_new_uncorrectable) index_bad_addr <= index_addr_q;
+  end
+
+  // responses
+  logic word_report;
+  logic word_report_bad;
+  logic index_report;
+  logic index_report_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_rsp_valid  <= 1'b0;
+      word_rsp_valid <= 1'b0;
       index_rsp_valid <= 1'b0;
+      word_report <= 1'b0;
+      index_report <= 1'b0;
     end else begin
-      word_rsp_valid  <= word_read_q;
+      word_rsp_valid <= word_read_q;
       index_rsp_valid <= index_read_q;
+      word_report <= word_new_corrected || word_new_uncorrectable;
+      index_report <= index_new_corrected || index_new_uncorrectable;
     end
     word_rsp_data <= word_data;
-    word_rsp_error <= |word_uncorrectable;
-    word_corrected_q <= |word_corrected;
+    word_rsp_lane_error <= word_uncorrectable;
+    word_scrub_lanes <= word_corrected;
+    word_report_bad <= word_new_uncorrectable;
+    word_addr_r <= word_addr_q;
     index_rsp_data <= index_entry_t'(index_data_out[$bits(index_entry_t)-1:0]);
     index_rsp_error <= index_uncorrectable;
-    index_corrected_q <= index_corrected;
-  end
-
-  // error reports, a second one in the same cycle waits a cycle
-  logic [STORE_ADDR_W-1:0] word_addr_r;
-  logic [BLOCK_INDEX_W-1:0] index_addr_r;
-  logic index_pending;
-  ras_evt_t index_event;
-  ras_evt_t word_event;
-
-  always_ff @(posedge clk) begin
-    word_addr_r  <= word_addr_q;
+    index_scrub_data <= index_data_out;
+    index_report_bad <= index_new_uncorrectable;
     index_addr_r <= index_addr_q;
   end
 
+  // error reports, an index report that meets a store report waits a cycle
+  ras_evt_t word_event;
+  ras_evt_t index_event;
+  ras_evt_t index_held;
+  logic     index_pending;
+
   always_comb begin
     word_event = '0;
-    word_event.valid = word_rsp_valid && (word_rsp_error || word_corrected_q);
-    word_event.kind = word_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED;
+    word_event.valid = word_report;
+    word_event.kind = word_report_bad ? RAS_UNCORRECTED : RAS_CORRECTED;
     word_event.source = RAS_SRC_TB_STORE;
     word_event.core = core_id;
     word_event.info = 16'(word_addr_r);
+
+    index_event = '0;
+    index_event.valid = index_report;
+    index_event.kind = index_report_bad ? RAS_UNCORRECTED : RAS_CORRECTED;
+    index_event.source = RAS_SRC_TB_INDEX;
+    index_event.core = core_id;
+    index_event.info = 16'(index_addr_r);
   end
 
   always_ff @(posedge clk) begin
@@ -263,31 +327,20 @@ module msw_tb_store
       index_pending <= 1'b0;
       ras <= '0;
     end else begin
-      if (index_rsp_valid && (index_rsp_error || index_corrected_q)) begin
-        index_event.valid  <= 1'b1;
-        index_event.kind   <= index_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED;
-        index_event.source <= RAS_SRC_TB_INDEX;
-        index_event.core   <= core_id;
-        index_event.info   <= 16'(index_addr_r);
-      end
-      if (word_event.valid) begin
+      if (word_report) begin
         ras <= word_event;
-        index_pending <= index_pending || (index_rsp_valid && (index_rsp_error || index_corrected_q));
+        index_pending <= index_pending || index_report;
       end else if (index_pending) begin
-        ras <= index_event;
-        index_pending <= index_rsp_valid && (index_rsp_error || index_corrected_q);
-      end else if (index_rsp_valid && (index_rsp_error || index_corrected_q)) begin
-        ras <= '{
-            valid: 1'b1,
-            kind: index_rsp_error ? RAS_UNCORRECTED : RAS_CORRECTED,
-            source: RAS_SRC_TB_INDEX,
-            core: core_id,
-            info: 16'(index_addr_r)
-        };
+        ras <= index_held;
+        index_pending <= index_report;
       end else begin
-        ras <= '0;
+        ras <= index_event;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (index_report && (word_report || index_pending)) index_held <= index_event;
   end
 
 endmodule
