@@ -1,7 +1,10 @@
 SHELL := /bin/bash
 
 # platform macros the RAM wrappers map onto; each has a model in dv/models and a Liberty file in the platform
-export RAM_MACROS := fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+export RAM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_128x64 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
+  fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
 
 include tools/tools.mk
 

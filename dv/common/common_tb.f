@@ -6,6 +6,7 @@ rtl/common/msw_ecc_dec.sv
 rtl/common/msw_crc16.sv
 rtl/common/msw_fifo.sv
 rtl/common/msw_rr_arb.sv
+
 -f dv/models/models.f
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv

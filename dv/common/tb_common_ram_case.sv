@@ -2,6 +2,8 @@ module tb_common_ram_case #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64,
     parameter int LANES = 1,
+    parameter int MACRO_DEPTH = 0,
+    parameter int MACRO_WIDTH = 0,
     parameter int OPERATIONS = 5000
 ) (
     input  logic clk,
@@ -11,7 +13,9 @@ module tb_common_ram_case #(
 
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int LANE_W = WIDTH / LANES;
-  localparam bit MACROS = (DEPTH * WIDTH) > 4096;
+  localparam bit MACROS = MACRO_DEPTH > 0;
+  localparam int LANE_COLS = MACROS ? (LANE_W + MACRO_WIDTH - 1) / MACRO_WIDTH : 1;
+  localparam int ROWS = MACROS ? (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH : 1;
 
   logic              en;
   logic [ LANES-1:0] we;
@@ -101,6 +105,18 @@ module tb_common_ram_case #(
     we = '0;
     @(posedge clk);
 
+    // geometry chosen by the wrapper
+    if (MACROS != u_ram.USE_MACRO) begin
+      errors++;
+      $display("%m: macros used %0d", u_ram.USE_MACRO);
+    end
+    if (MACROS && (u_ram.MACRO_DEPTH != MACRO_DEPTH || u_ram.MACRO_WIDTH != MACRO_WIDTH
+                   || u_ram.ROWS != ROWS || u_ram.COLS != LANES * LANE_COLS)) begin
+      errors++;
+      $display("%m: shape %0dx%0d in %0d rows and %0d columns", u_ram.MACRO_DEPTH,
+               u_ram.MACRO_WIDTH, u_ram.ROWS, u_ram.COLS);
+    end
+
     // random mix, biased to a few hot addresses
     for (int n = 0; n < OPERATIONS; n++) begin
       address = ($urandom_range(3) == 0) ? $urandom_range(7) : $urandom_range(DEPTH - 1);
@@ -123,8 +139,7 @@ module tb_common_ram_case #(
 
   // flipped macro bit shows at its own lane position
   if (MACROS) begin : gen_flip
-    localparam int LANE_COLS = (LANE_W + 38) / 39;
-    localparam int LAST_ROW = (DEPTH - 1) / 2048;
+    localparam int LAST_ROW = (DEPTH - 1) / MACRO_DEPTH;
     localparam int COLUMN = (LANES - 1) * LANE_COLS;
     localparam int FLIP_BIT = 5;
 
@@ -135,7 +150,7 @@ module tb_common_ram_case #(
       done = 0;
       write(DEPTH - 1, '1, random_word());
       #1;
-      u_ram.gen_macros.gen_row[LAST_ROW].gen_col[COLUMN].u_macro.flip_bit((DEPTH - 1) % 2048,
+      u_ram.gen_macros.gen_row[LAST_ROW].gen_col[COLUMN].u_macro.flip_bit((DEPTH - 1) % MACRO_DEPTH,
                                                                           FLIP_BIT);
       flipped = shadow[DEPTH-1];
       flipped[(LANES-1)*LANE_W+FLIP_BIT] = ~flipped[(LANES-1)*LANE_W+FLIP_BIT];

@@ -1,0 +1,32 @@
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  logic [7:0] mem[512];
+
+  // read-first, a write cycle returns the old word
+  // plain always because flip_bit also writes the array
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($isunknown(ce_in)) $error("%m: unknown chip enable");
+    else if (ce_in && $isunknown({we_in, addr_in})) $error("%m: unknown address or write enable");
+  end
+
+  task automatic flip_bit(input int addr, input int bit_index);
+    if (addr < 0 || addr >= 512 || bit_index < 0 || bit_index >= 8)
+      $error("%m: flip_bit(%0d, %0d) out of range", addr, bit_index);
+    else mem[addr][bit_index] = ~mem[addr][bit_index];
+  endtask
+
+endmodule
