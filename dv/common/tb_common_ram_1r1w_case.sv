@@ -82,9 +82,14 @@ module tb_common_ram_1r1w_case #(
     int read_address;
     errors = 0;
     main_done = 0;
-    we = 0;
-    re = 0;
     known = 0;
+
+    // enables from synchronously reset flops are unknown at the first edge
+    we = 1'bx;
+    re = 1'bx;
+    @(posedge clk);
+    we <= 0;
+    re <= 0;
     @(posedge clk);
 
     // geometry chosen by the wrapper

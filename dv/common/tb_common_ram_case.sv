@@ -101,8 +101,12 @@ module tb_common_ram_case #(
     int address;
     errors = 0;
     done = 0;
-    en = 0;
+
+    // an enable from a synchronously reset flop is unknown at the first edge
+    en = 1'bx;
     we = '0;
+    @(posedge clk);
+    en <= 0;
     @(posedge clk);
 
     // geometry chosen by the wrapper

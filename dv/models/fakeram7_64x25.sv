@@ -18,9 +18,23 @@ module fakeram7_64x25 (
     end
   end
 
+  // the checks start once the enable has been known, because an enable from a
+  // synchronously reset flop is unknown until the first edge of reset
+  bit enable_known;
+  int edges;
+
   always @(posedge clk) begin
-    if ($isunknown(ce_in)) $error("%m: unknown chip enable");
-    else if (ce_in && $isunknown({we_in, addr_in})) $error("%m: unknown address or write enable");
+    edges <= edges + 1;
+    if (!$isunknown(ce_in)) enable_known <= 1'b1;
+    if ($isunknown(ce_in)) begin
+      if (enable_known) $error("%m: unknown chip enable");
+    end else if (ce_in && $isunknown({we_in, addr_in})) begin
+      $error("%m: unknown address or write enable");
+    end
+  end
+
+  final begin
+    if (edges > 2 && !enable_known) $error("%m: chip enable never known");
   end
 
   task automatic flip_bit(input int addr, input int bit_index);

@@ -26,15 +26,33 @@ module fakeregfile_128x64 (
     end
   end
 
+  // the checks start once each enable has been known, because an enable from a
+  // synchronously reset flop is unknown until the first edge of reset
+  bit write_known;
+  bit read_known;
+  int edges;
+
   always @(posedge wclk) begin
-    if ($isunknown(wen_in)) $error("%m: unknown write enable");
-    else if (wen_in && $isunknown({waddr_in, wmask_in}))
+    edges <= edges + 1;
+    if (!$isunknown(wen_in)) write_known <= 1'b1;
+    if ($isunknown(wen_in)) begin
+      if (write_known) $error("%m: unknown write enable");
+    end else if (wen_in && $isunknown({waddr_in, wmask_in})) begin
       $error("%m: unknown write address or mask");
+    end
   end
 
   always @(posedge rclk) begin
-    if ($isunknown(ren_in)) $error("%m: unknown read enable");
-    else if (ren_in && $isunknown(raddr_in)) $error("%m: unknown read address");
+    if (!$isunknown(ren_in)) read_known <= 1'b1;
+    if ($isunknown(ren_in)) begin
+      if (read_known) $error("%m: unknown read enable");
+    end else if (ren_in && $isunknown(raddr_in)) begin
+      $error("%m: unknown read address");
+    end
+  end
+
+  final begin
+    if (edges > 2 && !(write_known && read_known)) $error("%m: an enable was never known");
   end
 
   task automatic flip_bit(input int addr, input int bit_index);
