@@ -366,33 +366,77 @@ still waiting on a busy bank.
 Memories
 --------
 
-Arrays over 4,096 bits are placed on ``fakeram7_2048x39`` macros through
-``msw_ram_sp``. Each 39-bit column holds one 32-bit lane with its seven check
-bits. Smaller arrays, such as replay buffers and FIFOs, are flops.
+Every RAM sits behind one of two wrappers in ``rtl/common``. An array of 4,096
+bits or less is built from flops, and a larger one is tiled side by side and
+in depth from one macro shape of the ASAP7 platform. The wrapper picks the
+shape that needs the fewest macros and, among those, the one with the least
+macro area.
 
-.. list-table::
+.. list-table:: RAM wrappers
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 18 42 40
+
+   * - Wrapper
+     - Ports and timing
+     - Macros
+   * - ``msw_ram_sp``
+     - One port with a write enable per lane. Read data follows the cycle
+       after ``en`` and holds while ``en`` is low. A write cycle returns the
+       old word.
+     - fakeram7 2048×39, 256×256, 64×256, 256×32, 128×64, 256×34, 64×21,
+       64×25 and 64×28, and fakeram 256×128, 256×64, 32×46, 512×8, 64×20 and
+       64×22. A lane takes whole macro columns, because the macros have no
+       write mask.
+   * - ``msw_ram_1r1w``
+     - One write and one read port. Read data follows the cycle after ``re``
+       and holds while ``re`` is low. A read of the address written in the
+       same cycle returns undefined data, and no user does it.
+     - fakeregfile 64×64, 128×64 and 32×46, with the write mask tied high
+
+``msw_fifo`` keeps the same rule. A FIFO of more than 4,096 bits and more than
+two entries is built on ``msw_ram_1r1w`` with two head registers in front of
+the RAM. A word pushed while the RAM is empty goes straight to the head, so the
+FIFO keeps the ports and timing of the flop version: the output shows ahead, a
+word pushed into an empty FIFO is visible in the next cycle, and a word moves
+every cycle at full rate.
+
+The make variable ``RAM_MACROS`` names every macro the wrappers can use. Lint,
+the elaboration check and synthesis take the models and Liberty files of the
+macros from it. The platform ships no simulation models, so ``dv/models``
+holds one behavioural model per macro, with the pin names of its Liberty
+file. Each model has a ``flip_bit(address, bit)`` task for error tests, and it
+flags an unknown enable, address or write control from the first edge at
+which its enable is known. A macro is reached at
+``gen_macros.gen_row[r].gen_col[c].u_macro`` in ``msw_ram_sp`` and at
+``gen_macros.gen_row[r].gen_col[c].gen_macro.u_macro`` in ``msw_ram_1r1w``.
+
+.. list-table:: Memories in the default build
+   :header-rows: 1
+   :widths: 20 34 24 22
 
    * - Memory
      - Organisation
      - Macros per instance
      - Default build
    * - Shared buffer
-     - 8 banks × 2048 × 256 bits
-     - 64
+     - 8 banks × 2048 × 256 bits, SECDED per 32-bit lane
+     - 8 fakeram7_2048x39 per bank
      - 64
    * - Traceback store
-     - 2048 × (``TB_STORE_KIB`` / 8 × 32) bits
-     - ``TB_STORE_KIB`` / 8
+     - 2048 × (``TB_STORE_KIB`` / 8 × 32) bits, SECDED per lane
+     - ``TB_STORE_KIB`` / 8 fakeram7_2048x39
      - 16 per core, 256
    * - Block index
-     - 2048 × 32 bits
-     - 1
+     - 2048 × 32 bits, SECDED
+     - 1 fakeram7_2048x39
      - 1 per core, 16
+   * - Descriptor queue
+     - 16 × 528 bits
+     - 9 fakeregfile_64x64
+     - 9
 
-The default build therefore holds 336 macros. The traceback store is 512 data
-bits wide at 128 KiB, 256 at 64 KiB and 128 at 32 KiB.
+The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
+32 KiB. The walker's decoded-row RAMs are described with the walker.
 
 Ring
 ----
