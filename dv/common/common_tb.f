@@ -10,6 +10,7 @@ rtl/common/msw_rr_arb.sv
 -f dv/models/models.f
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_ram_1r1w_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv

@@ -1,5 +1,6 @@
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_ram_1r1w_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_pe_chk.sv
 dv/checkers/msw_pass_ctrl_chk.sv
