@@ -169,14 +169,17 @@ module tb_common_store_read;
   // error reports by source, kind and address
   int reports[string];
 
+  // names are strings, because a conditional of two literals pads the shorter one
   always @(posedge clk) begin
-    if (rst_n && ras.valid)
-      reports[$sformatf(
-          "%s %s %0d",
-          ras.source==RAS_SRC_TB_STORE?"store" : "index",
-          ras.kind==RAS_CORRECTED?"corrected" : "uncorrectable",
-          ras.info
-      )]++;
+    string source;
+    string kind;
+    if (rst_n && ras.valid) begin
+      source = "index";
+      kind   = "uncorrectable";
+      if (ras.source == RAS_SRC_TB_STORE) source = "store";
+      if (ras.kind == RAS_CORRECTED) kind = "corrected";
+      reports[$sformatf("%s %s %0d", source, kind, ras.info)]++;
+    end
   end
 
   task automatic expect_reports(input string label, input string keys[$], input int counts[$]);
@@ -184,6 +187,9 @@ module tb_common_store_read;
     int seen_total;
     expected_total = 0;
     seen_total = 0;
+
+    // a report that waits behind another leaves three cycles after its read
+    repeat (4) @(posedge clk);
     foreach (keys[k]) begin
       expected_total += counts[k];
       if (!reports.exists(keys[k]) || reports[keys[k]] != counts[k])
