@@ -181,7 +181,8 @@ module msw_ram_1r1w #(
       assign row_rdata[r] = '0;
     end
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    // a single row reads without the select, which would start unknown and sit on the read path
+    assign rdata = row_rdata[(ROWS>1)?read_row_q : '0][WIDTH-1:0];
   end
 
 endmodule

@@ -143,6 +143,7 @@ module msw_ram_sp #(
   logic [MACRO_ADDR_W-1:0] macro_addr;
   logic [ROW_W-1:0] row;
   logic [ROW_W-1:0] row_q;
+  logic [ROW_W-1:0] read_row;
   logic [ROWS-1:0] select;
   logic [COLS-1:0] col_we;
   logic [COLS-1:0][MACRO_WIDTH-1:0] col_wdata;
@@ -161,6 +162,9 @@ module msw_ram_sp #(
   always_ff @(posedge clk) begin
     if (en) row_q <= row;
   end
+
+  // a single row reads without the select, which would start unknown and sit on the read path
+  assign read_row = (ROWS > 1) ? row_q : '0;
 
   for (genvar r = 0; r < ROWS; r++) begin : gen_select
     assign select[r] = en && (row == ROW_W'(r));
@@ -412,7 +416,7 @@ module msw_ram_sp #(
   // drop the padding of each lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rdata[lane*LANE_W+:LANE_W] = row_rdata[row_q][lane*LANE_COLS*MACRO_WIDTH+:LANE_W];
+      rdata[lane*LANE_W+:LANE_W] = row_rdata[read_row][lane*LANE_COLS*MACRO_WIDTH+:LANE_W];
     end
   end
 
