@@ -42,7 +42,10 @@ module msw_fifo #(
     logic [PTR_W-1:0] read_ptr;
 
     assign out_valid = rst_n && (level != '0);
-    assign out_data  = mem[read_ptr];
+
+    // The read is guarded because synthesis cannot see that the pointer stays below
+    // DEPTH, and past the last entry simulation would give x and the netlist any value.
+    assign out_data  = (32'(read_ptr) < DEPTH) ? mem[read_ptr] : '0;
 
     always_ff @(posedge clk) begin
       if (push) mem[write_ptr] <= in_data;
