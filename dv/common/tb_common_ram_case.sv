@@ -59,6 +59,10 @@ module tb_common_ram_case #(
       shadow[address]  = '0;
       written[address] = '0;
     end
+
+    // read-first, the write cycle returns the old word
+    #1;
+    check(address, rdata, shadow[address]);
     for (int lane = 0; lane < LANES; lane++) begin
       if (lanes[lane]) shadow[address][lane*LANE_W+:LANE_W] = word[lane*LANE_W+:LANE_W];
     end
