@@ -108,6 +108,15 @@ $(TEST_DIR)/%/result: FORCE
 mutants:
 	@scripts/mutants.sh mutants/table.tsv mutants/units.txt mutants/waivers.txt
 
+# register arrays over the flop limit at the default build, from the elaborated tree
+RAM_AUDIT_LIMIT := 4096
+.PHONY: ram-audit
+ram-audit: $(LINT_DIR)/top.f
+	@mkdir -p $(BUILD_DIR)/ram_audit
+	@verilator --json-only --quiet -Wno-fatal -Wno-lint -Wno-style -f $(LINT_DIR)/top.f $(LINT_MODEL) \
+	  --top-module msw_top $(foreach p,$(BUILD_DEFAULT),-G$(p)) --Mdir $(BUILD_DIR)/ram_audit
+	@scripts/ram_audit.py $(BUILD_DIR)/ram_audit/Vmsw_top.tree.json $(RAM_AUDIT_LIMIT)
+
 # Murphi models, outside CI
 MODEL_TIMEOUT ?= 300
 model:
