@@ -438,6 +438,11 @@ which its enable is known. A macro is reached at
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.
 
+``make ram-audit`` lists every register array of more than 4,096 bits in the
+default build and fails while one is left. It counts the bits that nonblocking
+assignments write, so a pipeline or a reduction tree built by generate loops
+counts only the registers it has.
+
 Ring
 ----
 
