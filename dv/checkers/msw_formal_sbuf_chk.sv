@@ -19,6 +19,7 @@ module msw_formal_sbuf_chk
     input logic [SBUF_BANKS-1:0] done_spill,
     input sbuf_addr_t [SBUF_BANKS-1:0] done_addr,
     input logic [SBUF_BANKS-1:0][3:0] done_cells,
+    input logic [SBUF_BANKS-1:0] maint_write,
     input logic [SBUF_BANKS-1:0] ram_en,
     input sbuf_lanes_t [SBUF_BANKS-1:0] ram_we,
     input logic [SBUF_BANKS-1:0][SBUF_ADDR_W-$clog2(SBUF_BANKS)-1:0] ram_addr,
@@ -34,12 +35,17 @@ module msw_formal_sbuf_chk
 
   always_ff @(posedge clk) rst_q <= rst_n;
 
-  // macro writes
+  // macro writes, fill and scrub writes apart
   for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_bank
     done_is_ram_write :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n |->
-        (ram_en[b] && (ram_we[b] != '0)) == (done_valid[b] && (done_cells[b] != '0)))
+        (ram_en[b] && (ram_we[b] != '0) && !maint_write[b])
+        == (done_valid[b] && (done_cells[b] != '0)))
     else $error("%m: bank %0d macro write and done disagree", b);
+
+    maint_write_not_done :
+    assert property (@(posedge clk) disable iff (!rst_n) maint_write[b] |-> !done_valid[b])
+    else $error("%m: bank %0d fill or scrub write reported as done", b);
 
     done_cells_match :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && done_valid[b] |->
@@ -162,6 +168,7 @@ bind msw_sbuf msw_formal_sbuf_chk #(
     .done_spill(done_spill),
     .done_addr(done_addr),
     .done_cells(done_cells),
+    .maint_write(maint_write),
     .ram_en({
       gen_bank[7].u_bank.u_ram.en,
       gen_bank[6].u_bank.u_ram.en,

@@ -7,6 +7,7 @@ dv/models/fakeram7_2048x39.sv
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_sbuf_chk.sv
+dv/checkers/msw_sbuf_bank_chk.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sbuf_chk.sv

@@ -6,6 +6,7 @@ module tb_sbuf;
   localparam int SLOT_WORDS = SBUF_WORDS / NUM_CORES;
   localparam int SPILL_CLIENT = 1;
   localparam int SPILL_SLOT = 2;
+  localparam int FILL_CYCLES = 2047;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -200,9 +201,9 @@ module tb_sbuf;
   endtask
 
   task automatic write_word(int c, sbuf_addr_t address, sbuf_data_t data, sbuf_lanes_t lanes,
-                            bit spill);
+                            bit spill, bit after_reads = 1'b1);
     // the read and write ports are not ordered against each other
-    while (pending_reads.exists(
+    while (after_reads && pending_reads.exists(
         int'(address)
     ) && pending_reads[int'(address)] != 0) begin
       @(posedge clk);
@@ -480,12 +481,23 @@ module tb_sbuf;
     repeat (4) @(negedge clk);
     if (corrected_events != 2) fail("check bit flip not counted");
 
-    // the stored word keeps its flips, so a third flip in lane 5 makes two
+    // the corrected lanes were written back, so a read finds no error
+    read_word(2, address);
+    wait_idle();
+    repeat (4) @(negedge clk);
+    if (corrected_events != 2 || uncorrected_events != 0) fail("corrected lanes not scrubbed");
+
+    // two flips in one lane are reported, and the lane is left as it is
     flip(address, 5, 3);
+    flip(address, 5, 30);
     read_word(2, address, 8'b0010_0000);
     wait_idle();
     repeat (4) @(negedge clk);
     if (uncorrected_events != 1) fail("double flip not reported");
+    read_word(2, address, 8'b0010_0000);
+    wait_idle();
+    repeat (4) @(negedge clk);
+    if (uncorrected_events != 2) fail("uncorrectable lane was rewritten");
 
     // rewriting the lane clears it
     write_word(2, address, random_word(), 8'b0010_0001, 1'b0);
@@ -493,14 +505,170 @@ module tb_sbuf;
     read_word(2, address);
     wait_idle();
     repeat (4) @(negedge clk);
-    if (uncorrected_events != 1 || corrected_events != 2) fail("events after rewrite");
+    if (uncorrected_events != 2 || corrected_events != 2) fail("events after rewrite");
+  endtask
+
+  // lanes with a flip that no write has cleared yet, from the macro ports
+  bit flipped[int];
+  int macro_writes = 0;
+
+  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_write_mon
+    always @(posedge clk) begin
+      if (rst_n && u_dut.gen_bank[b].u_bank.u_ram.en) begin
+        for (int lane = 0; lane < SBUF_LANES; lane++) begin
+          if (u_dut.gen_bank[b].u_bank.u_ram.we[lane]) begin
+            flipped.delete(int'({u_dut.gen_bank[b].u_bank.u_ram.addr, 3'(b)}) * SBUF_LANES + lane);
+            macro_writes++;
+          end
+        end
+      end
+    end
+  end
+
+  // random traffic with single flips in clean lanes, each corrected and written back
+  task automatic flip_random(int range_rows, int flips);
+    int done_flips;
+    done_flips = 0;
+    while (done_flips < flips) begin
+      sbuf_addr_t address;
+      int lane;
+      repeat ($urandom_range(40, 5)) @(negedge clk);
+      address = owned_address($urandom_range(CLIENTS - 1), range_rows);
+      lane = $urandom_range(SBUF_LANES - 1);
+      if (!flipped.exists(int'(address) * SBUF_LANES + lane)) begin
+        flipped[int'(address)*SBUF_LANES+lane] = 1'b1;
+        flip(address, lane, $urandom_range(ECC_CODE_W - 1));
+        done_flips++;
+      end
+    end
+  endtask
+
+  task automatic test_scrub();
+    sbuf_addr_t address;
+    int corrected_before;
+
+    // a flip read twice is corrected once, and the word is clean afterwards
+    address = 14'h0ABC;
+    write_word(1, address, random_word(), '1, 1'b0);
+    wait_idle();
+    flip(address, 3, 9);
+    read_word(1, address);
+    read_word(1, address);
+    wait_idle();
+    repeat (8) @(negedge clk);
+    corrected_before = corrected_events;
+    if (corrected_before < 1) fail("flip not corrected");
+    read_word(0, address);
+    wait_idle();
+    repeat (8) @(negedge clk);
+    if (corrected_events != corrected_before) fail("flip read again after the scrub");
+
+    // the scrub meets a newer write of the same word from another client, which must survive
+    for (int n = 0; n < 40; n++) begin
+      sbuf_addr_t word;
+      word = sbuf_addr_t'(16 * n + 5);
+      write_word(2, word, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(word, n % SBUF_LANES, n % ECC_CODE_W);
+      // the read is taken first and reaches the idle bank ahead of the write
+      read_word(2, word);
+      repeat (n % 6) @(negedge clk);
+      write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << (n % SBUF_LANES)), 1'b0, 1'b0);
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(2, word);
+      wait_idle();
+    end
+
+    // busy random traffic with flips
+    rsp_ready_permille = 700;
+    fork
+      test_random(16, -1);
+      flip_random(16, 60);
+    join
+    wait_idle();
+    repeat (8) @(negedge clk);
+    if (uncorrected_events != 0) fail("single flips became uncorrectable");
+    $display("sbuf scrub: %0d corrected events", corrected_events);
+  endtask
+
+  // ports refuse while every row is filled, after the first reset and after one in traffic
+  int closed_cycles;
+
+  task automatic wait_fill(int expected);
+    closed_cycles = 0;
+    while (!(&rd_ready) || !(&wr_ready)) begin
+      if (rd_ready != '0 || wr_ready != '0) fail("ports opened one by one");
+      @(negedge clk);
+      closed_cycles++;
+      if (closed_cycles > 10000) begin
+        fail("ports never opened");
+        break;
+      end
+    end
+    if (expected >= 0 && closed_cycles != expected) begin
+      fail($sformatf("ports opened after %0d cycles, expected %0d", closed_cycles, expected));
+    end
+  endtask
+
+  task automatic test_fill();
+    sbuf_addr_t address;
+
+    // every word reads zero with no event, although the macros started random
+    for (int n = 0; n < 200; n++) begin
+      address = sbuf_addr_t'($urandom_range(SBUF_WORDS - 1));
+      read_word(n % CLIENTS, address);
+    end
+    wait_idle();
+
+    // reset in traffic abandons the requests and fills again
+    fork
+      begin
+        fork
+          test_random(64, -1);
+        join_none
+        repeat (300) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        disable fork;
+      end
+    join
+    rd_valid = '0;
+    wr_valid = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      exp_data[c].delete();
+      exp_poison[c].delete();
+      exp_issue[c].delete();
+      exp_addr[c].delete();
+      wr_queue_addr[c].delete();
+      wr_queue_data[c].delete();
+      wr_queue_lanes[c].delete();
+      wr_queue_issue[c].delete();
+    end
+    pending_reads.delete();
+    pending_writes.delete();
+    model.delete();
+    written.delete();
+    rst_n = 1'b1;
+    @(negedge clk);
+    wait_fill(FILL_CYCLES);
+
+    // the first cycle the ports are open takes a write, and the old contents are gone
+    address = 14'h0123;
+    write_word(0, address, random_word(), '1, 1'b0);
+    wait_idle();
+    read_word(1, address);
+    for (int n = 0; n < 100; n++) read_word(n % CLIENTS, sbuf_addr_t'(n * 37 + 1000));
+    wait_idle();
+    if (uncorrected_events != 0 || corrected_events != 0) fail("events from filled words");
   endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    @(negedge clk);
+    wait_fill(FILL_CYCLES);
 
     case (test_name)
       "random": begin
@@ -514,6 +682,8 @@ module tb_sbuf;
       end
       "spill": test_spill();
       "ecc":   test_ecc();
+      "scrub": test_scrub();
+      "fill":  test_fill();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -21,3 +21,16 @@ sbuf_ecc.files := dv/sbuf/sbuf.f
 sbuf_ecc.top := tb_sbuf
 sbuf_ecc.args := +test=ecc
 sbuf_ecc.seed := 4
+
+TESTS += sbuf_scrub
+sbuf_scrub.files := dv/sbuf/sbuf.f
+sbuf_scrub.top := tb_sbuf
+sbuf_scrub.args := +test=scrub
+sbuf_scrub.seed := 5
+
+TESTS += sbuf_fill
+sbuf_fill.files := dv/sbuf/sbuf.f
+sbuf_fill.top := tb_sbuf
+sbuf_fill.args := +test=fill
+sbuf_fill.seed := 6
+sbuf_fill.random_init := msw_sbuf

@@ -10,6 +10,7 @@ dv/checkers/msw_ring_tx_chk.sv
 dv/checkers/msw_ring_rx_chk.sv
 dv/checkers/msw_ring_stop_chk.sv
 dv/checkers/msw_sbuf_chk.sv
+dv/checkers/msw_sbuf_bank_chk.sv
 dv/checkers/msw_dma_chk.sv
 dv/checkers/msw_sched_chk.sv
 dv/checkers/msw_host_if_chk.sv

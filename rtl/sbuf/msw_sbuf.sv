@@ -28,6 +28,22 @@ module msw_sbuf
   localparam int CREDIT_W = $clog2(RETURN_DEPTH + 1);
   localparam int WR_PAYLOAD_W = SBUF_ADDR_W + SBUF_WORD_W + SBUF_LANES + 1;
   localparam int RSP_PAYLOAD_W = SBUF_WORD_W + SBUF_LANES;
+  localparam int ROW_W = $clog2(SBUF_BANK_DEPTH);
+
+  // every row is written with zeros after reset, so no read finds a word that
+  // no transfer wrote with a random check code, and the ports refuse until then
+  logic             init_active;
+  logic [ROW_W-1:0] init_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_row <= '0;
+    end else if (init_active) begin
+      init_row <= init_row + 1'b1;
+      if (init_row == '1) init_active <= 1'b0;
+    end
+  end
 
   // client ports as flat arrays
   logic        [CLIENTS-1:0] rd_req_valid;
@@ -84,6 +100,7 @@ module msw_sbuf
   logic        [CLIENTS-1:0]                             rd_head_pop;
   sbuf_addr_t  [CLIENTS-1:0]                             rd_head_addr;
   logic        [CLIENTS-1:0]                             rd_queue_ready;
+  logic        [CLIENTS-1:0]                             wr_queue_ready;
   logic        [CLIENTS-1:0]                             wr_head_valid;
   logic        [CLIENTS-1:0]                             wr_head_pop;
   sbuf_addr_t  [CLIENTS-1:0]                             wr_head_addr;
@@ -106,7 +123,9 @@ module msw_sbuf
     logic [RSP_PAYLOAD_W-1:0] rsp_out;
 
     // a read is taken only with its return entry reserved
-    assign rd_req_ready[c] = rd_queue_ready[c] && (reserved != CREDIT_W'(RETURN_DEPTH));
+    assign rd_req_ready[c] = rd_queue_ready[c] && !init_active &&
+        (reserved != CREDIT_W'(RETURN_DEPTH));
+    assign wr_req_ready[c] = wr_queue_ready[c] && !init_active;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -138,8 +157,8 @@ module msw_sbuf
     ) u_wr_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (wr_req_valid[c]),
-        .in_ready (wr_req_ready[c]),
+        .in_valid (wr_req_valid[c] && wr_req_ready[c]),
+        .in_ready (wr_queue_ready[c]),
         .in_data  ({wr_req_addr[c], wr_req_data[c], wr_req_lanes[c], wr_req_spill[c]}),
         .out_valid(wr_head_valid[c]),
         .out_ready(wr_head_pop[c]),
@@ -174,6 +193,10 @@ module msw_sbuf
   logic        [SBUF_BANKS-1:0]               done_spill;
   sbuf_addr_t  [SBUF_BANKS-1:0]               done_addr;
   logic        [SBUF_BANKS-1:0][         3:0] done_cells;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [SBUF_BANKS-1:0]               maint_write;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [SBUF_BANKS-1:0]               bank_rsp_valid;
   logic        [SBUF_BANKS-1:0][CLIENT_W-1:0] bank_rsp_client;
   sbuf_data_t  [SBUF_BANKS-1:0]               bank_rsp_data;
@@ -198,6 +221,8 @@ module msw_sbuf
     ) u_bank (
         .clk              (clk),
         .rst_n            (rst_n),
+        .init_valid       (init_active),
+        .init_row         (init_row),
         .rd_request       (rd_request),
         .rd_addr          (rd_head_addr),
         .rd_grant         (bank_rd_grant[b]),
@@ -212,6 +237,7 @@ module msw_sbuf
         .done_spill       (done_spill[b]),
         .done_addr        (done_addr[b]),
         .done_cells       (done_cells[b]),
+        .maint_write      (maint_write[b]),
         .rsp_valid        (bank_rsp_valid[b]),
         .rsp_client       (bank_rsp_client[b]),
         .rsp_data         (bank_rsp_data[b]),

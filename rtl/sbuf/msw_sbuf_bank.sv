@@ -7,6 +7,10 @@ module msw_sbuf_bank
     input logic clk,
     input logic rst_n,
 
+    // fill after reset, one row a cycle
+    input logic                               init_valid,
+    input logic [$clog2(SBUF_BANK_DEPTH)-1:0] init_row,
+
     // client queue heads that target this bank
     input  logic        [CLIENTS-1:0] rd_request,
     input  sbuf_addr_t  [CLIENTS-1:0] rd_addr,
@@ -25,6 +29,9 @@ module msw_sbuf_bank
     output sbuf_addr_t                done_addr,
     output logic       [         3:0] done_cells,
 
+    // fill or scrub write performed this cycle
+    output logic maint_write,
+
     // read return
     output logic                       rsp_valid,
     output logic        [CLIENT_W-1:0] rsp_client,
@@ -40,6 +47,7 @@ module msw_sbuf_bank
   localparam int REQUESTERS = 2 * CLIENTS;
   localparam int CODE_W = SBUF_LANES * ECC_CODE_W;
   localparam int ROW_W = $clog2(SBUF_BANK_DEPTH);
+  localparam int BANK_W = SBUF_ADDR_W - ROW_W;
 
   logic [REQUESTERS-1:0] request;
   logic [REQUESTERS-1:0] grant;
@@ -60,18 +68,24 @@ module msw_sbuf_bank
   assign wr_grant = grant[CLIENTS-1:0];
   assign rd_grant = grant[REQUESTERS-1:CLIENTS];
 
-  // grant mux
+  // grant mux, then the fill after reset, then a scrub in a cycle no client wants
   logic                       access_valid;
   logic                       access_write;
+  logic                       access_maint;
   logic        [CLIENT_W-1:0] access_client;
   sbuf_addr_t                 access_addr;
   sbuf_data_t                 access_data;
   sbuf_lanes_t                access_lanes;
   logic                       access_spill;
+  logic                       scrub_issue;
+  sbuf_addr_t                 scrub_addr;
+  sbuf_data_t                 scrub_data;
+  sbuf_lanes_t                scrub_live;
 
   always_comb begin
     access_valid  = |grant;
     access_write  = |wr_grant;
+    access_maint  = 1'b0;
     access_client = '0;
     access_addr   = '0;
     access_data   = '0;
@@ -90,6 +104,20 @@ module msw_sbuf_bank
         access_addr |= rd_addr[c];
       end
     end
+    if (init_valid) begin
+      access_valid = 1'b1;
+      access_write = 1'b1;
+      access_maint = 1'b1;
+      access_addr  = {init_row, BANK_W'(0)};
+      access_lanes = '1;
+    end else if (scrub_issue) begin
+      access_valid = 1'b1;
+      access_write = 1'b1;
+      access_maint = 1'b1;
+      access_addr  = scrub_addr;
+      access_data  = scrub_data;
+      access_lanes = scrub_live;
+    end
   end
 
   // stage 1: granted access
@@ -100,6 +128,7 @@ module msw_sbuf_bank
   sbuf_data_t                 s1_data;
   sbuf_lanes_t                s1_lanes;
   logic                       s1_spill;
+  logic                       s1_maint;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,6 +146,7 @@ module msw_sbuf_bank
       s1_data   <= access_data;
       s1_lanes  <= access_lanes;
       s1_spill  <= access_spill;
+      s1_maint  <= access_maint;
     end
   end
 
@@ -138,6 +168,7 @@ module msw_sbuf_bank
   logic        [  CODE_W-1:0] s2_code;
   sbuf_lanes_t                s2_lanes;
   logic                       s2_spill;
+  logic                       s2_maint;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,6 +186,7 @@ module msw_sbuf_bank
       s2_code   <= s1_code;
       s2_lanes  <= s1_lanes;
       s2_spill  <= s1_spill;
+      s2_maint  <= s1_maint;
     end
   end
 
@@ -173,7 +205,8 @@ module msw_sbuf_bank
       .rdata(ram_rdata)
   );
 
-  assign done_valid  = s2_valid && s2_write;
+  assign done_valid  = s2_valid && s2_write && !s2_maint;
+  assign maint_write = s2_valid && s2_write && s2_maint;
   assign done_client = s2_client;
   assign done_spill  = s2_spill;
   assign done_addr   = s2_addr;
@@ -215,6 +248,47 @@ module msw_sbuf_bank
         .corrected    (s3_corrected[lane]),
         .uncorrectable(s3_uncorrectable[lane])
     );
+  end
+
+  // scrub: the corrected lanes of a read are written back in a cycle with no
+  // client request here. A write that reaches the macros after the read owns
+  // the lanes it writes, so those lanes are taken out of the scrub, up to the
+  // one in stage 1 when the scrub is issued.
+  logic        scrub_valid;
+  sbuf_lanes_t scrub_lanes;
+  sbuf_lanes_t s1_hit;
+  sbuf_lanes_t s2_hit;
+  sbuf_lanes_t s3_fixable;
+  logic        scrub_load;
+
+  assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
+  assign s2_hit = (s2_valid && s2_write && (s2_addr == scrub_addr)) ? s2_lanes : '0;
+  assign scrub_live = scrub_lanes & ~s1_hit & ~s2_hit;
+  assign scrub_issue = scrub_valid && !init_valid && (request == '0) && (scrub_live != '0);
+
+  assign s3_fixable = s3_corrected & ~s3_uncorrectable &
+      ((s2_valid && s2_write && (s2_addr == s3_addr)) ? ~s2_lanes : '1);
+  assign scrub_load = s3_valid && (s3_fixable != '0) &&
+      (!scrub_valid || scrub_issue || (scrub_live == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_valid <= 1'b0;
+    end else if (scrub_load) begin
+      scrub_valid <= 1'b1;
+    end else if (scrub_issue || (scrub_live == '0)) begin
+      scrub_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_load) begin
+      scrub_addr  <= s3_addr;
+      scrub_data  <= s3_data;
+      scrub_lanes <= s3_fixable;
+    end else if (scrub_valid) begin
+      scrub_lanes <= scrub_lanes & ~s2_hit;
+    end
   end
 
   // stage 4: return
