@@ -1692,7 +1692,60 @@ module tb_host
     reg_expect(A_RAS_CORR, 32'd0);
     reg_expect(A_RAS_UNCORR, 32'd0);
 
-    // corrected threshold per core
+    // a location corrected again in one job run counts and logs once
+    for (int index = 0; index < 15; index++) reg_write(A_RAS_LOG_POP, 32'h0);
+    reg_expect(A_RAS_LOG_COUNT, 32'd0, "log emptied");
+    evt = '{
+        valid: 1'b1,
+        kind: RAS_CORRECTED,
+        source: RAS_SRC_TB_STORE,
+        core: 4'd3,
+        info: 16'h0777
+    };
+    for (int index = 0; index < 5; index++) begin
+      @(negedge clk);
+      store_evt[3] = evt;
+      if (index % 2 == 1) begin
+        @(negedge clk);
+        store_evt[3] = '0;
+      end
+    end
+    @(negedge clk);
+    store_evt[3] = '0;
+    evt.source = RAS_SRC_SBUF;
+    evt.core = 4'd2;
+    repeat (3) begin
+      @(negedge clk);
+      sbuf_evt = evt;
+    end
+    @(negedge clk);
+    sbuf_evt = '0;
+    wait_cycles(5);
+    reg_expect(A_RAS_CORR, 32'd2, "repeated locations");
+    reg_expect(A_RAS_LOG_COUNT, 32'd2, "repeated locations logged once");
+
+    // the same location in another job run of the core counts again
+    @(negedge clk);
+    test_run_start[3] = 1'b1;
+    @(negedge clk);
+    test_run_start[3] = 1'b0;
+    evt.source = RAS_SRC_TB_STORE;
+    evt.core = 4'd3;
+    store_evt[3] = evt;
+    @(negedge clk);
+    store_evt[3] = '0;
+    @(negedge clk);
+    evt.source = RAS_SRC_SBUF;
+    evt.core   = 4'd2;
+    sbuf_evt   = evt;
+    @(negedge clk);
+    sbuf_evt = '0;
+    wait_cycles(5);
+    reg_expect(A_RAS_CORR, 32'd3, "new job run of core 3 only");
+    reg_write(A_RAS_CORR, 32'h0);
+    for (int index = 0; index < 3; index++) reg_write(A_RAS_LOG_POP, 32'h0);
+
+    // corrected threshold per core, counted over distinct locations
     reg_write(A_RAS_CORR_THRESH, 32'd2);
     evt = '{
         valid: 1'b1,
@@ -1703,6 +1756,7 @@ module tb_host
     };
     for (int index = 0; index < 3; index++) begin
       @(negedge clk);
+      evt.info = 16'(index);
       store_evt[4] = evt;
       @(negedge clk);
       store_evt[4] = '0;

@@ -24,9 +24,53 @@ module msw_ras
   localparam int CORE_CORR_W = 16;
   localparam int BATCH_DEPTH = 8;
 
-  ras_evt_t [SOURCES-1:0] source_evt;
+  ras_evt_t [  SOURCES-1:0] source_evt;
+  ras_evt_t                 sbuf_once;
+  ras_evt_t                 dma_q;
+  ras_evt_t                 sched_q;
+  ras_evt_t [NUM_CORES-1:0] store_once;
+  ras_evt_t [NUM_CORES-1:0] ring_q;
+  logic     [NUM_CORES-1:0] job_start_q;
 
-  assign source_evt = {ring_evt, store_evt, sched_evt, dma_evt, sbuf_evt};
+  // repeated corrected locations of a job run are dropped, and the other
+  // sources wait one cycle with them to keep one order
+  msw_ras_repeat #(
+      .NUM_CORES(NUM_CORES)
+  ) u_sbuf_repeat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run_start(job_start),
+      .evt_in   (sbuf_evt),
+      .evt_out  (sbuf_once)
+  );
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_store_repeat
+    msw_ras_repeat #(
+        .NUM_CORES(NUM_CORES)
+    ) u_store_repeat (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .run_start(job_start),
+        .evt_in   (store_evt[core]),
+        .evt_out  (store_once[core])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_q <= '0;
+      sched_q <= '0;
+      ring_q <= '0;
+      job_start_q <= '0;
+    end else begin
+      dma_q <= dma_evt;
+      sched_q <= sched_evt;
+      ring_q <= ring_evt;
+      job_start_q <= job_start;
+    end
+  end
+
+  assign source_evt = {ring_q, store_once, sched_q, dma_q, sbuf_once};
 
   // event capture
   logic     [SOURCES-1:0] pending_valid;
@@ -202,8 +246,8 @@ module msw_ras
     logic                   corr_event;
     logic                   uncorr_event;
 
-    assign corr_event   = store_evt[core].valid && (store_evt[core].kind == RAS_CORRECTED);
-    assign uncorr_event = store_evt[core].valid && (store_evt[core].kind == RAS_UNCORRECTED);
+    assign corr_event   = store_once[core].valid && (store_once[core].kind == RAS_CORRECTED);
+    assign uncorr_event = store_once[core].valid && (store_once[core].kind == RAS_UNCORRECTED);
 
     always_ff @(posedge clk) begin
       if (!rst_n || cfg.ras_corr_clear) corr_core <= '0;
@@ -213,7 +257,7 @@ module msw_ras
     // one upset is read many times by a walk, so a job run counts once; the retry
     // rewrites the store, and only a failure in a second run isolates the core
     always_ff @(posedge clk) begin
-      if (!rst_n || job_start[core]) uncorr_in_job <= 1'b0;
+      if (!rst_n || job_start_q[core]) uncorr_in_job <= 1'b0;
       else if (uncorr_event) uncorr_in_job <= 1'b1;
     end
 

@@ -1,1 +1,2 @@
+rtl/ras/msw_ras_repeat.sv
 rtl/ras/msw_ras.sv
