@@ -135,7 +135,8 @@ enum msw_ras_kind {
     MSW_RAS_LINK_REPLAY = 3,
     MSW_RAS_DMA_SLVERR = 4,
     MSW_RAS_DMA_DECERR = 5,
-    MSW_RAS_WATCHDOG = 6
+    MSW_RAS_WATCHDOG = 6,
+    MSW_RAS_FLIT_DROP = 7
 };
 
 enum msw_ras_source {

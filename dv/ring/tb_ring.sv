@@ -58,6 +58,10 @@ module tb_ring;
   int deliver_cycle[N][2];
   int ras_crc[N];
   int ras_replay[N];
+  int ras_drop[N][2];
+  int stray_permille = 0;
+  int strays[N][2];
+  int strays_to[N][2];
   int naks_seen = 0;
 
   // replay cost per wire, index 2*c+d
@@ -179,6 +183,11 @@ module tb_ring;
       function automatic int pick_dest();
         int dest;
         if (next_core_only) return (d == CW) ? (c + 1) % N : (c + N - 1) % N;
+        // a stray flit goes to an isolated core or to a core the ring does not have
+        if ($urandom_range(999) < stray_permille) begin
+          do dest = $urandom_range(N); while (dest < N && !isolated[dest]);
+          return dest;
+        end
         do dest = $urandom_range(N - 1); while (dest == c || isolated[dest]);
         return dest;
       endfunction
@@ -207,7 +216,12 @@ module tb_ring;
       end
 
       always @(posedge clk) begin
-        if (tx_valid && tx_ready) begin
+        if (tx_valid && tx_ready && (tx_hdr.dest >= N || isolated[tx_hdr.dest])) begin
+          strays[c][d]++;
+          strays_to[tx_hdr.dest%N][d]++;
+          injected[c][d]++;
+          tx_valid <= 1'b0;
+        end else if (tx_valid && tx_ready) begin
           expect_q[c][tx_hdr.dest][d].push_back(tx_payload);
           injected[c][d]++;
           inject_cycle[c][d] <= cycle;
@@ -256,7 +270,20 @@ module tb_ring;
           error($sformatf("stop %0d event with wrong source or core", c));
         if (ras[c].kind == RAS_LINK_CRC) ras_crc[c]++;
         else if (ras[c].kind == RAS_LINK_REPLAY) ras_replay[c]++;
-        else error($sformatf("stop %0d event of kind %0d", c, ras[c].kind));
+        else if (ras[c].kind == RAS_FLIT_DROP) begin
+          int dir;
+          int dest;
+          dir  = int'(ras[c].info[0]);
+          dest = int'(ras[c].info[7:4]);
+          ras_drop[c][dir]++;
+          // a flit circles until the dateline stop of its direction
+          if (c != ((dir == CW) ? N - 1 : 0))
+            error($sformatf("stop %0d dropped a flit off its dateline", c));
+          if (dest < N && !isolated[dest])
+            error($sformatf("stop %0d dropped a flit for healthy core %0d", c, dest));
+          if (ras[c].info[3:1] != '0 || ras[c].info[15:11] != '0)
+            error($sformatf("stop %0d drop event info 0x%04h", c, ras[c].info));
+        end else error($sformatf("stop %0d event of kind %0d", c, ras[c].kind));
       end
     end
   end
@@ -482,6 +509,32 @@ module tb_ring;
     check_quiet_links();
   endtask
 
+  // flits for an isolated core or a missing one circle to the dateline and are
+  // dropped there, each with one event, while every other flit arrives
+  task automatic test_circled();
+    int strays_total;
+    int drops_total;
+    isolated[1] = 1'b1;
+    stray_permille = 100;
+    inject_permille = 400;
+    run_traffic(6000);
+    strays_total = 0;
+    drops_total  = 0;
+    for (int c = 0; c < N; c++) begin
+      for (int d = 0; d < 2; d++) begin
+        strays_total += strays[c][d];
+        drops_total += ras_drop[c][d];
+      end
+    end
+    if (strays_total == 0) error("no stray flit was sent");
+    if (drops_total != strays_total)
+      error($sformatf("%0d stray flits and %0d drop events", strays_total, drops_total));
+    $display("ring: %0d stray flits, each dropped once at its dateline", strays_total);
+    stray_permille = 0;
+    isolated = '0;
+    check_quiet_links();
+  endtask
+
   // the reverse link_index of link 0 to 1 fails for longer than the replay timer, so the
   // sender replays flits that arrived and then sees acknowledgements pass its pointer
   task automatic test_ack_during_replay();
@@ -577,6 +630,7 @@ module tb_ring;
       "idle_error": test_idle_errors();
       "rewind_under_load": test_rewind_under_load();
       "bypass": test_bypass();
+      "circled": test_circled();
       "ack_during_replay": test_ack_during_replay();
       "dead_link": test_dead_link();
       "latency": test_latency();

@@ -1,4 +1,4 @@
-RING_TESTS := random single_error burst_error nak_error credit_error idle_error bypass \
+RING_TESTS := random single_error burst_error nak_error credit_error idle_error bypass circled \
   ack_during_replay rewind_under_load dead_link latency throughput throughput_errors
 
 TESTS += $(addprefix ring_,$(RING_TESTS))

@@ -301,7 +301,8 @@ package msw_pkg;
     RAS_LINK_REPLAY = 4'd3,
     RAS_DMA_SLVERR  = 4'd4,
     RAS_DMA_DECERR  = 4'd5,
-    RAS_WATCHDOG    = 4'd6
+    RAS_WATCHDOG    = 4'd6,
+    RAS_FLIT_DROP   = 4'd7
   } ras_kind_e;
 
   typedef enum logic [3:0] {

@@ -4,48 +4,92 @@ module msw_ring_ras
     input logic clk,
     input logic rst_n,
 
-    input core_id_t       core_id,
-    input logic     [1:0] crc_error,
-    input logic     [1:0] replay_fail,
+    input core_id_t         core_id,
+    input logic       [1:0] crc_error,
+    input logic       [1:0] replay_fail,
+    input logic       [1:0] drop,
+    input flit_type_e       drop_type  [2],
+    input core_id_t         drop_dest  [2],
 
     output ras_evt_t ras
 );
 
   // events wait here until the single event port is free; a repeat of a waiting
   // event folds into it
-  logic [1:0] crc_pending;
-  logic [1:0] fail_pending;
-  logic [1:0] crc_waiting;
-  logic [1:0] fail_waiting;
-  logic [1:0] crc_take;
-  logic [1:0] fail_take;
+  logic       [1:0] crc_pending;
+  logic       [1:0] fail_pending;
+  logic       [1:0] drop_pending;
+  flit_type_e       held_type    [2];
+  core_id_t         held_dest    [2];
+  logic       [1:0] crc_waiting;
+  logic       [1:0] fail_waiting;
+  logic       [1:0] drop_waiting;
+  logic       [1:0] crc_take;
+  logic       [1:0] fail_take;
+  logic       [1:0] drop_take;
+  flit_type_e       shown_type;
+  core_id_t         shown_dest;
 
   assign crc_waiting  = crc_pending | crc_error;
   assign fail_waiting = fail_pending | replay_fail;
+  assign drop_waiting = drop_pending | drop;
 
   always_comb begin
     crc_take  = '0;
     fail_take = '0;
+    drop_take = '0;
     if (fail_waiting[0]) fail_take[0] = 1'b1;
     else if (fail_waiting[1]) fail_take[1] = 1'b1;
+    else if (drop_waiting[0]) drop_take[0] = 1'b1;
+    else if (drop_waiting[1]) drop_take[1] = 1'b1;
     else if (crc_waiting[0]) crc_take[0] = 1'b1;
     else if (crc_waiting[1]) crc_take[1] = 1'b1;
+  end
+
+  // a waiting drop keeps the header of the first flit
+  for (genvar d = 0; d < 2; d++) begin : gen_drop
+    always_ff @(posedge clk) begin
+      if (drop[d] && !drop_pending[d]) begin
+        held_type[d] <= drop_type[d];
+        held_dest[d] <= drop_dest[d];
+      end
+    end
+  end
+
+  always_comb begin
+    if (drop_take[1]) begin
+      shown_type = drop_pending[1] ? held_type[1] : drop_type[1];
+      shown_dest = drop_pending[1] ? held_dest[1] : drop_dest[1];
+    end else begin
+      shown_type = drop_pending[0] ? held_type[0] : drop_type[0];
+      shown_dest = drop_pending[0] ? held_dest[0] : drop_dest[0];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crc_pending <= '0;
       fail_pending <= '0;
+      drop_pending <= '0;
       ras <= '0;
     end else begin
       crc_pending <= crc_waiting & ~crc_take;
       fail_pending <= fail_waiting & ~fail_take;
+      drop_pending <= drop_waiting & ~drop_take;
 
-      ras.valid <= |{crc_take, fail_take};
-      ras.kind <= (|fail_take) ? RAS_LINK_REPLAY : RAS_LINK_CRC;
+      ras.valid <= |{crc_take, fail_take, drop_take};
       ras.source <= RAS_SRC_RING;
       ras.core <= core_id;
-      ras.info <= {15'd0, fail_take[1] || crc_take[1]};
+      if (|fail_take) begin
+        ras.kind <= RAS_LINK_REPLAY;
+        ras.info <= {15'd0, fail_take[1]};
+      end else if (|drop_take) begin
+        ras.kind <= RAS_FLIT_DROP;
+        ras.info <= {5'd0, shown_type, shown_dest, 3'd0, drop_take[1]};
+      end else begin
+        ras.kind <= RAS_LINK_CRC;
+        ras.info <= {15'd0, crc_take[1]};
+      end
     end
   end
 

@@ -27,7 +27,11 @@ module msw_ring_router
     input  logic      [               1:0] credit_ok,
     output logic                           push_valid,
     output flit_hdr_t                      push_hdr,
-    output logic      [FLIT_PAYLOAD_W-1:0] push_payload
+    output logic      [FLIT_PAYLOAD_W-1:0] push_payload,
+
+    output logic       drop,
+    output flit_type_e drop_type,
+    output core_id_t   drop_dest
 );
 
   localparam int LOCAL = 2;
@@ -111,7 +115,7 @@ module msw_ring_router
       .grant(through_grant)
   );
 
-  assign forward_grant[1:0] = local_take ? 2'b00 : through_grant;
+  assign forward_grant[1:0]   = local_take ? 2'b00 : through_grant;
   assign forward_grant[LOCAL] = local_take;
 
   always_ff @(posedge clk) begin
@@ -120,7 +124,7 @@ module msw_ring_router
     else if (inject_valid && (through_grant != '0)) local_turn <= 1'b1;
   end
 
-  assign push_valid   = |forward_grant;
+  assign push_valid = |forward_grant;
 
   always_comb begin
     push_hdr = inject_hdr;
@@ -134,6 +138,10 @@ module msw_ring_router
       end
     end
   end
+
+  assign drop = circled;
+  assign drop_type = head_hdr[1].ftype;
+  assign drop_dest = head_hdr[1].dest;
 
   for (genvar v = 0; v < 2; v++) begin : gen_pop
     assign head_pop[v] = (deliver_load && deliver_grant[v]) || forward_grant[v] ||

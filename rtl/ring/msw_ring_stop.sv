@@ -51,6 +51,9 @@ module msw_ring_stop
   logic         [               1:0] dateline;
   logic         [               1:0] crc_error;
   logic         [               1:0] replay_fail;
+  logic         [               1:0] drop;
+  flit_type_e                        drop_type      [2];
+  core_id_t                          drop_dest      [2];
 
   logic                              inject_valid   [2];
   logic                              inject_ready   [2];
@@ -135,7 +138,10 @@ module msw_ring_stop
         .credit_ok(credit_ok[d]),
         .push_valid(push_valid[d]),
         .push_hdr(push_hdr[d]),
-        .push_payload(push_payload[d])
+        .push_payload(push_payload[d]),
+        .drop(drop[d]),
+        .drop_type(drop_type[d]),
+        .drop_dest(drop_dest[d])
     );
 
     msw_ring_link_tx #(
@@ -171,6 +177,9 @@ module msw_ring_stop
       .core_id(core_id),
       .crc_error(crc_error),
       .replay_fail(replay_fail),
+      .drop(drop),
+      .drop_type(drop_type),
+      .drop_dest(drop_dest),
       .ras(ras)
   );
 
