@@ -8,7 +8,9 @@ FORMAL_PROOFS := \
   sbuf_wr_mux.outstanding3 sbuf_wr_mux.outstanding4 \
   sched.cores4 sched.cores8 \
   sbuf.cores2 \
-  ring_link.bmc
+  ring_link.bmc \
+  ring_router.prove \
+  ring.stops3
 
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(p).result)
 

@@ -288,6 +288,46 @@ module tb_ring;
     end
   end
 
+  // ring-wide copy of the ring proof
+  logic      [N-1:0][1:0]                     chk_push_valid;
+  flit_hdr_t [N-1:0][1:0]                     chk_push_hdr;
+  logic      [N-1:0][1:0][FLIT_PAYLOAD_W-1:0] chk_push_payload;
+  logic      [N-1:0][1:0]                     chk_deliver_take;
+  logic      [N-1:0][1:0][FLIT_PAYLOAD_W-1:0] chk_deliver_payload;
+  logic      [N-1:0][1:0]                     chk_drop;
+  core_id_t  [N-1:0][1:0]                     chk_drop_dest;
+  logic      [N-1:0][1:0][FLIT_PAYLOAD_W-1:0] chk_drop_payload;
+
+  for (genvar c = 0; c < N; c++) begin : gen_ring_chk
+    for (genvar d = 0; d < 2; d++) begin : gen_dir
+      assign chk_push_valid[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.push_valid;
+      assign chk_push_hdr[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.push_hdr;
+      assign chk_push_payload[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.push_payload;
+      assign chk_deliver_take[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.deliver_valid &&
+          gen_stop[c].u_stop.gen_dir[d].u_router.deliver_ready;
+      assign chk_deliver_payload[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.deliver_payload;
+      assign chk_drop[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.drop;
+      assign chk_drop_dest[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.drop_dest;
+      assign chk_drop_payload[c][d] = gen_stop[c].u_stop.gen_dir[d].u_router.head_payload[1];
+    end
+  end
+
+  msw_formal_ring_chk #(
+      .NUM_CORES(N)
+  ) u_formal_ring_chk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .isolated       (isolated),
+      .push_valid     (chk_push_valid),
+      .push_hdr       (chk_push_hdr),
+      .push_payload   (chk_push_payload),
+      .deliver_take   (chk_deliver_take),
+      .deliver_payload(chk_deliver_payload),
+      .drop           (chk_drop),
+      .drop_dest      (chk_drop_dest),
+      .drop_payload   (chk_drop_payload)
+  );
+
   // replays of the clockwise link out of stop 0
   int timer_replays = 0;
   int acks_past_pointer = 0;

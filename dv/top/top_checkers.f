@@ -9,6 +9,7 @@ dv/checkers/msw_tb_walk_chk.sv
 dv/checkers/msw_ring_tx_chk.sv
 dv/checkers/msw_ring_rx_chk.sv
 dv/checkers/msw_ring_stop_chk.sv
+dv/checkers/msw_formal_ring_router_chk.sv
 dv/checkers/msw_sbuf_chk.sv
 dv/checkers/msw_sbuf_bank_chk.sv
 dv/checkers/msw_dma_chk.sv

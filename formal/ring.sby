@@ -1,0 +1,21 @@
+[tasks]
+stops3
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang msw_pkg.sv msw_fifo.sv msw_rr_arb.sv msw_ring_router.sv msw_formal_ring.sv --top msw_formal_ring -G STOPS=3
+prep -top msw_formal_ring
+memory_map
+opt_clean
+
+[files]
+rtl/pkg/msw_pkg.sv
+rtl/common/msw_fifo.sv
+rtl/common/msw_rr_arb.sv
+rtl/ring/msw_ring_router.sv
+formal/msw_formal_ring.sv
