@@ -915,9 +915,14 @@ entry's B response.
 
 The RAS manager also logs each SLVERR and DECERR.
 
+A CIGAR staging word that the shared buffer returns poisoned fails the run
+as an uncorrectable memory error, so the job is retried once and a second
+failure completes it with MEM_ERROR.
+
 Descriptor reads are handled in ring order, and ``DQ_ERROR`` names the
-earliest failed entry and ``DQ_HEAD`` stops at it. Descriptors read past it
-are discarded. Writing 1 to ``DQ_ERROR`` bit 0 clears the error and restarts
+earliest entry with a failed beat and ``DQ_HEAD`` stops at it. The entries
+before it are dispatched, also those of the same burst, and descriptors read
+past it are discarded. Writing 1 to ``DQ_ERROR`` bit 0 clears the error and restarts
 the fetch at ``DQ_HEAD``.
 
 Completion writes continue past a failed entry while they fit the ring, and

@@ -711,12 +711,14 @@ module tb_dma;
     join
   endtask
 
-  // a failed CIGAR write and a poisoned staging word
+  // a failed CIGAR write and a poisoned staging word, which is reported with the EXOKAY code
+  localparam logic [1:0] FAIL_POISONED = 2'b01;
+
   task automatic test_cigar_error();
     write_error[64'hA_0000_2100] = AXI_RESP_SLVERR;
     fork
       run_cigar(2, 0, 64'hA_0000_1FF8, 200, 150, 1, AXI_RESP_SLVERR);
-      run_cigar(5, 0, 64'hB_0000_0100, 40, 40, 2, AXI_RESP_SLVERR, 1'b1);
+      run_cigar(5, 0, 64'hB_0000_0100, 40, 40, 2, FAIL_POISONED, 1'b1);
     join
     if (fail_count != 2) fail($sformatf("%0d job failures reported", fail_count));
     // the failing beat is written twice, once for each staging word that reaches it

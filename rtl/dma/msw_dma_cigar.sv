@@ -69,6 +69,8 @@ module msw_dma_cigar
   localparam int INFLIGHT_LIMIT = 24;
   localparam int TAG_DEPTH = 8;
   localparam int RING_W = SBUF_ADDR_W;
+  // a plain write is never answered EXOKAY, so that code reports a poisoned staging word
+  localparam logic [1:0] FAIL_POISONED = 2'b01;
 
   // slot state
   logic   [       SLOTS-1:0] active;
@@ -423,15 +425,14 @@ module msw_dma_cigar
 
       if (rsp_live) drained_slot[tag_index] <= tag_drained;
 
-      // a poisoned staging word fails the job like a slave error, so the CIGAR is never reported good
       if (rsp_live && (sbuf_rd.rsp_poison & tag_lanes) != '0) begin
         if (worst[tag_index] == AXI_RESP_OKAY) begin
           fail_valid <= 1'b1;
           fail_slot  <= tag_index;
           fail_epoch <= tag_epoch;
-          fail_resp  <= AXI_RESP_SLVERR;
+          fail_resp  <= FAIL_POISONED;
+          worst[tag_index] <= FAIL_POISONED;
         end
-        if (worst[tag_index] != AXI_RESP_DECERR) worst[tag_index] <= AXI_RESP_SLVERR;
       end
 
       if (resp_valid && resp_code != AXI_RESP_OKAY) begin

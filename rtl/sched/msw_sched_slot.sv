@@ -57,6 +57,17 @@ module msw_sched_slot
   logic    [27:0] cigar_words;
   logic    [63:0] cigar_first;
 
+  // the DMA reports a poisoned CIGAR staging word with the EXOKAY code
+  localparam logic [1:0] FAIL_POISONED = 2'b01;
+
+  function automatic status_e dma_status(input logic [1:0] resp);
+    case (resp)
+      AXI_RESP_DECERR: return STATUS_DMA_DECERR;
+      FAIL_POISONED:   return STATUS_MEM_ERROR;
+      default:         return STATUS_DMA_SLVERR;
+    endcase
+  endfunction
+
   // failure of an uncommitted job
   logic           watched;
   logic           expired;
@@ -81,10 +92,10 @@ module msw_sched_slot
       failure = error_poisoned ? STATUS_MEM_ERROR : STATUS_LINK_ERROR;
       failure_retryable = 1'b1;
     end else if (fail_valid) begin
-      failure = (fail_resp == AXI_RESP_DECERR) ? STATUS_DMA_DECERR : STATUS_DMA_SLVERR;
+      failure = dma_status(fail_resp);
       failure_retryable = (fail_resp != AXI_RESP_DECERR);
     end else if ((state == SLOT_FLUSHED) && flushed_valid && (flushed_resp != AXI_RESP_OKAY)) begin
-      failure = (flushed_resp == AXI_RESP_DECERR) ? STATUS_DMA_DECERR : STATUS_DMA_SLVERR;
+      failure = dma_status(flushed_resp);
       failure_retryable = (flushed_resp != AXI_RESP_DECERR);
     end else begin
       failing = 1'b0;
