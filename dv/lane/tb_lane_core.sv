@@ -82,6 +82,7 @@ module tb_lane_core
   // shared buffer model: in-order reads and writes per client, random latency
   sbuf_data_t  memory                             [int];
   sbuf_lanes_t written                            [int];
+  int          read_latency_min = 2;
   int          read_latency_max = 12;
   int          ring_latency_min = 1;
   int          ring_latency_max = HOP_LATENCY_MAX;
@@ -134,7 +135,7 @@ module tb_lane_core
         read_poison.push_back(
             poison_spill && sbuf_rd[c].req_addr >= REGION_SPILL &&
                               sbuf_rd[c].req_addr < REGION_QUERY);
-        read_time.push_back(now + $urandom_range(2, read_latency_max));
+        read_time.push_back(now + $urandom_range(read_latency_min, read_latency_max));
       end
       if (sbuf_rd[c].rsp_valid && sbuf_rd[c].rsp_ready) begin
         void'(read_address.pop_front());
@@ -395,7 +396,8 @@ module tb_lane_core
   logic quick_start = 0;
 
   task automatic run_job(input ref_job_t new_job, input int group_log2, input string name,
-                         input int abort_after = -1, input int reset_after = -1);
+                         input int abort_after = -1, input int reset_after = -1,
+                         input bit abort_wait = 1);
     int   guard;
     logic idle;
     job = new_job;
@@ -466,7 +468,12 @@ module tb_lane_core
       abort = 1;
       @(negedge clk);
       abort = 0;
-      idle  = 0;
+      if (!abort_wait) begin
+        quick_start = 1;
+        total_errors += errors;
+        return;
+      end
+      idle = 0;
       while (!idle) begin
         @(negedge clk);
         idle = 1;
@@ -687,6 +694,23 @@ module tb_lane_core
     end
   endtask
 
+  // three aborts, each restarting the core at once while the aborted job's reads are open
+  task automatic restart_jobs(input int group_log2);
+    ref_job_t new_job;
+    int query_len;
+    read_latency_min = 30;
+    read_latency_max = 40;
+    for (int n = 0; n < 3; n++) begin
+      query_len = $urandom_range(PES, 3 * PES * (1 << group_log2));
+      new_job   = make_job(n % 3, query_len, query_len + 3, -6, 24);
+      run_job(new_job, group_log2, $sformatf("restarted %0d", n), 4 + n, -1, 1'b0);
+    end
+    new_job = make_job(1, 2 * PES, 2 * PES + 7, -9, 30);
+    run_job(new_job, group_log2, "after restarts");
+    read_latency_min = 2;
+    read_latency_max = 12;
+  endtask
+
   task automatic reset_jobs(input int count, input int group_log2);
     ref_job_t new_job;
     int query_len;
@@ -841,6 +865,10 @@ module tb_lane_core
         boundary_jobs(1);
       end
       "core_abort": abort_jobs(6, 1);
+      "core_restart": begin
+        restart_jobs(0);
+        restart_jobs(1);
+      end
       "core_rate": begin
         rate_jobs();
         if (NUM_CORES > 4) test = "core_rate16";

@@ -52,6 +52,12 @@ lane_core_abort.top := tb_lane_core
 lane_core_abort.args := +test=core_abort
 lane_core_abort.seed := 1
 
+TESTS += lane_core_restart
+lane_core_restart.files := dv/lane/lane_core.f
+lane_core_restart.top := tb_lane_core
+lane_core_restart.args := +test=core_restart
+lane_core_restart.seed := 1
+
 TESTS += lane_core_score_only
 lane_core_score_only.files := dv/lane/lane_core.f
 lane_core_score_only.top := tb_lane_core

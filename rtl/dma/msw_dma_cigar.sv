@@ -428,9 +428,9 @@ module msw_dma_cigar
       if (rsp_live && (sbuf_rd.rsp_poison & tag_lanes) != '0) begin
         if (worst[tag_index] == AXI_RESP_OKAY) begin
           fail_valid <= 1'b1;
-          fail_slot  <= tag_index;
+          fail_slot <= tag_index;
           fail_epoch <= tag_epoch;
-          fail_resp  <= FAIL_POISONED;
+          fail_resp <= FAIL_POISONED;
           worst[tag_index] <= FAIL_POISONED;
         end
       end

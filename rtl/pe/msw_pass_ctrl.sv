@@ -47,8 +47,7 @@ module msw_pass_ctrl
   job_state_e       state;
   job_ctx_t         job;
   core_id_t         core;
-  logic             generation;
-  logic       [3:0] unused_tag_level;
+  logic       [3:0] tag_level;
   core_id_t         unused_first_core;
   logic             clear;
   assign clear = job_abort;
@@ -321,24 +320,24 @@ module msw_pass_ctrl
   assign ptr.mask = ptr_mask;
 
   // shared buffer reads, tagged by requester and job
-  logic             source_req_valid;
-  logic             source_req_ready;
-  sbuf_addr_t       source_req_addr;
-  logic             load_req_valid;
-  logic             load_req_ready;
-  sbuf_addr_t       load_req_addr;
-  logic             tag_in_ready;
-  logic             tag_valid;
-  logic       [1:0] tag_head;
-  logic             source_rsp_valid;
-  logic             load_rsp_valid;
+  logic       source_req_valid;
+  logic       source_req_ready;
+  sbuf_addr_t source_req_addr;
+  logic       load_req_valid;
+  logic       load_req_ready;
+  sbuf_addr_t load_req_addr;
+  logic       tag_in_ready;
+  logic       tag_valid;
+  logic       tag_head;
+  logic       source_rsp_valid;
+  logic       load_rsp_valid;
 
-  logic             read_hold;
-  sbuf_addr_t       read_hold_addr;
-  logic             read_pending;
-  logic             read_waiting;
-  logic             read_waiting_load;
-  logic             pick_load;
+  logic       read_hold;
+  sbuf_addr_t read_hold_addr;
+  logic       read_pending;
+  logic       read_waiting;
+  logic       read_waiting_load;
+  logic       pick_load;
 
   // a request left waiting keeps its requester, so the address never changes under it
   assign pick_load = read_waiting ? read_waiting_load : !source_req_valid;
@@ -371,22 +370,38 @@ module msw_pass_ctrl
   end
 
   msw_fifo #(
-      .WIDTH(2),
+      .WIDTH(1),
       .DEPTH(8)
   ) u_read_tags (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
       .in_ready (tag_in_ready),
-      .in_data  ({generation, read_hold || pick_load}),
+      .in_data  (read_hold || pick_load),
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid),
       .out_data (tag_head),
-      .level    (unused_tag_level)
+      .level    (tag_level)
   );
 
-  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b0});
-  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b1});
+  // every read open or held at an abort is stale, and responses come back in order, so the
+  // next stale_reads responses are dropped whatever jobs start in the meantime
+  logic [3:0] stale_reads;
+  logic [3:0] reads_after;
+  logic       hold_after;
+
+  assign reads_after = tag_level + 4'(sbuf_rd.req_valid && sbuf_rd.req_ready) -
+      4'(sbuf_rd.rsp_valid && tag_valid);
+  assign hold_after = (read_hold && !sbuf_rd.req_ready) || (clear && read_pending && !sbuf_rd.req_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale_reads <= '0;
+    else if (clear) stale_reads <= reads_after + 4'(hold_after);
+    else if (sbuf_rd.rsp_valid && tag_valid && stale_reads != '0) stale_reads <= stale_reads - 1'b1;
+  end
+
+  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && !tag_head;
+  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && tag_head;
 
   // clockwise receive: rows to the stream, the reduction to its holder
   logic         flit_ours;
@@ -634,17 +649,13 @@ module msw_pass_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= JOB_IDLE;
-      generation <= 1'b0;
+      state <= JOB_IDLE;
     end else if (clear) begin
       state <= JOB_IDLE;
     end else begin
       case (state)
         JOB_IDLE: begin
-          if (start) begin
-            state      <= JOB_SETUP;
-            generation <= !generation;
-          end
+          if (start) state <= JOB_SETUP;
         end
         JOB_SETUP: state <= JOB_PLAN;
         JOB_PLAN:  state <= JOB_LOAD;

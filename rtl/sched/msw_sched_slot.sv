@@ -69,11 +69,11 @@ module msw_sched_slot
   endfunction
 
   // failure of an uncommitted job
-  logic           watched;
-  logic           expired;
-  logic           failing;
-  status_e        failure;
-  logic           failure_retryable;
+  logic    watched;
+  logic    expired;
+  logic    failing;
+  status_e failure;
+  logic    failure_retryable;
 
   assign watched = (state == SLOT_RUN) || (state == SLOT_WALK) || (state == SLOT_FLUSH)
       || (state == SLOT_FLUSHED);
