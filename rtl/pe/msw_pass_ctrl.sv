@@ -33,6 +33,7 @@ module msw_pass_ctrl
   localparam int PES_LOG2 = $clog2(PES);
   localparam int SLOT_WORDS_LOG2 = $clog2(SBUF_WORDS) - $clog2(NUM_CORES);
   localparam int STEP_SW = STEP_W + 1;
+  localparam int LOAD_MARGIN = 8;
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -98,6 +99,8 @@ module msw_pass_ctrl
   assign first_band_step = has_rows ? ((lead_row - core_row) <<< 1) + lead_offset : width;
 
   logic signed [STEP_W:0] step_begin;
+  logic signed [STEP_W:0] load_gate_step;
+  logic                   load_gated;
   logic signed [STEP_W:0] step_end;
   logic signed [STEP_W:0] pass_span;
   row_t                   element_first;
@@ -120,6 +123,9 @@ module msw_pass_ctrl
   always_ff @(posedge clk) begin
     if (state == JOB_SETUP) begin
       step_begin <= STEP_SW'((first_band_step < width) ? first_band_step : width) - STEP_SW'(5);
+      load_gate_step <= STEP_SW'(first_band_step) - STEP_SW'(lead_row - core_row) -
+          STEP_SW'(LOAD_MARGIN);
+      load_gated <= has_rows;
       pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
       spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
       gap_column <= -(26'(job.gap_open) + 26'(core_row + 1) * 26'(job.gap_extend));
@@ -159,22 +165,24 @@ module msw_pass_ctrl
   assign period_last = $signed({1'b0, job.period}) - 1;
   assign width_phase = $signed({1'b0, job.band_width});
 
-  logic                   pop_next;
-  token_t                 token_next;
-  logic                   turn_ready;
-  logic                   element_ready;
-  logic                   sink_ready;
-  logic                   advance_next;
-  logic                   advance;
-  logic                   pop;
-  col_t                   pop_col;
-  token_t                 head_token;
-  score_t                 head_edge_h;
-  logic signed [STEP_W:0] executing_step;
-  pass_t                  passes_loaded;
-  logic        [     4:0] element_level;
-  logic                   element_arriving;
-  logic        [     3:0] sink_space;
+  logic                     rows_ready;
+  logic        [PES_LOG2:0] rows_loaded;
+  logic                     pop_next;
+  token_t                   token_next;
+  logic                     turn_ready;
+  logic                     element_ready;
+  logic                     sink_ready;
+  logic                     advance_next;
+  logic                     advance;
+  logic                     pop;
+  col_t                     pop_col;
+  token_t                   head_token;
+  score_t                   head_edge_h;
+  logic signed [  STEP_W:0] executing_step;
+  pass_t                    passes_loaded;
+  logic        [       4:0] element_level;
+  logic                     element_arriving;
+  logic        [       3:0] sink_space;
 
   assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < job.passes);
   always_comb begin
@@ -195,7 +203,20 @@ module msw_pass_ctrl
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready;
+      element_ready && sink_ready && rows_ready;
+
+  // the first pass loads one row a cycle while the core already runs; PE k first reads its row
+  // LOAD_MARGIN steps ahead of the step of its first cell, which lies at least k steps after the
+  // first cell of the core counted from its first row with cells, so the steps are held one
+  // cycle ahead of the loader
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rows_ready <= 1'b0;
+    end else begin
+      rows_ready <= (passes_loaded != '0) ||
+          (load_gated && (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded}))));
+    end
+  end
 
   function automatic logic signed [PERIOD_W:0] phase_step(input logic signed [PERIOD_W:0] phase,
                                                           input logic signed [PERIOD_W:0] last);
@@ -504,6 +525,7 @@ module msw_pass_ctrl
       .load_data(load_data),
       .load_ready(load_ready),
       .passes_loaded(passes_loaded),
+      .rows_loaded(rows_loaded),
       .poisoned(load_poisoned)
   );
 
@@ -660,7 +682,7 @@ module msw_pass_ctrl
         JOB_SETUP: state <= JOB_PLAN;
         JOB_PLAN:  state <= JOB_LOAD;
         JOB_LOAD: begin
-          if (passes_loaded != '0 && sink_filled) state <= JOB_RUN;
+          if ((passes_loaded != '0 || rows_loaded != '0) && sink_filled) state <= JOB_RUN;
         end
         JOB_RUN: begin
           if (last_step_done) state <= JOB_DRAIN;

@@ -36,6 +36,7 @@ module msw_pass_load
     output row_load_t                     load_data,
     input  logic                          load_ready,
     output pass_t                         passes_loaded,
+    output logic        [  $clog2(PES):0] rows_loaded,
     output logic                          poisoned
 );
 
@@ -153,10 +154,12 @@ module msw_pass_load
       load_valid    <= 1'b0;
       load_active   <= 1'b0;
       passes_loaded <= '0;
+      rows_loaded   <= '0;
       query_taken   <= '0;
       poisoned      <= 1'b0;
     end else begin
       if (load_accept) load_valid <= 1'b0;
+      if (load_accept && load_active) rows_loaded <= rows_loaded + 1'b1;
       case (state)
         LOAD_IDLE: begin
           if (enable) begin
