@@ -54,20 +54,24 @@ module msw_dma_chk
     input logic [3:0] cigar_tag_level
 );
 
+  localparam int IDS = 1 << AXI_ID_W;
+
   logic [AXI_READS_OUTSTANDING-1:0] read_open;
-  logic [AXI_READS_OUTSTANDING-1:0] write_open;
+  int                               write_open[IDS];
 
-
+  // writes may share an id, and the responses of one id come back in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_open  <= '0;
-      write_open <= '0;
+      read_open <= '0;
+      for (int id = 0; id < IDS; id++) write_open[id] <= 0;
     end else begin
       for (int id = 0; id < AXI_READS_OUTSTANDING; id++) begin
         if (arvalid && arready && arid == AXI_ID_W'(id)) read_open[id] <= 1'b1;
         else if (rvalid && rready && rlast && rid == AXI_ID_W'(id)) read_open[id] <= 1'b0;
-        if (awvalid && awready && awid == AXI_ID_W'(id)) write_open[id] <= 1'b1;
-        else if (bvalid && bready && bid == AXI_ID_W'(id)) write_open[id] <= 1'b0;
+      end
+      for (int id = 0; id < IDS; id++) begin
+        write_open[id] <= write_open[id] + int'(awvalid && awready && awid == AXI_ID_W'(id))
+            - int'(bvalid && bready && bid == AXI_ID_W'(id));
       end
     end
   end
@@ -102,16 +106,12 @@ module msw_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> !read_open[arid])
   else $error("%m: read id %0d reused while open", arid);
 
-  write_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (awvalid && awready) |-> !write_open[awid])
-  else $error("%m: write id %0d reused while open", awid);
-
   return_expected :
   assert property (@(posedge clk) disable iff (!rst_n) (rvalid && rready) |-> read_open[rid])
   else $error("%m: read data on id %0d with no burst open", rid);
 
   response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (bvalid && bready) |-> write_open[bid])
+  assert property (@(posedge clk) disable iff (!rst_n) (bvalid && bready) |-> write_open[bid] > 0)
   else $error("%m: write response on id %0d with no write open", bid);
 
   r_queue_open :

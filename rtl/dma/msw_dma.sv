@@ -27,6 +27,8 @@ module msw_dma
   localparam int SLOTS = NUM_CORES;
   localparam int SLOT_INDEX_W = $clog2(NUM_CORES);
   localparam int TAG_W = 2 + SLOT_INDEX_W + EPOCH_W;
+  localparam int CPL_ENTRIES = 16;
+  localparam int CPL_ENTRY_W = $clog2(CPL_ENTRIES);
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BEAT = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -128,7 +130,7 @@ module msw_dma
   logic                      cpl_write_ready;
   logic   [            63:0] cpl_write_addr;
   logic   [  AXI_DATA_W-1:0] cpl_write_data;
-  logic   [             2:0] cpl_write_entry;
+  logic   [ CPL_ENTRY_W-1:0] cpl_write_entry;
   logic                      cpl_resp_valid;
   logic                      cpl_busy;
 
@@ -232,7 +234,10 @@ module msw_dma
   );
 
   // write responses
-  logic [TAG_W-1:0] b_tag;
+  logic                      b_cpl;
+  logic   [SLOT_INDEX_W-1:0] b_slot;
+  epoch_t                    b_epoch;
+  logic   [ CPL_ENTRY_W-1:0] b_entry;
 
   msw_dma_cigar #(
       .NUM_CORES(NUM_CORES)
@@ -272,7 +277,7 @@ module msw_dma
       .write_slot      (cigar_write_slot),
       .write_epoch     (cigar_write_epoch),
       .resp_valid      (cigar_resp_valid),
-      .resp_slot       (b_tag[EPOCH_W+:SLOT_INDEX_W]),
+      .resp_slot       (b_slot),
       .resp_code       (axi.bresp),
       .busy            (cigar_busy),
       .fail_valid      (cigar_fail_valid),
@@ -281,7 +286,9 @@ module msw_dma
       .fail_resp       (cigar_fail_resp)
   );
 
-  msw_dma_cpl u_cpl (
+  msw_dma_cpl #(
+      .ENTRIES(CPL_ENTRIES)
+  ) u_cpl (
       .clk           (clk),
       .rst_n         (rst_n),
       .cq_base       (cfg.cq_base),
@@ -297,7 +304,7 @@ module msw_dma
       .write_data    (cpl_write_data),
       .write_entry   (cpl_write_entry),
       .resp_valid    (cpl_resp_valid),
-      .resp_entry    (b_tag[2:0]),
+      .resp_entry    (b_entry),
       .resp_code     (axi.bresp),
       .cq_tail       (sts.cq_tail),
       .cq_error      (sts.cq_error),
@@ -365,42 +372,55 @@ module msw_dma
   assign axi.arprot  = '0;
 
   // write channels, one write of one or two beats at a time
-  logic                             write_id_ready;
-  logic [             AXI_ID_W-1:0] write_id;
-  logic [AXI_READS_OUTSTANDING-1:0] write_ids_busy;
-  logic                             aw_load;
-  logic                             aw_pick_cpl;
-  logic                             aw_cpl_first;
-  logic                             write_busy;
-  logic                             aw_done;
-  logic                             w_done;
-  logic                             w_more;
-  logic [           AXI_DATA_W-1:0] w_next_data;
-  logic [         AXI_DATA_W/8-1:0] w_next_strb;
-  logic                             write_finish;
+  logic                    cigar_id_ready;
+  logic [    AXI_ID_W-1:0] cigar_id;
+  logic                    cpl_id_ready;
+  logic [    AXI_ID_W-1:0] cpl_id;
+  logic                    cigar_pickable;
+  logic                    cpl_pickable;
+  logic                    write_ids_busy;
+  logic                    aw_load;
+  logic                    aw_pick_cpl;
+  logic                    aw_cpl_first;
+  logic                    write_busy;
+  logic                    aw_done;
+  logic                    w_done;
+  logic                    w_more;
+  logic [  AXI_DATA_W-1:0] w_next_data;
+  logic [AXI_DATA_W/8-1:0] w_next_strb;
+  logic                    write_finish;
 
-  assign aw_pick_cpl = cpl_write_valid && (aw_cpl_first || !cigar_write_valid);
+  assign cigar_pickable = cigar_write_valid && cigar_id_ready;
+  assign cpl_pickable = cpl_write_valid && cpl_id_ready;
+  assign aw_pick_cpl = cpl_pickable && (aw_cpl_first || !cigar_pickable);
   assign write_finish = write_busy && (aw_done || axi.awready) && (w_done || (axi.wready && !w_more));
-  assign aw_load = (cigar_write_valid || cpl_write_valid) && write_id_ready
-      && (!write_busy || write_finish);
+  assign aw_load = (cigar_pickable || cpl_pickable) && (!write_busy || write_finish);
   assign cigar_write_ready = aw_load && !aw_pick_cpl;
   assign cpl_write_ready = aw_load && aw_pick_cpl;
 
-  msw_dma_ids #(
-      .PAYLOAD_W(TAG_W)
+  msw_dma_write_ids #(
+      .SLOT_INDEX_W(SLOT_INDEX_W),
+      .CPL_ENTRIES (CPL_ENTRIES)
   ) u_write_ids (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_ready(write_id_ready),
-      .alloc_id(write_id),
-      .alloc_valid(aw_load),
-      .alloc_payload (aw_pick_cpl ? {2'b10, SLOT_INDEX_W'(0), EPOCH_W'(0)} | TAG_W'(cpl_write_entry)
-                                  : {2'b00, cigar_write_slot, cigar_write_epoch}),
-      .lookup_id(axi.bid),
-      .lookup_payload(b_tag),
-      .release_valid(axi.bvalid && axi.bready),
-      .release_id(axi.bid),
-      .busy(write_ids_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cigar_slot_valid(cigar_write_valid),
+      .cigar_slot      (cigar_write_slot),
+      .cigar_epoch     (cigar_write_epoch),
+      .cigar_id_ready  (cigar_id_ready),
+      .cigar_id        (cigar_id),
+      .cpl_id_ready    (cpl_id_ready),
+      .cpl_id          (cpl_id),
+      .alloc_valid     (aw_load),
+      .alloc_cpl       (aw_pick_cpl),
+      .alloc_entry     (cpl_write_entry),
+      .resp_valid      (axi.bvalid && axi.bready),
+      .resp_id         (axi.bid),
+      .resp_cpl        (b_cpl),
+      .resp_slot       (b_slot),
+      .resp_epoch      (b_epoch),
+      .resp_entry      (b_entry),
+      .busy            (write_ids_busy)
   );
 
   always_ff @(posedge clk) begin
@@ -431,7 +451,7 @@ module msw_dma
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awid    <= write_id;
+      axi.awid    <= aw_pick_cpl ? cpl_id : cigar_id;
       axi.awaddr  <= aw_pick_cpl ? cpl_write_addr : cigar_write_addr;
       axi.awlen   <= 8'(!aw_pick_cpl && cigar_write_pair);
       axi.wdata   <= aw_pick_cpl ? cpl_write_data : cigar_write_data;
@@ -453,8 +473,8 @@ module msw_dma
   assign axi.awprot = '0;
   assign axi.bready = rst_n;
 
-  assign cigar_resp_valid = axi.bvalid && axi.bready && !b_tag[TAG_W-1];
-  assign cpl_resp_valid = axi.bvalid && axi.bready && b_tag[TAG_W-1];
+  assign cigar_resp_valid = axi.bvalid && axi.bready && !b_cpl;
+  assign cpl_resp_valid = axi.bvalid && axi.bready && b_cpl;
 
   // job failures, one per slot held until sent
   logic   [       SLOTS-1:0] fail_pending;
@@ -518,7 +538,7 @@ module msw_dma
   assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_INDEX_W]);
   assign event_new[2] = axi.bvalid && axi.bready && (axi.bresp != AXI_RESP_OKAY);
   assign event_new_code[2] = axi.bresp;
-  assign event_new_info[2] = 16'(b_tag);
+  assign event_new_info[2] = b_cpl ? {2'b10, 14'(b_entry)} : 16'({2'b00, b_slot, b_epoch});
 
   always_comb begin
     event_first = '0;
@@ -554,7 +574,7 @@ module msw_dma
     end
   end
 
-  assign sts.busy = (|read_ids_busy) || (|write_ids_busy) || (|fetch_busy) || (|cigar_busy)
+  assign sts.busy = (|read_ids_busy) || write_ids_busy || (|fetch_busy) || (|cigar_busy)
       || cpl_busy || desc_req_valid || axi.arvalid || write_busy;
 
 endmodule

@@ -1,6 +1,9 @@
 module msw_dma_cpl
   import msw_pkg::*;
-(
+#(
+    parameter  int ENTRIES = 16,
+    localparam int ENTRY_W = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,11 +21,11 @@ module msw_dma_cpl
     input  logic                  write_ready,
     output logic [          63:0] write_addr,
     output logic [AXI_DATA_W-1:0] write_data,
-    output logic [           2:0] write_entry,
+    output logic [   ENTRY_W-1:0] write_entry,
 
-    input logic       resp_valid,
-    input logic [2:0] resp_entry,
-    input logic [1:0] resp_code,
+    input logic               resp_valid,
+    input logic [ENTRY_W-1:0] resp_entry,
+    input logic [        1:0] resp_code,
 
     output logic [15:0] cq_tail,
     output logic        cq_error,
@@ -32,14 +35,12 @@ module msw_dma_cpl
     output logic        busy
 );
 
-  localparam int ENTRIES = 8;
-
   logic [       16:0] producer;
   logic [       16:0] tail;
   logic [       15:0] ring_mask;
   logic [       15:0] used;
   logic [       16:0] ring_size;
-  logic [        2:0] tail_entry;
+  logic [ENTRY_W-1:0] tail_entry;
   logic               any_failed;
 
   cpl_t               entry_data   [ENTRIES];
@@ -52,7 +53,7 @@ module msw_dma_cpl
   assign ring_size = 17'd1 << cq_size_log2;
   assign ring_mask = 16'(ring_size - 1'b1);
   assign used = producer[15:0] - cq_head;
-  assign tail_entry = tail[2:0];
+  assign tail_entry = tail[ENTRY_W-1:0];
   assign any_failed = |entry_failed;
 
   // a failed entry holds back every new write until the host clears the error
@@ -60,14 +61,15 @@ module msw_dma_cpl
       && !any_failed && !cq_error;
 
   // issue
-  logic       pick;
-  logic [2:0] pick_entry;
+  logic               pick;
+  logic [ENTRY_W-1:0] pick_entry;
 
   // oldest entry first
   always_comb begin
     pick_entry = '0;
     for (int k = ENTRIES - 1; k >= 0; k--) begin
-      if (need_issue[3'(tail_entry+3'(k))]) pick_entry = 3'(tail_entry + 3'(k));
+      if (need_issue[ENTRY_W'(tail_entry+ENTRY_W'(k))])
+        pick_entry = ENTRY_W'(tail_entry + ENTRY_W'(k));
     end
   end
 
@@ -107,7 +109,7 @@ module msw_dma_cpl
       cpl_published <= 1'b0;
 
       if (cpl_valid && cpl_ready) begin
-        need_issue[producer[2:0]] <= 1'b1;
+        need_issue[producer[ENTRY_W-1:0]] <= 1'b1;
         producer <= producer + 1'b1;
       end
       if (pick) need_issue[pick_entry] <= 1'b0;
@@ -138,9 +140,9 @@ module msw_dma_cpl
 
   always_ff @(posedge clk) begin
     if (cpl_valid && cpl_ready) begin
-      entry_data[producer[2:0]] <= cpl;
-      entry_data[producer[2:0]].phase <= !(|(producer & ring_size));
-      entry_index[producer[2:0]] <= producer[15:0] & ring_mask;
+      entry_data[producer[ENTRY_W-1:0]] <= cpl;
+      entry_data[producer[ENTRY_W-1:0]].phase <= !(|(producer & ring_size));
+      entry_index[producer[ENTRY_W-1:0]] <= producer[15:0] & ring_mask;
     end
     if (resp_valid) entry_resp[resp_entry] <= resp_code;
   end
