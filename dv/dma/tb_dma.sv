@@ -244,6 +244,7 @@ module tb_dma;
   logic        [NUM_CORES-1:0]       wr_ready;
   logic        [NUM_CORES-1:0]       wr_ack;
   logic        [NUM_CORES-1:0]       target_ready;
+  logic        [NUM_CORES-1:0][ 9:0] target_words;
   logic        [NUM_CORES-1:0][15:0] query_ready;
   logic        [NUM_CORES-1:0][15:0] cigar_drained;
 
@@ -264,6 +265,7 @@ module tb_dma;
     assign fill[c].query_taken = query_taken[c];
     assign fill[c].cigar_staged = cigar_staged[c];
     assign target_ready[c] = fill[c].target_ready;
+    assign target_words[c] = fill[c].target_words;
     assign query_ready[c] = fill[c].query_ready;
     assign cigar_drained[c] = fill[c].cigar_drained;
   end
@@ -422,14 +424,26 @@ module tb_dma;
     region = sbuf_addr_t'(slot * SLOT_WORDS);
     dispatch(slot, 1, group_log2, query_addr, query_len, target_addr, target_len, 64'h0, 0, 1'b1);
 
+    // words landed count up in order, and the words counted are in the buffer
     ready = 1'b0;
     fork
       begin
         int waited;
-        waited = 0;
+        int landed;
+        bit checked;
+        waited  = 0;
+        landed  = 0;
+        checked = 0;
         while (!target_ready[slot] && waited < 20000) begin
           @(negedge clk);
           waited++;
+          if (int'(target_words[slot]) < landed) fail("landed target words went down");
+          landed = int'(target_words[slot]);
+          if (!checked && landed > 0 && !target_ready[slot]) begin
+            checked = 1;
+            check_region(slot, region + REGION_TARGET, target, 0,
+                         (64 * landed < target_len) ? 64 * landed : target_len, "landed target");
+          end
         end
         ready = target_ready[slot];
       end
@@ -437,6 +451,9 @@ module tb_dma;
     if (!ready) begin
       fail($sformatf("slot %0d: target never ready", slot));
       return;
+    end
+    if (int'(target_words[slot]) != (target_len + 63) / 64) begin
+      fail($sformatf("slot %0d: %0d target words landed", slot, target_words[slot]));
     end
     for (int c = slot; c < slot + (1 << group_log2); c++) begin
       if (!target_ready[c]) fail("target ready missing on a group core");

@@ -18,6 +18,7 @@ module tb_lane_core
   logic                               evt_valid        [NUM_CORES];
   core_evt_t                          evt              [NUM_CORES];
   logic                               target_ready;
+  logic         [                9:0] target_words;
   logic         [               15:0] query_ready;
   logic         [               15:0] query_taken      [NUM_CORES];
   spill_count_t                       spill_commit;
@@ -63,6 +64,7 @@ module tb_lane_core
         .evt_valid       (evt_valid[c]),
         .evt             (evt[c]),
         .target_ready    (target_ready),
+        .target_words    (target_words),
         .query_ready     (query_ready),
         .query_taken     (query_taken[c]),
         .sbuf_rd         (sbuf_rd[c]),
@@ -117,6 +119,7 @@ module tb_lane_core
     longint      now = 0;
 
     logic        read_poison  [$];
+    logic        read_early   [$];
 
     always @(posedge clk) begin
       now++;
@@ -124,6 +127,7 @@ module tb_lane_core
         read_address.delete();
         read_time.delete();
         read_poison.delete();
+        read_early.delete();
         write_address.delete();
         write_data.delete();
         write_lanes.delete();
@@ -136,11 +140,15 @@ module tb_lane_core
             poison_spill && sbuf_rd[c].req_addr >= REGION_SPILL &&
                               sbuf_rd[c].req_addr < REGION_QUERY);
         read_time.push_back(now + $urandom_range(read_latency_min, read_latency_max));
+        read_early.push_back(
+            !target_ready && sbuf_rd[c].req_addr < REGION_SPILL &&
+                             sbuf_rd[c].req_addr >= REGION_TARGET + int'(target_words));
       end
       if (sbuf_rd[c].rsp_valid && sbuf_rd[c].rsp_ready) begin
         void'(read_address.pop_front());
         void'(read_time.pop_front());
         void'(read_poison.pop_front());
+        void'(read_early.pop_front());
       end
       if (sbuf_wr[c].req_valid && sbuf_wr[c].req_ready) begin
         write_address.push_back(sbuf_wr[c].req_addr);
@@ -173,7 +181,8 @@ module tb_lane_core
       sbuf_wr[c].req_ready <= rst_n && ($urandom_range(0, 999) >= busy_permille);
       if (read_time.size() > 0 && read_time[0] <= now) begin
         sbuf_rd[c].rsp_valid  <= 1'b1;
-        sbuf_rd[c].rsp_data   <= read_word(read_address[0]);
+        // a target word read before it landed returns junk
+        sbuf_rd[c].rsp_data   <= read_early[0] ? {8{$urandom}} : read_word(read_address[0]);
         sbuf_rd[c].rsp_poison <= read_poison[0] ? 8'hFF : lane_poison(read_address[0]);
       end else begin
         sbuf_rd[c].rsp_valid <= 1'b0;
@@ -393,6 +402,22 @@ module tb_lane_core
     end
   end
 
+  // target window landing one word every target_delay cycles from the job start
+  int target_delay = 0;
+  int target_total;
+  int target_wait;
+
+  always @(negedge clk) begin
+    if (rst_n && !target_ready && target_delay > 0) begin
+      target_wait++;
+      if (target_wait >= target_delay) begin
+        target_wait = 0;
+        if (int'(target_words) < target_total) target_words <= target_words + 1'b1;
+        else target_ready <= 1'b1;
+      end
+    end
+  end
+
   logic quick_start = 0;
 
   task automatic run_job(input ref_job_t new_job, input int group_log2, input string name,
@@ -423,7 +448,10 @@ module tb_lane_core
     slices_written = 0;
     query_ready = '0;
     spill_commit = '0;
-    target_ready = 1;
+    target_total = (job.target.size() + 63) / 64;
+    target_wait = 0;
+    target_ready = (target_delay == 0);
+    target_words = (target_delay == 0) ? 10'(target_total) : '0;
 
     for (int c = 0; c < NUM_CORES; c++) begin
       ctx[c] = '0;
@@ -842,6 +870,7 @@ module tb_lane_core
     abort = 0;
     epoch = '0;
     target_ready = 0;
+    target_words = '0;
     query_ready = '0;
     spill_commit = '0;
     total_errors = 0;
@@ -865,6 +894,14 @@ module tb_lane_core
         boundary_jobs(1);
       end
       "core_abort": abort_jobs(6, 1);
+      "core_late_target": begin
+        target_delay = 3;
+        random_jobs(8, 0);
+        random_jobs(4, 1);
+        target_delay = 12;
+        random_jobs(6, 0);
+        abort_jobs(2, 0);
+      end
       "core_restart": begin
         restart_jobs(0);
         restart_jobs(1);

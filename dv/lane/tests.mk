@@ -52,6 +52,12 @@ lane_core_abort.top := tb_lane_core
 lane_core_abort.args := +test=core_abort
 lane_core_abort.seed := 1
 
+TESTS += lane_core_late_target
+lane_core_late_target.files := dv/lane/lane_core.f
+lane_core_late_target.top := tb_lane_core
+lane_core_late_target.args := +test=core_late_target
+lane_core_late_target.seed := 2
+
 TESTS += lane_core_restart
 lane_core_restart.files := dv/lane/lane_core.f
 lane_core_restart.top := tb_lane_core

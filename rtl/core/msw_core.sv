@@ -84,6 +84,7 @@ module msw_core
       .evt_valid(wave_evt_valid),
       .evt(wave_evt),
       .target_ready(fill.target_ready),
+      .target_words(fill.target_words),
       .query_ready(fill.query_ready),
       .query_taken(fill.query_taken),
       .sbuf_rd(sbuf_rd),

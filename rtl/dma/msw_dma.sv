@@ -40,6 +40,7 @@ module msw_dma
   logic  [NUM_CORES-1:0][15:0] cigar_staged;
   logic  [NUM_CORES-1:0][15:0] cigar_drained;
   logic  [    SLOTS-1:0]       target_ready;
+  logic  [    SLOTS-1:0][ 9:0] target_words;
   logic  [    SLOTS-1:0][15:0] query_ready;
   logic                        start;
 
@@ -65,6 +66,7 @@ module msw_dma
     assign query_taken[c] = fill[c].query_taken;
     assign cigar_staged[c] = fill[c].cigar_staged;
     assign fill[c].target_ready = core_member[c] && target_ready[SLOT_INDEX_W'(core_slot[c])];
+    assign fill[c].target_words = core_member[c] ? target_words[SLOT_INDEX_W'(core_slot[c])] : '0;
     assign fill[c].query_ready = core_member[c] ? query_ready[SLOT_INDEX_W'(core_slot[c])] : '0;
     assign fill[c].cigar_drained = cigar_drained[c];
   end
@@ -225,6 +227,7 @@ module msw_dma
       .beat_epoch       (beat_tag[EPOCH_W-1:0]),
       .sbuf_wr          (sbuf_wr),
       .target_ready     (target_ready),
+      .target_words     (target_words),
       .query_ready      (query_ready),
       .busy             (fetch_busy),
       .fail_valid       (fetch_fail_valid),

@@ -46,6 +46,7 @@ module msw_dma_fetch
     msw_sbuf_wr_if.client sbuf_wr,
 
     output logic [NUM_CORES-1:0]       target_ready,
+    output logic [NUM_CORES-1:0][ 9:0] target_words,
     output logic [NUM_CORES-1:0][15:0] query_ready,
     output logic [NUM_CORES-1:0]       busy,
 
@@ -193,6 +194,7 @@ module msw_dma_fetch
   logic [ STREAMS-1:0] issue_waiting;
   logic [ STREAMS-1:0] issue_first;
   logic [ STREAMS-1:0] issue_second;
+  logic [ STREAMS-1:0] issue_third;
   logic [ STREAMS-1:0] issue_request;
   logic [ STREAMS-1:0] issue_grant;
   logic [STREAM_W-1:0] issue_index;
@@ -206,12 +208,19 @@ module msw_dma_fetch
     end
   end
 
-  // read ids are scarce, so the rest of a window split at a 4 KiB page goes first, then the
-  // window and first slice of a job, then later slices
-  assign issue_first = issue_waiting & stream_urgent & stream_resumed;
-  assign issue_second = issue_waiting & stream_urgent;
+  // read ids are scarce and a core starts once its first slice and the first words of its
+  // window have landed, so first slices go first, then the first burst of each window, then
+  // the rest of a window split at a 4 KiB page, then later slices
+  always_comb begin
+    for (int t = 0; t < STREAMS; t++) begin
+      issue_first[t]  = issue_waiting[t] && stream_urgent[t] && (t % 2 == 1);
+      issue_second[t] = issue_waiting[t] && stream_urgent[t] && !stream_resumed[t];
+      issue_third[t]  = issue_waiting[t] && stream_urgent[t];
+    end
+  end
   assign issue_request = (issue_first != '0) ? issue_first
-      : (issue_second != '0) ? issue_second : issue_waiting;
+      : (issue_second != '0) ? issue_second
+      : (issue_third != '0) ? issue_third : issue_waiting;
 
   msw_rr_arb #(
       .N(STREAMS)
@@ -359,6 +368,7 @@ module msw_dma_fetch
       for (int s = 0; s < SLOTS; s++) begin
         pending[s] <= '0;
         query_ready[s] <= '0;
+        target_words[s] <= '0;
       end
     end else begin
       fail_valid <= 1'b0;
@@ -424,9 +434,12 @@ module msw_dma_fetch
         pending[s] <= pending[s] + PENDING_W'(word_push && word_slot == SLOT_INDEX_W'(s))
                                  - PENDING_W'(sbuf_wr.ack && ack_index == SLOT_INDEX_W'(s));
       end
-      if (sbuf_wr.ack && ack_last && ack_epoch == epoch[ack_index] && !halted[ack_index]) begin
-        if (ack_stream[0]) query_ready[ack_index] <= query_ready[ack_index] + 1'b1;
-        else target_ready[ack_index] <= 1'b1;
+      if (sbuf_wr.ack && ack_epoch == epoch[ack_index] && !halted[ack_index]) begin
+        if (!ack_stream[0]) target_words[ack_index] <= target_words[ack_index] + 1'b1;
+        if (ack_last) begin
+          if (ack_stream[0]) query_ready[ack_index] <= query_ready[ack_index] + 1'b1;
+          else target_ready[ack_index] <= 1'b1;
+        end
       end
 
       // a new job resets its slot
@@ -436,6 +449,7 @@ module msw_dma_fetch
         stream_valid[{start_slot, 1'b0}] <= 1'b0;
         stream_valid[{start_slot, 1'b1}] <= 1'b0;
         target_ready[start_slot] <= 1'b0;
+        target_words[start_slot] <= '0;
         query_ready[start_slot] <= '0;
         epoch[start_slot] <= start_epoch;
         group_log2[start_slot] <= start_group_log2;

@@ -15,6 +15,7 @@ module msw_pass_ctrl
     output logic                                           evt_valid,
     output core_evt_t                                      evt,
     input  logic                                           target_ready,
+    input  logic                     [                9:0] target_words,
     input  logic                     [               15:0] query_ready,
     output logic                     [               15:0] query_taken,
            msw_sbuf_rd_if.client                           sbuf_rd,
@@ -34,6 +35,7 @@ module msw_pass_ctrl
   localparam int SLOT_WORDS_LOG2 = $clog2(SBUF_WORDS) - $clog2(NUM_CORES);
   localparam int STEP_SW = STEP_W + 1;
   localparam int LOAD_MARGIN = 8;
+  localparam logic [PES_LOG2:0] PES_COUNT = (PES_LOG2 + 1)'(PES);
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -100,6 +102,7 @@ module msw_pass_ctrl
 
   logic signed [STEP_W:0] step_begin;
   logic signed [STEP_W:0] load_gate_step;
+  logic signed [STEP_W:0] edge_gate_step;
   logic                   load_gated;
   logic signed [STEP_W:0] step_end;
   logic signed [STEP_W:0] pass_span;
@@ -125,6 +128,7 @@ module msw_pass_ctrl
       step_begin <= STEP_SW'((first_band_step < width) ? first_band_step : width) - STEP_SW'(5);
       load_gate_step <= STEP_SW'(first_band_step) - STEP_SW'(lead_row - core_row) -
           STEP_SW'(LOAD_MARGIN);
+      edge_gate_step <= STEP_SW'(width) - STEP_SW'(1 + LOAD_MARGIN);
       load_gated <= has_rows;
       pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
       spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
@@ -167,6 +171,7 @@ module msw_pass_ctrl
 
   logic                     rows_ready;
   logic        [PES_LOG2:0] rows_loaded;
+  logic        [PES_LOG2:0] edges_loaded;
   logic                     pop_next;
   token_t                   token_next;
   logic                     turn_ready;
@@ -205,16 +210,23 @@ module msw_pass_ctrl
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
       element_ready && sink_ready && rows_ready;
 
-  // the first pass loads one row a cycle while the core already runs; PE k first reads its row
-  // LOAD_MARGIN steps ahead of the step of its first cell, which lies at least k steps after the
-  // first cell of the core counted from its first row with cells, so the steps are held one
-  // cycle ahead of the loader
+  // the first pass loads one row a cycle while the core already runs. PE k reads its row
+  // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
+  // first cell counted from its first row with cells, and its edge base ahead of step
+  // 2k + W - 1, where the edge bases may be written later than the rows. The steps are
+  // held one cycle ahead of both loads.
+  logic rows_all;
+  logic edges_all;
+  assign rows_all  = (rows_loaded == PES_COUNT);
+  assign edges_all = (edges_loaded == PES_COUNT);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       rows_ready <= 1'b0;
     end else begin
-      rows_ready <= (passes_loaded != '0) ||
-          (load_gated && (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded}))));
+      rows_ready <= (passes_loaded != '0) || (load_gated && (rows_all ||
+          (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
+          (edges_all || (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded})))));
     end
   end
 
@@ -468,6 +480,7 @@ module msw_pass_ctrl
       .band_width     (job.band_width),
       .ring_first_step(band_width_t'(element_first)),
       .target_ready   (target_ready),
+      .target_words   (target_words),
       .spill_commit   (spill_commit),
       .rd_req_valid   (source_req_valid),
       .rd_req_ready   (source_req_ready),
@@ -526,6 +539,7 @@ module msw_pass_ctrl
       .load_ready(load_ready),
       .passes_loaded(passes_loaded),
       .rows_loaded(rows_loaded),
+      .edges_loaded(edges_loaded),
       .poisoned(load_poisoned)
   );
 

@@ -37,6 +37,7 @@ module msw_pass_load
     input  logic                          load_ready,
     output pass_t                         passes_loaded,
     output logic        [  $clog2(PES):0] rows_loaded,
+    output logic        [  $clog2(PES):0] edges_loaded,
     output logic                          poisoned
 );
 
@@ -76,10 +77,18 @@ module msw_pass_load
   logic query_available;
   assign query_available = $signed(query_ready - 16'(pass)) > 0;
 
+  // the first pass can load its rows before the target window has landed, since a PE uses
+  // its edge base only at the last step of its band; the rows are then written a second
+  // time with their edge bases once the window is in
+  logic edge_late;
+  logic patching;
+  logic edge_skip;
+  assign edge_skip = edge_late && !patching;
+
   always_comb begin
     rd_req_valid = 1'b0;
     rd_req_addr  = region_base;
-    if (state == LOAD_FETCH && target_ready) begin
+    if (state == LOAD_FETCH) begin
       case (requests)
         2'd0: begin
           rd_req_valid = query_available;
@@ -87,11 +96,11 @@ module msw_pass_load
               SBUF_ADDR_W'(pass[0] ? REGION_QUERY_SLICE_WORDS : 0) + SBUF_ADDR_W'(core_row[9:6]);
         end
         2'd1: begin
-          rd_req_valid = 1'b1;
+          rd_req_valid = target_ready && !edge_skip;
           rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_first);
         end
         2'd2: begin
-          rd_req_valid = 1'b1;
+          rd_req_valid = target_ready;
           rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_second);
         end
         default: ;
@@ -139,7 +148,7 @@ module msw_pass_load
 
   // never-written lanes past Nq or Nt read as poisoned, so only lanes of used bases count
   assign row_poisoned = row_values.row_valid &&
-      (query_lane_poisoned || (row_values.edge_col.valid && edge_lane_poisoned));
+      (query_lane_poisoned || (!edge_skip && row_values.edge_col.valid && edge_lane_poisoned));
 
   logic load_accept;
   assign load_accept = load_valid && (load_active || load_ready);
@@ -155,11 +164,15 @@ module msw_pass_load
       load_active   <= 1'b0;
       passes_loaded <= '0;
       rows_loaded   <= '0;
+      edges_loaded  <= '0;
+      edge_late     <= 1'b0;
+      patching      <= 1'b0;
       query_taken   <= '0;
       poisoned      <= 1'b0;
     end else begin
       if (load_accept) load_valid <= 1'b0;
-      if (load_accept && load_active) rows_loaded <= rows_loaded + 1'b1;
+      if (load_accept && load_active && !patching) rows_loaded <= rows_loaded + 1'b1;
+      if (load_accept && load_active && !edge_skip) edges_loaded <= edges_loaded + 1'b1;
       case (state)
         LOAD_IDLE: begin
           if (enable) begin
@@ -167,6 +180,7 @@ module msw_pass_load
             pass      <= '0;
             requests  <= '0;
             responses <= '0;
+            edge_late <= !target_ready;
           end
         end
         LOAD_FETCH: begin
@@ -174,7 +188,7 @@ module msw_pass_load
           if (rd_rsp_valid) begin
             responses <= responses + 1'b1;
             if (responses == 2'd0) query_taken <= 16'(pass) + 1'b1;
-            if (responses == 2'd2) begin
+            if (responses == 2'd2 || (edge_skip && responses == 2'd0)) begin
               state     <= LOAD_WRITE;
               row_index <= '0;
             end
@@ -193,8 +207,17 @@ module msw_pass_load
           end
         end
         LOAD_DONE: begin
-          if (!load_valid || load_accept) begin
-            if (!load_valid || load_accept) passes_loaded <= pass + 1'b1;
+          if (edge_skip) begin
+            if (!load_valid || load_accept) begin
+              state     <= LOAD_FETCH;
+              patching  <= 1'b1;
+              requests  <= 2'd1;
+              responses <= 2'd1;
+            end
+          end else if (!load_valid || load_accept) begin
+            passes_loaded <= pass + 1'b1;
+            edge_late     <= 1'b0;
+            patching      <= 1'b0;
             if (pass + 1'b1 < passes) begin
               state     <= LOAD_FETCH;
               pass      <= pass + 1'b1;
@@ -215,7 +238,7 @@ module msw_pass_load
       pass_row      <= core_row;
       pass_edge     <= edge_col;
       pass_column_h <= column_h;
-    end else if (state == LOAD_DONE && (!load_valid || load_accept)) begin
+    end else if (state == LOAD_DONE && !edge_skip && (!load_valid || load_accept)) begin
       pass_row      <= pass_row + (row_t'(1) <<< group_rows_log2);
       pass_edge     <= pass_edge + (col_t'(1) <<< group_rows_log2);
       pass_column_h <= step_down(pass_column_h, column_h_pass_step);

@@ -18,6 +18,7 @@ module msw_row_source
     input  band_width_t         band_width,
     input  band_width_t         ring_first_step,
     input  logic                target_ready,
+    input  logic         [ 9:0] target_words,
     input  spill_count_t        spill_commit,
     output logic                rd_req_valid,
     input  logic                rd_req_ready,
@@ -139,7 +140,8 @@ module msw_row_source
     rd_req_valid = 1'b0;
     rd_req_addr  = region_base;
     if (enable && (response_credit != 0)) begin
-      if (source == SOURCE_BOUNDARY && target_words_left && target_ready) begin
+      if (source == SOURCE_BOUNDARY && target_words_left &&
+          (target_ready || {1'b0, target_word} < target_words)) begin
         rd_req_valid = 1'b1;
         rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(target_word);
       end else if (source == SOURCE_SPILL && (spill_request < spill_total) && spill_committed) begin
