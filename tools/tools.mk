@@ -30,3 +30,19 @@ check-tools:
 
 tool-versions:
 	@for t in $(TEAM_TOOLS); do $$t --version 2>&1 | head -1; done
+
+# synthesis runs niced and under a memory cap (KiB of virtual memory)
+SYNTH_MEM_KIB ?= 12000000
+export SYNTH_THREADS ?= 2
+
+# $(call synth_capped,top,NAME=VALUE list,file list,output folder,SDC)
+synth_capped = (ulimit -v $(SYNTH_MEM_KIB) && SYNTH_SDC=$(5) nice -n 10 $(SYNTH_SCRIPT) $(1) "$(2)" $(3) $(4))
+
+# place and route by the stock flow, with the team's router in place of openroad
+ROUTER := laypnr
+FLOW_MAKEFILE = $(FLOW_HOME)/Makefile
+
+# $(call pnr_flow_cmd,config.mk,work folder,cores)
+pnr_flow_cmd = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_MAKEFILE) \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) NUM_CORES=$(3) \
+  OPENROAD_EXE=$$(command -v $(ROUTER))
