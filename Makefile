@@ -23,6 +23,9 @@ include $(sort $(wildcard dv/*/tests.mk))
 # coverage and formal targets
 include $(wildcard coverage/coverage.mk formal/formal.mk)
 
+# place and route, outside CI
+include pnr/pnr.mk
+
 # unit tops, linted while the top level is missing
 LINT_TOP.common := msw_ram_sp msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
 LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl
