@@ -14,8 +14,12 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
 )
+
+# macro libraries last, since the first library sets the time unit
+for macro in ${RAM_MACROS:-fakeram7_2048x39}; do
+  libs+=("$lib_dir/$macro.lib")
+done
 
 args=(--top "$top" --sdc "${SYNTH_SDC:-syn/msw.sdc}" --same-polarity --threads "${SYNTH_THREADS:-2}" --mem-max-bits "${SYNTH_MEM_MAX_BITS:-4096}")
 for p in $params; do args+=(-G "$p"); done

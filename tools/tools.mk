@@ -46,3 +46,9 @@ FLOW_MAKEFILE = $(FLOW_HOME)/Makefile
 pnr_flow_cmd = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_MAKEFILE) \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) NUM_CORES=$(3) \
   OPENROAD_EXE=$$(command -v $(ROUTER))
+
+# equivalence of a netlist to the RTL
+EQUIV_SCRIPT := tools/equiv.sh
+
+# $(call equiv_cmd,top,NAME=VALUE list,file list,netlist,synthesis stages,work folder)
+equiv_cmd = nice -n 10 $(EQUIV_SCRIPT) $(1) "$(2)" $(3) $(4) $(5) $(6)
