@@ -27,3 +27,61 @@ pnr-check:
 	@failed=""; for run in $(PNR_RUNS); do \
 	  pnr/check_reports.py $(PNR_DIR)/$$run pnr/$$run/config.mk || failed="$$failed $$run"; done; \
 	[ -z "$$failed" ] || { echo "pnr check failed:$$failed"; exit 1; }
+
+# cells, register bits and macros per unit for the default build and for 4
+# cores of 16 PEs with 32 KiB stores, from one synthesis per unit and build
+TABLE_DIR := $(BUILD_DIR)/synth/table
+TABLE_BUILDS := default four
+TABLE_SIZE.default := 16 64 128
+TABLE_SIZE.four := 4 16 32
+TABLE_UNITS := pe lane_array pass_ctrl tb_store tb_walk ring_stop sbuf dma sched host_if ras
+TABLE_LABELS := pe:PE lane_array:"Lane array" pass_ctrl:"Pass controller, with the lane array" \
+  tb_store:"Traceback store" tb_walk:Walker ring_stop:"Ring stop" sbuf:"Shared buffer" dma:DMA \
+  sched:Scheduler host_if:"Host interface" ras:RAS
+TABLE_TOP.pe := msw_pe
+TABLE_TOP.lane_array := msw_lane_array
+TABLE_TOP.pass_ctrl := msw_pass_ctrl
+TABLE_TOP.tb_store := msw_tb_store
+TABLE_TOP.tb_walk := msw_tb_walk
+TABLE_TOP.ring_stop := msw_ring_stop
+TABLE_TOP.sbuf := msw_sbuf
+TABLE_TOP.dma := msw_dma
+TABLE_TOP.sched := msw_sched
+TABLE_TOP.host_if := msw_host_if
+TABLE_TOP.ras := msw_ras
+# C cores, P PEs a core, K KiB a store
+TABLE_PARAMS.lane_array := PES=P
+TABLE_PARAMS.pass_ctrl := NUM_CORES=C PES=P
+TABLE_PARAMS.tb_store := PES=P TB_STORE_KIB=K
+TABLE_PARAMS.tb_walk := NUM_CORES=C PES=P TB_STORE_KIB=K
+TABLE_PARAMS.ring_stop := NUM_CORES=C
+TABLE_PARAMS.sbuf := NUM_CORES=C
+TABLE_PARAMS.dma := NUM_CORES=C PES_PER_CORE=P
+TABLE_PARAMS.sched := NUM_CORES=C PES_PER_CORE=P
+TABLE_PARAMS.host_if := NUM_CORES=C PES_PER_CORE=P TB_STORE_KIB=K
+TABLE_PARAMS.ras := NUM_CORES=C
+table_params = $(foreach p,$(TABLE_PARAMS.$(1)),$(firstword $(subst =, ,$(p)))=$(word \
+  $(if $(findstring =C,$(p)),1,$(if $(findstring =P,$(p)),2,3)),$(TABLE_SIZE.$(2))))
+
+.PHONY: synth-table synth-table-print
+synth-table: $(LINT_DIR)/all.f
+	@for build in $(TABLE_BUILDS); do for unit in $(TABLE_UNITS); do \
+	  $(MAKE) --no-print-directory $(TABLE_DIR)/$$build/$$unit/cells.txt || true; done; done
+	@$(MAKE) --no-print-directory synth-table-print
+
+synth-table-print:
+	@syn/unit_table.py $(TABLE_DIR) "$(TABLE_BUILDS)" $(TABLE_LABELS)
+
+$(TABLE_DIR)/%/cells.txt: FORCE
+	$(call synth_capped,$(TABLE_TOP.$(notdir $*)),$(call table_params,$(notdir $*),$(patsubst %/,%,$(dir $*))),$(LINT_DIR)/all.f,$(@D),syn/msw.sdc)
+
+# equivalence of each routed netlist to its RTL
+.PHONY: pnr-equiv
+pnr-equiv:
+	@failed=""; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-equiv-$$run || failed="$$failed $$run"; done; \
+	[ -z "$$failed" ] && echo "equivalence passed: $(PNR_RUNS)" || { echo "equivalence failed:$$failed"; exit 1; }
+
+pnr-equiv-%: $(LINT_DIR)/all.f
+	@echo "equivalence of the routed $*"
+	@$(call equiv_cmd,$(call pnr_top,$*),$(call pnr_params,$*),$(LINT_DIR)/all.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv)
