@@ -52,3 +52,9 @@ EQUIV_SCRIPT := tools/equiv.sh
 
 # $(call equiv_cmd,top,NAME=VALUE list,file list,netlist,synthesis stages,work folder)
 equiv_cmd = nice -n 10 $(EQUIV_SCRIPT) $(1) "$(2)" $(3) $(4) $(5) $(6)
+
+# gate-level simulation without timing checks, from X
+# $(call gate_sim_cmd,file list,top,NAME=VALUE list,defines,plusargs)
+gate_sim_cmd = timeout $(GATE_SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -nospecify -f $(1) --top $(2) --seed 1 \
+  $(foreach p,$(3),-G $(p)) $(foreach d,$(4),-D $(d)) $(5)
+GATE_SIM_TIMEOUT ?= 3600
