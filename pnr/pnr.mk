@@ -85,3 +85,41 @@ pnr-equiv:
 pnr-equiv-%: $(LINT_DIR)/all.f
 	@echo "equivalence of the routed $*"
 	@$(call equiv_cmd,$(call pnr_top,$*),$(call pnr_params,$*),$(LINT_DIR)/all.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv)
+
+# the synthesized netlist of the small build in simulation, outside CI
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TESTS ?= smoke
+
+.PHONY: gate-netlist gate-reset gate-test
+gate-netlist: $(LINT_DIR)/top.f
+	$(call synth_capped,msw_top,$(BUILD_SMALL),$(LINT_DIR)/top.f,$(GATE_DIR)/synth,syn/msw.sdc)
+
+$(GATE_DIR)/synth/netlist.v:
+	@echo "no netlist of the small build: run make gate-netlist"; exit 1
+
+$(GATE_DIR)/cells.f: FORCE
+	@mkdir -p $(@D)
+	@ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v > $@
+
+# start from X, hold reset, then check that every handshake output and the interrupt are known
+gate-reset: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
+	@mkdir -p $(GATE_DIR)/reset
+	@printf "%s\n" rtl/pkg/msw_pkg.sv -f $(GATE_DIR)/cells.f $(LINT_MODEL) $(GATE_DIR)/synth/netlist.v \
+	  pnr/gate/tb_reset_x.sv > $(GATE_DIR)/reset/files.f
+	@$(call gate_sim_cmd,$(GATE_DIR)/reset/files.f,tb_reset_x) > $(GATE_DIR)/reset/sim.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/reset/sim.log; echo "gate-reset failed"; exit 1; }
+	@grep -q "^PASS" $(GATE_DIR)/reset/sim.log || { tail -20 $(GATE_DIR)/reset/sim.log; echo "gate-reset failed"; exit 1; }
+	@grep "^PASS" $(GATE_DIR)/reset/sim.log
+
+# top-level tests on the netlist, without the bound checkers and the RTL-only fault injection
+gate-test: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
+	@mkdir -p $(GATE_DIR)/test
+	@printf "%s\n" rtl/pkg/msw_pkg.sv -f $(GATE_DIR)/cells.f $(LINT_MODEL) $(GATE_DIR)/synth/netlist.v \
+	  dv/ref/msw_ref_pkg.sv +incdir+dv/top dv/top/msw_axil_host.sv dv/top/msw_axi_mem.sv dv/top/tb_top.sv \
+	  > $(GATE_DIR)/test/files.f
+	@failed=""; for test in $(GATE_TESTS); do \
+	  $(call gate_sim_cmd,$(GATE_DIR)/test/files.f,tb_top,$(BUILD_SMALL),MSW_GATE_LEVEL,+test=$$test) \
+	    > $(GATE_DIR)/test/$$test.log 2>&1 || failed="$$failed $$test"; done; \
+	[ -z "$$failed" ] && echo "gate-level tests passed: $(GATE_TESTS)" \
+	  || { echo "gate-level tests failed:$$failed (logs in $(GATE_DIR)/test)"; exit 1; }
