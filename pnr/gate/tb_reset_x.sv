@@ -76,6 +76,7 @@ module tb_reset_x;
   int unknown_cycles = 0;
 
   initial begin
+    #0.1 $display("control outputs before the first clock: %b", control);
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
 
