@@ -18,6 +18,11 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
 
+# macros stay boxes, compared at their pins
+for macro in ${RAM_MACROS:-fakeram7_2048x39}; do
+  libs+=("$lib_dir/$macro.lib")
+done
+
 # the checker refuses inputs in its working folder and paths through links
 rm -rf "$work"
 mkdir -p "$work/in"
@@ -29,6 +34,7 @@ cp -r "$stages" "$work/in/stages"
 args=(--top "$top" --findings "$work/in/findings.txt" -o "$work/in/ref.v")
 for p in $params; do args+=(-G "$p"); done
 for l in "${libs[@]}"; do args+=(--lib "$l"); done
+
 if ! gatesyn ref "${args[@]}" -f "$file_list" > "$work/ref.log" 2>&1; then
   tail -20 "$work/ref.log"
   exit 1
