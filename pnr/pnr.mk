@@ -32,6 +32,7 @@ pnr-check:
 # cores of 16 PEs with 32 KiB stores, from one synthesis per unit and build
 TABLE_DIR := $(BUILD_DIR)/synth/table
 TABLE_BUILDS := default four
+TABLE_BUILD_LABELS := default:default,four:4 cores
 TABLE_SIZE.default := 16 64 128
 TABLE_SIZE.four := 4 16 32
 TABLE_UNITS := pe lane_array pass_ctrl tb_store tb_walk ring_stop sbuf dma sched host_if ras
@@ -70,7 +71,7 @@ synth-table: $(LINT_DIR)/all.f
 	@$(MAKE) --no-print-directory synth-table-print
 
 synth-table-print:
-	@syn/unit_table.py $(TABLE_DIR) "$(TABLE_BUILDS)" $(TABLE_LABELS)
+	@syn/unit_table.py $(TABLE_DIR) "$(TABLE_BUILD_LABELS)" $(TABLE_LABELS)
 
 $(TABLE_DIR)/%/cells.txt: FORCE
 	$(call synth_capped,$(TABLE_TOP.$(notdir $*)),$(call table_params,$(notdir $*),$(patsubst %/,%,$(dir $*))),$(LINT_DIR)/all.f,$(@D),syn/msw.sdc)

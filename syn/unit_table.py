@@ -4,9 +4,9 @@ import re
 import sys
 from pathlib import Path
 
-# folder of cell counts, then unit:label pairs in table order
+# folder of cell counts, build:label pairs, then unit:label pairs in table order
 root = Path(sys.argv[1])
-builds = sys.argv[2].split()
+builds = [entry.split(":", 1) for entry in sys.argv[2].split(",")]
 units = [entry.split(":", 1) for entry in sys.argv[3:]]
 failed = False
 
@@ -29,13 +29,15 @@ def counts(path):
     return cells, registers, macros
 
 
-print(".. list-table::\n   :header-rows: 1\n")
+print(".. list-table:: Cells, register bits and macros per unit")
+print("   :header-rows: 1")
+print("   :widths: " + " ".join(["28"] + ["12 12 10"] * len(builds)) + "\n")
 print("   * - Unit")
-for build in builds:
-    print(f"     - Cells ({build})\n     - Register bits ({build})\n     - Macros ({build})")
+for _, label in builds:
+    print(f"     - Cells, {label}\n     - Register bits, {label}\n     - Macros, {label}")
 for unit, label in units:
     print(f"   * - {label}")
-    for build in builds:
+    for build, _ in builds:
         path = root / build / unit / "cells.txt"
         try:
             row = counts(path)
