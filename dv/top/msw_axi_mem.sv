@@ -96,6 +96,7 @@ module msw_axi_mem (
   int valid_gap_permille = 100;
   bit interleave = 1;
   bit check_writes = 0;
+  bit stall_writes = 0;
 
   error_range_t errors_by_range[$];
   hold_range_t holds[$];
@@ -119,6 +120,8 @@ module msw_axi_mem (
   longint read_count = 0;
   longint write_count = 0;
   longint read_error_count = 0;
+  longint unsigned last_error_addr = 0;
+  int last_error_beats = 0;
   longint write_error_count = 0;
 
   // host-side access
@@ -286,7 +289,11 @@ module msw_axi_mem (
       if (reads[k].id == arid) protocol_error($sformatf("ARID %0d reused while outstanding", arid));
     end
     if (reads.size() >= MAX_READS) protocol_error("more than 16 reads outstanding");
-    if (read.resp.or() != 2'b00) read_error_count++;
+    if (read.resp.or() != 2'b00) begin
+      read_error_count++;
+      last_error_addr  = araddr;
+      last_error_beats = read.beats;
+    end
     if (first_read_cycle < 0) first_read_cycle = cycle;
     read_count++;
     reads.push_back(read);
@@ -457,8 +464,8 @@ module msw_axi_mem (
       end
 
       arready <= !chance(ready_permille);
-      awready <= !chance(ready_permille);
-      wready  <= !chance(ready_permille) && write_beats.size() < WRITE_BUFFER_BEATS;
+      awready <= !stall_writes && !chance(ready_permille);
+      wready  <= !stall_writes && !chance(ready_permille) && write_beats.size() < WRITE_BUFFER_BEATS;
     end
   end
 

@@ -3,6 +3,10 @@ int flip_lane;
 int flip_row;
 int flip_index;
 event flip_request;
+logic write_at[SBUF_BANKS][SBUF_LANES];
+logic sbuf_write_seen;
+
+assign sbuf_write_seen = write_at[flip_bank][flip_lane];
 
 `ifndef MSW_TB_SBUF_MACRO
 `define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
@@ -14,6 +18,9 @@ for (genvar bank = 0; bank < SBUF_BANKS; bank++) begin : gen_flip_bank
       if (flip_bank == bank && flip_lane == lane)
         `MSW_TB_SBUF_MACRO(bank, lane).flip_bit(flip_row, flip_index);
     end
+
+    assign write_at[bank][lane] = `MSW_TB_SBUF_MACRO(bank, lane).ce_in &&
+        `MSW_TB_SBUF_MACRO(bank, lane).we_in && `MSW_TB_SBUF_MACRO(bank, lane).addr_in == flip_row;
   end
 end
 
@@ -53,4 +60,20 @@ task automatic flip_store(input int core, input int column, input int row, input
   store_index = bit_index;
   ->store_flip_request;
   #0;
+endtask
+
+// the bank write of one lane of a word, seen at its macro
+task automatic wait_sbuf_write(input int word, input int lane, input longint timeout,
+                               output bit seen);
+  longint start;
+  start = cycle;
+  seen = 0;
+  flip_bank = word % SBUF_BANKS;
+  flip_row = word / SBUF_BANKS;
+  flip_lane = lane;
+  while (!seen && cycle - start < timeout) begin
+    @(posedge clk);
+    seen = sbuf_write_seen;
+  end
+  @(negedge clk);
 endtask

@@ -384,6 +384,7 @@ endtask
 task automatic test_err_desc();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   for (int pass = 0; pass < 2; pass++) begin
     logic [1:0] resp;
     resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -418,6 +419,7 @@ endtask
 
 task automatic test_err_seq();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   u_mem.latency_max = 40;
 
@@ -450,6 +452,7 @@ endtask
 
 task automatic test_err_cigar();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   u_mem.latency_max = 40;
   random_job(t, 1, 0, 0, 90, 120, 64);
@@ -473,6 +476,7 @@ endtask
 task automatic test_err_cpl();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   for (int pass = 0; pass < 2; pass++) begin
     logic [1:0] resp;
     resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -506,6 +510,7 @@ endtask
 task automatic test_cpl_wait();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   start(4, 4);
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, 200);
@@ -532,6 +537,7 @@ endtask
 
 task automatic test_watchdog();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, 16);
@@ -677,6 +683,7 @@ endtask
 
 task automatic test_crc();
   logic [31:0] value;
+  expect_clean_ras = 0;
   start(5, 5);
   crc_period = plusarg_int("crc_period", 300);
   crc_on = 1;
@@ -698,6 +705,7 @@ task automatic test_sram(input int bits_per_word);
   int word;
   int lane;
   int first_bit;
+  expect_clean_ras = 0;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
     random_job(t, n, 1, n == 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 200, 128);
@@ -739,6 +747,7 @@ task automatic test_store_double();
   byte unsigned s[$];
   logic [31:0] value;
   int rows;
+  expect_clean_ras = 0;
   start(5, 5);
   rows = NUM_CORES * PES_PER_CORE + PES_PER_CORE / 2;
   ref_random_pair(rows, rows + 150, 40, 10, q, s);
@@ -758,6 +767,253 @@ task automatic test_store_double();
   reg_read(REG_RAS_UNCORR, value);
   $display("RAS_UNCORR %0d", value);
   if (value == 0) fail("the flipped store words were never read");
+endtask
+
+// a descriptor beat that fails names its own entry, and the entries before it run
+
+task automatic test_err_desc_beat();
+  tb_job_t t;
+  logic [31:0] value;
+  int failing[3];
+  expect_clean_ras = 0;
+  failing[0] = 5;
+  failing[1] = 0;
+  failing[2] = 7;
+  for (int pass = 0; pass < 3; pass++) begin
+    logic [1:0] resp;
+    resp = pass == 1 ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    start(4, 4);
+    u_mem.errors_by_range.delete();
+
+    // only the second beat of the entry fails, inside one eight-entry burst
+    u_mem.add_error(DQ_BASE + 64 * failing[pass] + 32, DQ_BASE + 64 * failing[pass] + 63, 0, resp,
+                    1);
+    for (int n = 0; n < 8; n++) begin
+      random_job(t, n % 3, 0, n % 4 == 3, 50, 70, 40);
+      queue_job(t);
+    end
+    ring_tail();
+    for (int k = 0; k < 200 && pending.size() > 8 - failing[pass]; k++) repeat (100) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    $display("entry %0d failed in a burst of %0d beats from entry %0d", failing[pass],
+             u_mem.last_error_beats, (u_mem.last_error_addr - DQ_BASE) / 64);
+    if (!irq_seen[IRQ_DQ_ERROR]) fail("no dq_error interrupt");
+    reg_read(REG_DQ_ERROR, value);
+    if (value[2:0] != {resp, 1'b1} || value[31:16] != failing[pass])
+      fail($sformatf("DQ_ERROR reads %08h after a failed beat of entry %0d", value, failing[pass]));
+    reg_expect(REG_DQ_HEAD, 32'hFFFF, failing[pass], "DQ_HEAD at the failed entry");
+    if (pending.size() != 8 - failing[pass])
+      fail($sformatf("%0d jobs pending with entry %0d failed, expected %0d", pending.size(),
+                     failing[pass], 8 - failing[pass]));
+    reg_write(REG_DQ_ERROR, 1);
+    wait_all(200000);
+    reg_expect(REG_DQ_ERROR, 32'h1, 0, "DQ_ERROR after the clear");
+    wait_idle(2000);
+    irq_seen = 0;
+    stop_monitor();
+  end
+endtask
+
+// poisoned CIGAR staging words on both runs
+
+task automatic poison_staging(input int first_core, input int words);
+  int base;
+  base = first_core * (SBUF_WORDS / NUM_CORES) + REGION_CIGAR;
+  for (int w = 0; w < words; w++) begin
+    flip_sbuf(base + w / 8, w % 8, 4);
+    flip_sbuf(base + w / 8, w % 8, 21);
+  end
+endtask
+
+task automatic test_cigar_poison();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  logic [31:0] value;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+  u_mem.latency_max = 20;
+  reg_write(REG_WDOG_SCALE, 7);
+
+  // many short indels give a CIGAR of well over a hundred words
+  ref_random_pair(600, 640, 30, 120, q, s);
+  t = new_job(1, 0, 0, q, s, -60, 160);
+  place_job(t, -1);
+  t.allowed = 1 << STATUS_MEM_ERROR;
+  t.retried = 1;
+  $display("CIGAR of %0d words", t.expected.cigar.size());
+  if (t.expected.cigar.size() < 64) fail("the CIGAR is too short to outlast the DMA's buffering");
+
+  // the writes stall, so the staged words wait in the buffer while they are damaged
+  for (int run = 0; run < 2; run++) begin
+    if (run == 0) begin
+      u_mem.stall_writes = 1;
+      submit(t);
+    end else begin
+      wait_read(t.target_addr, t.target_addr + t.job.target.size() / 2, 200000, seen);
+      if (!seen) fail("the job was not dispatched again");
+      u_mem.stall_writes = 1;
+    end
+    repeat (12000) @(posedge clk);
+    poison_staging(0, t.expected.cigar.size());
+    u_mem.stall_writes = 0;
+  end
+  wait_all(200000);
+  wait_idle(3000);
+  reg_read(REG_RAS_UNCORR, value);
+  if (value == 0) fail("RAS_UNCORR did not count the poisoned staging words");
+endtask
+
+// a read held by the memory: the watchdog completes the job, and the cores wait for the read
+
+// a short limit is taken at validation, and later jobs get the reset values again
+task automatic held_job(inout tb_job_t t);
+  bit seen;
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, 16);
+  u_mem.add_hold(t.target_addr, t.target_addr + t.job.target.size() / 2, 0);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_WATCHDOG;
+  pending[t.tag].retried = 1;
+  wait_read(t.target_addr, t.target_addr + 31, 20000, seen);
+  reg_write(REG_WDOG_SCALE, 2);
+  reg_write(REG_WDOG_LATENCY, 512);
+endtask
+
+task automatic test_watchdog_hold();
+  tb_job_t t;
+  tb_job_t wide;
+  tb_job_t single;
+  int expiries;
+  expect_clean_ras = 0;
+  start(5, 5);
+
+  // released much later
+  random_job(t, 0, 1, 0, 100, 140, 64);
+  held_job(t);
+  wait_all(60000);
+
+  // both runs' groups still wait for their reads, so a full-width job cannot start
+  random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
+  submit(wide);
+  repeat (20000) @(posedge clk);
+  if (!pending.exists(wide.tag))
+    fail("a full-width job ran while a stopped group still had reads outstanding");
+  collect_ras_log();
+  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
+  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+  u_mem.release_holds();
+  wait_all(100000);
+  wait_idle(3000);
+
+  // never released
+  random_job(t, 2, 1, 0, 100, 140, 64);
+  held_job(t);
+  wait_all(60000);
+  random_job(single, 0, 0, 0, 60, 90, 48);
+  submit(single);
+  wait_all(60000);
+  random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
+  submit(wide);
+  repeat (20000) @(posedge clk);
+  if (!pending.exists(wide.tag))
+    fail("a full-width job ran on cores whose reads never returned");
+  ras_entries.delete();
+  collect_ras_log();
+  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
+  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+
+  // the held reads have no owner after a reset
+  pending.delete();
+  monitor_on = 0;
+  stop_monitor();
+  apply_reset(4);
+  u_mem.release_holds();
+endtask
+
+// one upset read by a long walk counts once
+
+task automatic test_corr_once();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  logic [31:0] value;
+  int corrected;
+  int expected;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+
+  // the walk ends at step 0, so it decodes the first words of the store, some of them twice
+  for (int row = 0; row < 4; row++) begin
+    ref_random_pair(4 * PES_PER_CORE + 5, 4 * PES_PER_CORE + 5, 40, 0, q, s);
+    repeat (60) s.push_back(byte'($urandom_range(0, 3)));
+    t = new_job(1, 0, 0, q, s, -40, 128);
+    place_job(t, -1);
+    submit(t);
+    wait_read(t.target_addr, t.target_addr + 31, 20000, seen);
+    expected = 1;
+    if (row == 0) begin
+      wait_sbuf_write(2, 3, 2000, seen);
+      if (seen) flip_sbuf(2, 3, 5);
+      else fail("target word 2 was never written");
+      expected = 2;
+    end
+    repeat (1000) @(posedge clk);
+    flip_store(0, 5, row, 9);
+    wait_all(400000);
+    reg_read(REG_RAS_CORR, value);
+    ras_entries.delete();
+    collect_ras_log();
+    corrected = ras_kind_count(RAS_KIND_CORRECTED);
+    if (value != expected)
+      fail($sformatf("RAS_CORR reads %0d for %0d upset locations in one run", value, expected));
+    if (corrected != expected)
+      fail($sformatf("%0d corrected entries in the RAS log for %0d upset locations", corrected,
+                     expected));
+    reg_write(REG_RAS_CORR, 0);
+  end
+  wait_idle(3000);
+  reg_read(REG_RAS_UNCORR, value);
+  if (value != 0) fail($sformatf("RAS_UNCORR reads %0d after single-bit upsets", value));
+endtask
+
+// three aborts and restarts of one core in quick succession
+
+task automatic test_abort_restart();
+  tb_job_t t[4];
+  bit seen;
+  int gap;
+  start(5, 5);
+  reg_write(REG_RAS_ISOLATE, (32'h1 << NUM_CORES) - 2);
+  isolated_cores = (16'h1 << NUM_CORES) - 2;
+  for (int trial = 0; trial < plusarg_int("trials", 8); trial++) begin
+    u_mem.set_fixed_latency(trial % 2 ? 3 : 40);
+    u_mem.valid_gap_permille = 300;
+    for (int n = 0; n < 4; n++) begin
+      random_job(t[n], n % 3, 0, 0, 3 * PES_PER_CORE + 9, 3 * PES_PER_CORE + 80, 96);
+      queue_job(t[n]);
+      if (n < 3) pending[t[n].tag].allowed = 1 << STATUS_ABORTED;
+    end
+    ring_tail();
+
+    // the first job is aborted while it computes, each later one as its fetch starts
+    wait_read(t[0].target_addr, t[0].target_addr + 31, 50000, seen);
+    repeat ($urandom_range(200, 900)) @(posedge clk);
+    gap = trial * 4;
+    reg_write(REG_ABORT, t[0].tag);
+    for (int n = 1; n < 3; n++) begin
+      wait_read(t[n].target_addr, t[n].target_addr + 31, 50000, seen);
+      if (!seen) fail($sformatf("job %0d of trial %0d never started", n, trial));
+      repeat (gap) @(posedge clk);
+      reg_write(REG_ABORT, t[n].tag);
+    end
+    wait_all(400000);
+  end
+  reg_write(REG_RAS_ISOLATE, 0);
+  isolated_cores = 0;
+  wait_idle(3000);
 endtask
 
 // targets
@@ -855,6 +1111,7 @@ task automatic test_crc_cost();
   longint unsigned cells;
   longint unsigned active;
   real cost;
+  expect_clean_ras = 0;
   start(4, 4);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), t);
@@ -895,6 +1152,11 @@ task automatic run_test(input string name);
     "sram_single": test_sram(1);
     "sram_double": test_sram(2);
     "store_double": test_store_double();
+    "err_desc_beat": test_err_desc_beat();
+    "cigar_poison": test_cigar_poison();
+    "watchdog_hold": test_watchdog_hold();
+    "corr_once": test_corr_once();
+    "abort_restart": test_abort_restart();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();
     "crc_cost": test_crc_cost();

@@ -62,6 +62,7 @@ module tb_top;
   localparam int RAS_KIND_CORRECTED = 0;
   localparam int RAS_KIND_UNCORRECTED = 1;
   localparam int RAS_KIND_LINK_CRC = 2;
+  localparam int RAS_KIND_WATCHDOG = 6;
 
   typedef struct {
     ref_job_t job;
@@ -359,6 +360,10 @@ module tb_top;
   longint last_completion_cycle = -1;
   bit quiet_monitor = 0;
 
+  // fault tests clear this, because a healthy run must leave the RAS state untouched
+  bit expect_clean_ras = 1;
+  longint reset_release_cycle = 0;
+
   task automatic fail(input string message);
     errors++;
     $error("%s", message);
@@ -399,6 +404,7 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     rst_n <= 1;
     @(posedge clk);
+    reset_release_cycle = cycle;
   endtask
 
   task automatic setup_rings(input int dq_size_log2, input int cq_size_log2);
@@ -927,6 +933,72 @@ module tb_top;
     end
   endtask
 
+  typedef struct {
+    int kind;
+    int source;
+    int core;
+    int info;
+    longint stamp;
+  } tb_ras_entry_t;
+
+  tb_ras_entry_t ras_entries[$];
+
+  // pops the whole log into ras_entries
+  task automatic collect_ras_log();
+    logic [31:0] count;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    tb_ras_entry_t entry;
+    reg_read(REG_RAS_LOG_COUNT, count);
+    for (int k = 0; k < count[4:0]; k++) begin
+      reg_read(REG_RAS_LOG_W0, word0);
+      reg_read(REG_RAS_LOG_W1, word1);
+      entry.kind = word0[3:0];
+      entry.source = word0[7:4];
+      entry.core = word0[11:8];
+      entry.info = word0[31:16];
+      entry.stamp = word1;
+      ras_entries.push_back(entry);
+      reg_write(REG_RAS_LOG_POP, 1);
+    end
+  endtask
+
+  function automatic int ras_kind_count(input int kind);
+    int count;
+    count = 0;
+    foreach (ras_entries[k]) if (ras_entries[k].kind == kind) count++;
+    return count;
+  endfunction
+
+  task automatic check_ras_clean();
+    logic [31:0] value;
+    service_interrupts();
+    reg_read(REG_RAS_CORR, value);
+    if (value != 0) fail($sformatf("RAS_CORR reads %0d after a run with no fault", value));
+    reg_read(REG_RAS_UNCORR, value);
+    if (value != 0) fail($sformatf("RAS_UNCORR reads %0d after a run with no fault", value));
+    reg_read(REG_RAS_LOG_COUNT, value);
+    if (value != 0) begin
+      fail($sformatf("RAS_LOG_COUNT reads %08h after a run with no fault", value));
+      dump_ras_log();
+    end
+    if (irq_seen[IRQ_RAS]) fail("RAS interrupt raised in a run with no fault");
+  endtask
+
+  // first read address handshake that touches [lo, hi]
+  task automatic wait_read(input longint unsigned lo, input longint unsigned hi,
+                           input longint timeout, output bit seen);
+    longint start;
+    start = cycle;
+    seen  = 0;
+    while (!seen && cycle - start < timeout) begin
+      @(posedge clk);
+      if (m_axi_arvalid && m_axi_arready && m_axi_araddr <= hi &&
+          m_axi_araddr + 32 * (m_axi_arlen + 1) - 1 >= lo)
+        seen = 1;
+    end
+  endtask
+
   // ring-link corruption, one flipped bit per forced flit, held from one falling edge to the next
   int crc_period = 0;
   longint crc_injected = 0;
@@ -975,6 +1047,7 @@ module tb_top;
       monitor_loop();
     join_none
     run_test(test_name);
+    if (expect_clean_ras && rst_n) check_ras_clean();
     if (u_host.errors != 0) errors += u_host.errors;
     if (u_mem.protocol_errors != 0) errors += u_mem.protocol_errors;
     if (errors != 0 && rst_n) dump_ras_log();
