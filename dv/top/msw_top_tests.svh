@@ -1016,6 +1016,211 @@ task automatic test_abort_restart();
   wait_idle(3000);
 endtask
 
+// traceback paths that cross a pass wrap inside an F gap, or next to an E gap
+
+// row of the I run or of the D run that the CIGAR holds first, -1 when it has none
+function automatic void first_gap(input int unsigned cigar[$], input int op, output int first_row,
+                                  output int last_row);
+  int row;
+  int length;
+  first_row = -1;
+  last_row = -1;
+  row = 0;
+  foreach (cigar[k]) begin
+    length = cigar[k] >> 4;
+    if ((cigar[k] & 32'hF) == op) begin
+      first_row = (op == REF_OP_I) ? row : row - 1;
+      last_row = (op == REF_OP_I) ? row + length - 1 : row - 1;
+      return;
+    end
+    if ((cigar[k] & 32'hF) == REF_OP_M || (cigar[k] & 32'hF) == REF_OP_I ||
+        (cigar[k] & 32'hF) == REF_OP_S)
+      row += length;
+  end
+endfunction
+
+// kind 0 puts an insertion over rows boundary-3 to boundary+2, kind 1 a deletion in row
+// boundary-1 and kind 2 one in row boundary, the first row of the pass
+task automatic gap_job(input int group_log2, input int boundary, input int kind, input int mode,
+                       output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  byte unsigned extra[$];
+  int first_row;
+  int last_row;
+  bit placed;
+  placed = 0;
+  for (int attempt = 0; attempt < 40 && !placed; attempt++) begin
+    random_bases(boundary + 60 + 6, s);
+    case (kind)
+      0: begin
+        random_bases(6, extra);
+        q = {s[0:boundary-4], extra, s[boundary-3:boundary+59]};
+      end
+      1: q = {s[0:boundary-1], s[boundary+5:boundary+64]};
+      default: q = {s[0:boundary], s[boundary+6:boundary+65]};
+    endcase
+    s = s[0:boundary+59+(kind == 0 ? 0 : 5)+(kind == 2 ? 1 : 0)];
+    t = new_job(mode, group_log2, 0, q, s, -20, 64);
+    t.job.mode = mode;
+    ref_align(t.job, t.expected);
+    first_gap(t.expected.cigar, kind == 0 ? REF_OP_I : REF_OP_D, first_row, last_row);
+    case (kind)
+      0: placed = first_row <= boundary - 1 && last_row >= boundary;
+      1: placed = first_row == boundary - 1;
+      default: placed = first_row == boundary;
+    endcase
+  end
+  if (!placed) fail($sformatf("no gap of kind %0d placed at row %0d", kind, boundary));
+  place_job(t, -1);
+endtask
+
+task automatic test_gap_wrap();
+  tb_job_t t;
+  int rows;
+  start(6, 6);
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    rows = PES_PER_CORE << group_log2;
+    for (int pass = 1; pass < 3; pass++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        gap_job(group_log2, pass * rows, kind, 1 + (kind + pass) % 2, t);
+        submit(t);
+      end
+    end
+  end
+  wait_all(600000);
+  wait_idle(3000);
+endtask
+
+// a watchdog expiry while a walker handoff is on the counter-clockwise ring
+
+// handoff wire cycles grouped into messages, as first and last cycle
+function automatic void handoff_windows(input longint wire_cycles[$], output longint first[$],
+                                        output longint last[$]);
+  first.delete();
+  last.delete();
+  wire_cycles.sort();
+  foreach (wire_cycles[k]) begin
+    if (last.size() > 0 && wire_cycles[k] - last[$] <= 8) last[$] = wire_cycles[k];
+    else begin
+      first.push_back(wire_cycles[k]);
+      last.push_back(wire_cycles[k]);
+    end
+  end
+endfunction
+
+// the first run waits for a held query read and so repeats the calibration run's timing up
+// to its expiry, while the retry reads at once and commits well before the same limit
+task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
+  bit seen;
+  u_mem.add_hold(t.query_addr, t.query_addr + t.job.query.size() / 2, 0);
+  handoff_wire.delete();
+  handoff_watch = 1;
+  submit(t);
+  wait_read(t.target_addr, t.target_addr + 31, 100000, seen);
+  dispatch_cycle = cycle;
+  repeat (1500) @(posedge clk);
+  u_mem.release_holds();
+endtask
+
+task automatic handoff_trial(input tb_job_t job, input longint limit,
+                             output longint dispatch_cycle, output longint expiry_cycle,
+                             output longint first[$], output longint last[$]);
+  tb_job_t t;
+  longint base;
+  longint latency;
+  bit seen;
+  t = job;
+  t.tag = 32'h5A00_0000 + serial++;
+  base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
+  latency = (limit - base) / (8 + plan_passes(t));
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, latency);
+  ras_entries.delete();
+  delayed_run(t, dispatch_cycle);
+  pending[t.tag].retried = 1;
+  wait_read(t.target_addr, t.target_addr + 31, 400000, seen);
+  if (!seen) fail("the job was not dispatched again");
+  handoff_watch = 0;
+  wait_all(400000);
+  reg_write(REG_WDOG_SCALE, 2);
+  reg_write(REG_WDOG_LATENCY, 512);
+  collect_ras_log();
+  expiry_cycle = -1;
+  foreach (ras_entries[k])
+    if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
+  if (expiry_cycle < 0) fail("no watchdog entry in the RAS log");
+  handoff_windows(handoff_wire, first, last);
+endtask
+
+function automatic longint plan_passes(input tb_job_t t);
+  longint rows;
+  rows = PES_PER_CORE << t.group_log2;
+  return (t.job.query.size() + rows - 1) / rows;
+endfunction
+
+function automatic longint plan_period(input tb_job_t t);
+  longint period;
+  period = 2 * (PES_PER_CORE << t.group_log2) + 8 * (1 << t.group_log2) + 40;
+  return t.job.band_width > period ? t.job.band_width : period;
+endfunction
+
+task automatic test_wdog_handoff(input int group_log2);
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  longint dispatch_cycle;
+  longint expiry_cycle;
+  longint first[$];
+  longint last[$];
+  longint calibration_first[$];
+  longint calibration_last[$];
+  longint offset;
+  longint target;
+  int hits;
+  int rows;
+  expect_clean_ras = 0;
+  start(5, 5);
+  u_mem.set_fixed_latency(4);
+  rows = PES_PER_CORE << group_log2;
+
+  // a global walk through every core of the group over two passes and more
+  ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
+  t = new_job(1, group_log2, 0, q, s, -20, 96);
+  place_job(t, -1);
+
+  // calibration run with the reset limit
+  delayed_run(t, dispatch_cycle);
+  wait_all(400000);
+  handoff_watch = 0;
+  handoff_windows(handoff_wire, calibration_first, calibration_last);
+  foreach (calibration_first[k]) begin
+    calibration_first[k] -= dispatch_cycle;
+    calibration_last[k] -= dispatch_cycle;
+  end
+  $display("%0d handoffs after the first fetch, the last from cycle %0d to %0d",
+           calibration_first.size(), calibration_first[$], calibration_last[$]);
+  if (calibration_first.size() < 2) fail("the walk made fewer than two handoffs");
+
+  // aim at the middle of the last handoffs, correcting by the expiry seen in each trial
+  offset = 0;
+  hits = 0;
+  for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
+    int window;
+    window = calibration_first.size() - 1 - trial % 3;
+    if (window < 0) window = 0;
+    target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
+    handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+    offset += target - (expiry_cycle - dispatch_cycle);
+    foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
+    $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
+             expiry_cycle - dispatch_cycle);
+  end
+  $display("%0d of 6 expiries landed while a handoff was on the ring", hits);
+  if (hits == 0) fail("no watchdog expiry landed while a handoff was on the ring");
+  wait_idle(3000);
+endtask
+
 // targets
 
 task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
@@ -1023,6 +1228,76 @@ task automatic read_perf(output longint unsigned cycles, output longint unsigned
   read_counter(REG_PERF_CYCLES_LO, cycles);
   read_counter(REG_PERF_CELLS_LO, cells);
   read_counter(REG_PERF_ACTIVE_LO, active);
+endtask
+
+// PE spans of a job at one step a cycle, from the wavefront schedule
+
+function automatic longint schedule_active(input tb_job_t t);
+  longint rows;
+  longint period;
+  longint passes;
+  longint total;
+  longint first;
+  longint last;
+  longint row;
+  longint step;
+  rows = PES_PER_CORE << t.group_log2;
+  period = plan_period(t);
+  passes = plan_passes(t);
+  total = 0;
+  for (int r = 0; r < rows; r++) begin
+    first = -1;
+    last = -1;
+    for (int p = 0; p < passes; p++) begin
+      row = p * rows + r;
+      if (row >= t.job.query.size()) break;
+      for (int m = 0; m < t.job.band_width; m++) begin
+        if (row + t.job.band_lo + m < 0 || row + t.job.band_lo + m >= t.job.target.size()) continue;
+        step = p * period + 2 * r + m;
+        if (first < 0) first = step;
+        last = step;
+      end
+    end
+    if (first >= 0) total += last - first + 1;
+  end
+  return total;
+endfunction
+
+task automatic test_step_count();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  longint unsigned cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  longint expected;
+  int widths[2];
+  start(5, 5);
+  u_mem.set_fixed_latency(2);
+  widths[0] = 128;
+  widths[1] = 256;
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      ref_random_pair(5 * (PES_PER_CORE << group_log2) + 13, 5 * (PES_PER_CORE << group_log2) + 60,
+                      50, 10, q, s);
+      t = new_job(mode, group_log2, mode == 2, q, s, -40, widths[group_log2]);
+      place_job(t, -1);
+      reg_write(REG_PERF_CTRL, 2);
+      submit(t);
+      wait_all(400000);
+      wait_idle(3000);
+      read_perf(cycles, cells, active);
+      expected = schedule_active(t);
+      $display("%0d-core job, %0d-column band, T %0d: PERF_ACTIVE %0d, schedule %0d, PERF_CELLS %0d",
+               1 << group_log2, t.job.band_width, plan_period(t), active, expected, cells);
+      if (active != expected)
+        fail($sformatf("%s: PERF_ACTIVE %0d, the schedule gives %0d (%0d steps lost)", describe(t),
+                       active, expected, longint'(active) - expected));
+      if (cells != ref_computed_cells(t.job))
+        fail($sformatf("%s: PERF_CELLS %0d, expected %0d", describe(t), cells,
+                       ref_computed_cells(t.job)));
+    end
+  end
 endtask
 
 task automatic score16_job(input int query_len, output tb_job_t t);
@@ -1157,6 +1432,10 @@ task automatic run_test(input string name);
     "watchdog_hold": test_watchdog_hold();
     "corr_once": test_corr_once();
     "abort_restart": test_abort_restart();
+    "gap_wrap": test_gap_wrap();
+    "wdog_handoff2": test_wdog_handoff(1);
+    "wdog_handoff16": test_wdog_handoff($clog2(NUM_CORES));
+    "step_count": test_step_count();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();
     "crc_cost": test_crc_cost();

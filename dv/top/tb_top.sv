@@ -1003,6 +1003,8 @@ module tb_top;
   int crc_period = 0;
   longint crc_injected = 0;
   bit crc_on = 0;
+  bit handoff_watch = 0;
+  longint handoff_wire[$];
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_link
     flit_t cw_bad;
@@ -1017,6 +1019,13 @@ module tb_top;
         @(negedge clk);
         release u_top.ring_cw[c];
       end
+    end
+
+    // walker handoffs on the wire
+    always @(posedge clk) begin
+      if (handoff_watch && rst_n && u_top.ring_ccw[c].body.data &&
+          u_top.ring_ccw[c].body.hdr.ftype == FLIT_HANDOFF)
+        handoff_wire.push_back(cycle);
     end
 
     always @(negedge clk) begin

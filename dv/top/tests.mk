@@ -1,7 +1,7 @@
 TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall \
   query_latency err_desc err_seq err_cigar err_cpl cpl_wait watchdog commit_race abort drain reset \
   crc sram_single sram_double store_double err_desc_beat cigar_poison watchdog_hold corr_once \
-  abort_restart
+  abort_restart gap_wrap wdog_handoff2 wdog_handoff16 step_count
 
 # the three measured targets run longer
 TOP_TARGETS := perf_score16 perf_onecore16 crc_cost
@@ -35,7 +35,7 @@ KNOWN_ISSUES += top_perf_onecore16
 # state, so a healthy run ends with nonzero RAS counts, log entries and the ras interrupt
 KNOWN_ISSUES += top_smoke top_two_core top_one_core top_groups top_modes top_random \
   top_random_seed2 top_corner top_spill_stall top_query_latency top_commit_race top_abort \
-  top_drain top_reset top_abort_restart top_perf_score16
+  top_drain top_reset top_abort_restart top_gap_wrap top_step_count
 
 # a poisoned CIGAR staging word completes DMA_SLVERR instead of MEM_ERROR
 KNOWN_ISSUES += top_cigar_poison
