@@ -6,6 +6,16 @@ event flip_request;
 logic write_at[SBUF_BANKS][SBUF_LANES];
 logic sbuf_write_seen;
 
+int store_core;
+int store_column;
+int store_row;
+int store_index;
+event store_flip_request;
+
+// a netlist has no macro hierarchy to reach, so the flip tests run on the RTL only
+`ifdef MSW_GATE_LEVEL
+assign sbuf_write_seen = 1'b0;
+`else
 assign sbuf_write_seen = write_at[flip_bank][flip_lane];
 
 `ifndef MSW_TB_SBUF_MACRO
@@ -24,22 +34,6 @@ for (genvar bank = 0; bank < SBUF_BANKS; bank++) begin : gen_flip_bank
   end
 end
 
-// word w sits in bank w[2:0] at row w[13:3], lane l in macro l
-task automatic flip_sbuf(input int word, input int lane, input int bit_index);
-  flip_bank = word % SBUF_BANKS;
-  flip_row = word / SBUF_BANKS;
-  flip_lane = lane;
-  flip_index = bit_index;
-  ->flip_request;
-  #0;
-endtask
-
-int store_core;
-int store_column;
-int store_row;
-int store_index;
-event store_flip_request;
-
 `ifndef MSW_TB_STORE_MACRO
 `define MSW_TB_STORE_MACRO(core, column) u_top.gen_core[core].u_core.u_tb_store.u_store.gen_macros.gen_row[0].gen_col[column].u_macro
 `endif
@@ -52,8 +46,27 @@ for (genvar core = 0; core < NUM_CORES; core++) begin : gen_flip_core
     end
   end
 end
+`endif
+
+task automatic refuse_on_netlist();
+`ifdef MSW_GATE_LEVEL
+  fail("bit flips need the RTL's macro hierarchy");
+`endif
+endtask
+
+// word w sits in bank w[2:0] at row w[13:3], lane l in macro l
+task automatic flip_sbuf(input int word, input int lane, input int bit_index);
+  refuse_on_netlist();
+  flip_bank = word % SBUF_BANKS;
+  flip_row = word / SBUF_BANKS;
+  flip_lane = lane;
+  flip_index = bit_index;
+  ->flip_request;
+  #0;
+endtask
 
 task automatic flip_store(input int core, input int column, input int row, input int bit_index);
+  refuse_on_netlist();
   store_core = core;
   store_column = column;
   store_row = row;
@@ -66,6 +79,7 @@ endtask
 task automatic wait_sbuf_write(input int word, input int lane, input longint timeout,
                                output bit seen);
   longint start;
+  refuse_on_netlist();
   start = cycle;
   seen = 0;
   flip_bank = word % SBUF_BANKS;

@@ -166,11 +166,16 @@ module tb_top;
   logic [1:0] m_axi_bresp;
   logic irq;
 
+  // a synthesized netlist has its sizes built in
+`ifdef MSW_GATE_LEVEL
+  msw_top u_top (
+`else
   msw_top #(
       .NUM_CORES(NUM_CORES),
       .PES_PER_CORE(PES_PER_CORE),
       .TB_STORE_KIB(TB_STORE_KIB)
   ) u_top (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awvalid(s_axil_awvalid),
@@ -1006,6 +1011,7 @@ module tb_top;
   bit handoff_watch = 0;
   longint handoff_wire[$];
 
+`ifndef MSW_GATE_LEVEL
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_link
     flit_t cw_bad;
     flit_t ccw_bad;
@@ -1039,6 +1045,8 @@ module tb_top;
       end
     end
   end
+
+`endif
 
   // shared-buffer bit flips through the macro models
   `include "msw_top_flip.svh"
