@@ -25,7 +25,7 @@ COV_INVENTORY_LIST := rtl/top/top.f
 cov_args = $(subst -G ,-G,$($(1).args))
 cov_params = $(filter -G%,$(call cov_args,$(1)))
 cov_plusargs = $(filter +%,$(call cov_args,$(1)))
-cov_bench = $($(1).top)$(foreach p,$(call cov_params,$(1)),_$(subst =,,$(patsubst -G%,%,$(p))))
+cov_bench = $($(1).top)$(subst $() ,,$(foreach p,$(call cov_params,$(1)),_$(subst =,,$(patsubst -G%,%,$(p)))))
 
 define cov_add_bench
 COV_FILES.$(1) := $(2)

@@ -82,9 +82,18 @@ The testbench instantiates ``msw_top`` with three bus-functional models:
   random back-pressure on every channel, interleaved read data, error
   responses by address range and transfer type, and transfers held until
   released,
-* bit flips in the shared buffer's macros through the macro model's
-  ``flip_bit`` task, and forced single-bit errors on the ring links
-  ``ring_cw`` and ``ring_ccw``.
+* bit flips in the shared buffer's and traceback stores' macros through the
+  macro model's ``flip_bit`` task, and forced single-bit errors on the ring
+  links ``ring_cw`` and ``ring_ccw``.
+
+The memory model can also stall its write address and data channels, and
+report the address of a read burst that it answered with an error. The
+testbench records the cycles in which a walker handoff flit is on a
+counter-clockwise link, and can wait for the bank write of one shared-buffer
+word at its macro. None of these reach into the RTL beyond the ring nets and
+the macro models. Under the ``MSW_GATE_LEVEL`` define the testbench leaves
+them out, so that it also runs on a synthesized netlist, and the tests that
+flip bits then fail.
 
 A driver places sequences and CIGAR buffers at random byte offsets, writes
 descriptors into the descriptor ring and advances ``DQ_TAIL``. Sequence bases
@@ -103,8 +112,16 @@ active during reset, that control outputs are never unknown after reset, and
 that AR, AW and W hold their payload until accepted.
 
 A traceback job must complete OK unless its steps per core exceed half of the
-raw store capacity, where TB_OVERFLOW is also accepted. In error tests the
+raw store capacity, or a raw record is wider than a store word (64 PEs with a
+32 KiB store), where TB_OVERFLOW is also accepted. In the second case a run of
+raw records can overflow the store's backlog on a short job. In error tests the
 allowed statuses and the ``retried`` bit are set per job.
+
+A test that injects no fault ends by reading ``RAS_CORR``, ``RAS_UNCORR`` and
+``RAS_LOG_COUNT``, which must all be 0, and fails if the ras bit of
+``IRQ_STATUS`` was ever seen set. Because every test starts ``msw_top`` from a
+random state, this checks that a healthy run raises no RAS event whatever the
+memories held at reset.
 
 .. list-table:: Top-level tests (bench ``dv/top``)
    :header-rows: 1
@@ -146,9 +163,11 @@ allowed statuses and the ``retried`` bit are set per job.
        300 cycles and heavy back-pressure
    * - ``top_err_desc``
      - SLVERR and DECERR on a descriptor fetch: ``DQ_ERROR``, ``DQ_HEAD``
-       stopping at the entry, the interrupt, and the restart on clear. A
-       burst that carries several descriptors fails as a whole, so the entry
-       named may precede the one whose beat failed.
+       stopping at the entry, the interrupt, and the restart on clear
+   * - ``top_err_desc_beat``
+     - Only the second beat of entry 5, 0 or 7 fails inside one burst of
+       eight descriptors: ``DQ_ERROR`` names that entry, ``DQ_HEAD`` stops
+       there and the entries before it complete
    * - ``top_err_seq``
      - SLVERR on a sequence fetch once (retried to OK) and always
        (DMA_SLVERR, retried), and DECERR (DMA_DECERR, no retry)
@@ -166,6 +185,13 @@ allowed statuses and the ``retried`` bit are set per job.
        with ``retried``, and the cores run the next job. A stopped group waits
        for its outstanding reads, so held reads are answered late, one run at
        a time.
+   * - ``top_watchdog_hold``
+     - The memory holds every target read of a two-core job whose watchdog
+       limit is short. The job completes WATCHDOG with ``retried`` while the
+       reads are held, the RAS log holds a WATCHDOG entry for each run, and a
+       16-core job does not start until the reads are released. A second
+       job's reads are never released: a one-core job still runs on a free
+       core, the 16-core job waits, and a reset ends the test.
    * - ``top_commit_race``
      - The completion write's B response is held after the commit, past the
        watchdog limit and across an abort of the job's tag: the job completes
@@ -173,6 +199,12 @@ allowed statuses and the ``retried`` bit are set per job.
    * - ``top_abort``
      - Abort by tag of a running job, an abort that matches no job, and
        ``ABORT_ALL`` of three jobs
+   * - ``top_abort_restart``
+     - With cores 1 to 15 isolated, four one-core jobs are queued on core 0.
+       The first is aborted while it computes and the next two as soon as
+       their target fetch starts, 0 to 28 cycles later, under a memory of 3
+       or 40 cycles with gaps in the read data. The fourth job completes
+       bit-exact, in each of eight trials.
    * - ``top_drain``
      - Drain with descriptors waiting: ``STATUS.draining``, the drain_done
        interrupt, no dispatch while drained, and resumption
@@ -191,10 +223,50 @@ allowed statuses and the ``retried`` bit are set per job.
      - One double-bit flip in a running job: the job completes OK with exact
        results or with MEM_ERROR, never as good with wrong data, and
        ``RAS_UNCORR`` counts
+   * - ``top_corr_once``
+     - Four global one-core jobs whose walk ends at the first step. Each
+       flips one bit of store word 0 to 3 of lane 5 after it is written, and
+       the first also flips one bit of target word 2 between its bank write
+       and its first read. ``RAS_CORR`` and the log's CORRECTED entries count
+       each location once per run.
+   * - ``top_cigar_poison``
+     - The memory stalls writes while a one-core job walks, so its 108 CIGAR
+       words wait in the staging area, where two bits of each are flipped.
+       The same is done on the retry, which must complete MEM_ERROR with
+       ``retried``.
    * - ``top_store_double``
      - Double-bit flips in one core's traceback store during a 16-core
        traceback job: the run fails on the walk's read, is retried on the same
        cores and completes OK with exact results
+   * - ``top_gap_wrap``
+     - One- and two-core jobs, global and semi-global, whose path crosses the
+       wrap into pass 1 or 2 inside an F gap of six rows, or right before or
+       after a D run in the last row of the previous pass or the first row of
+       the pass. The job is drawn again until the model's CIGAR places the gap
+       so.
+   * - ``top_wdog_handoff2``, ``top_wdog_handoff16``
+     - A global walk over two passes and a half of a two-core and a 16-core
+       group. A calibration run records when each handoff is on the
+       counter-clockwise ring, and six runs of the same job then set the
+       watchdog limit to the last three handoffs. The first run of each
+       waits 1,500 cycles for a held query read, so it repeats the
+       calibration's timing, and its retry, which does not wait, completes
+       bit-exact with ``retried``. The expiry is read from the RAS log's
+       cycle stamp, the next limit corrects by the error seen, and at least
+       one expiry must fall within 4 cycles of a handoff flit on a link.
+   * - ``top_step_count``
+     - One-core jobs with a 128-column band and two-core jobs with a
+       256-column band over six passes, in every mode, on a memory of 2
+       cycles. ``PERF_ACTIVE`` must equal the sum over the group's PEs of
+       the steps from their first to their last cell by the wavefront
+       schedule (s = p·T + 2r + m), and ``PERF_CELLS`` the model's
+       computed-cell count.
+   * - ``top_c2p16s32_*``, ``top_c4p32s64_*``, ``top_c8p64s32_*``
+     - ``smoke``, ``groups``, ``modes``, ``random``, ``corner``, ``err_seq``
+       and ``reset`` at 2 cores of 16 PEs with 32 KiB stores, 4 cores of 32
+       PEs with 64 KiB and 8 cores of 64 PEs with 32 KiB. ``groups`` asks for
+       every group size up to 16, and a group larger than the build
+       completes NO_CORES.
    * - ``top_perf_score16``
      - Target: 16-core score-only job, 8,192-base query, 2,048-column band.
        Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
@@ -274,7 +346,8 @@ written as cover statements, so no run records that they are hit.
    * - Scores at the saturation floor across a pass wrap
      - ``top_corner``
    * - Every status code from 0 to 9
-     - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``
+     - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``,
+       ``top_cigar_poison``
    * - ``retried`` set on a good and on a failed completion
      - ``top_err_seq``, ``top_err_cigar``
    * - Phase bit after a completion ring wrap
@@ -285,6 +358,11 @@ written as cover statements, so no run records that they are hit.
      - ``top_random``, ``top_query_latency``
    * - Group sizes 1, 2, 4, 8 and 16
      - ``top_groups``
+   * - Path leaving a core's rows inside an F gap, and next to an E gap,
+       across a pass wrap
+     - ``top_gap_wrap``
+   * - Watchdog expiry while a walker handoff is on the ring
+     - ``top_wdog_handoff2``, ``top_wdog_handoff16``
    * - Sequence bases stored as codes 5 to 15
      - ``top_random``, ``top_corner``
    * - Ring-link CRC error and replay

@@ -173,7 +173,7 @@ endtask
 task automatic test_groups();
   tb_job_t t;
   start(6, 6);
-  for (int g = 0; g <= 4 && (1 << g) <= NUM_CORES; g++) begin
+  for (int g = 0; g <= 4; g++) begin
     for (int n = 0; n < 2; n++) begin
       random_job(t, (g + n) % 3, g, n == 1, $urandom_range(1, 2 * PES_PER_CORE << g),
                  $urandom_range(40, 300), 96);
@@ -401,13 +401,12 @@ task automatic test_err_desc();
     reg_read(REG_STATUS, value);
     if (!value[2]) fail("STATUS.dq_error not set");
 
-    // a burst that holds several descriptors fails as a whole, so the entry named can be earlier
     reg_read(REG_DQ_ERROR, value);
-    if (value[2:0] != {resp, 1'b1} || value[31:16] > 2)
+    if (value[2:0] != {resp, 1'b1} || value[31:16] != 2)
       fail($sformatf("DQ_ERROR reads %08h after a failed read of entry 2", value));
-    reg_expect(REG_DQ_HEAD, 32'hFFFF, value[31:16], "DQ_HEAD at the failed entry");
-    if (pending.size() != 4 - value[31:16])
-      fail($sformatf("%0d jobs pending with DQ_ERROR at entry %0d", pending.size(), value[31:16]));
+    reg_expect(REG_DQ_HEAD, 32'hFFFF, 2, "DQ_HEAD at the failed entry");
+    if (pending.size() != 2)
+      fail($sformatf("%0d jobs pending with DQ_ERROR at entry 2, expected 2", pending.size()));
     reg_write(REG_DQ_ERROR, 1);
     wait_all(200000);
     reg_expect(REG_DQ_ERROR, 32'h1, 0, "DQ_ERROR after the clear");

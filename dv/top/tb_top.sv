@@ -472,6 +472,9 @@ module tb_top;
     longint passes;
     longint steps;
     longint raw_steps;
+
+    // a raw record wider than a store word can build a backlog that overflows on a short job
+    if (PES_PER_CORE >= TB_STORE_KIB) return 1;
     rows_per_pass = (1 << t.group_log2) * PES_PER_CORE;
     period = 2 * rows_per_pass + 8 * (1 << t.group_log2) + 40;
     if (t.job.band_width > period) period = t.job.band_width;

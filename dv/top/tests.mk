@@ -28,6 +28,22 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
+# the same tests at three more builds, as NUM_CORES PES_PER_CORE TB_STORE_KIB
+TOP_BUILDS := c2p16s32 c4p32s64 c8p64s32
+TOP_BUILD_c2p16s32 := -G NUM_CORES=2 -G PES_PER_CORE=16 -G TB_STORE_KIB=32
+TOP_BUILD_c4p32s64 := -G NUM_CORES=4 -G PES_PER_CORE=32 -G TB_STORE_KIB=64
+TOP_BUILD_c8p64s32 := -G NUM_CORES=8 -G PES_PER_CORE=64 -G TB_STORE_KIB=32
+TOP_BUILD_TESTS := smoke groups modes random corner err_seq reset
+
+TESTS += $(foreach b,$(TOP_BUILDS),$(addprefix top_$(b)_,$(TOP_BUILD_TESTS)))
+
+$(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
+  $(eval top_$(b)_$(t).files := dv/top/top_tb.f) \
+  $(eval top_$(b)_$(t).top := tb_top) \
+  $(eval top_$(b)_$(t).args := +test=$(t) +name=$(b)_$(t) $(TOP_BUILD_$(b))) \
+  $(eval top_$(b)_$(t).seed := 1) \
+  $(eval top_$(b)_$(t).random_init := msw_top)))
+
 # lane utilization measures 64.0%, below the 65% target
 KNOWN_ISSUES += top_perf_onecore16
 
@@ -35,7 +51,8 @@ KNOWN_ISSUES += top_perf_onecore16
 # state, so a healthy run ends with nonzero RAS counts, log entries and the ras interrupt
 KNOWN_ISSUES += top_smoke top_two_core top_one_core top_groups top_modes top_random \
   top_random_seed2 top_corner top_spill_stall top_query_latency top_commit_race top_abort \
-  top_drain top_reset top_abort_restart top_gap_wrap top_step_count
+  top_drain top_reset top_abort_restart top_gap_wrap top_step_count \
+  $(foreach b,$(TOP_BUILDS),$(addprefix top_$(b)_,smoke groups modes random corner reset))
 
 # a poisoned CIGAR staging word completes DMA_SLVERR instead of MEM_ERROR
 KNOWN_ISSUES += top_cigar_poison
