@@ -966,6 +966,10 @@ task automatic test_corr_once();
     ras_entries.delete();
     collect_ras_log();
     corrected = ras_kind_count(RAS_KIND_CORRECTED);
+    foreach (ras_entries[k])
+      if (ras_entries[k].kind == RAS_KIND_CORRECTED)
+        $display("job %0d: corrected, source %0d core %0d info %04h", row, ras_entries[k].source,
+                 ras_entries[k].core, ras_entries[k].info);
     if (value != expected)
       fail($sformatf("RAS_CORR reads %0d for %0d upset locations in one run", value, expected));
     if (corrected != expected)
