@@ -200,11 +200,12 @@ memories held at reset.
      - Abort by tag of a running job, an abort that matches no job, and
        ``ABORT_ALL`` of three jobs
    * - ``top_abort_restart``
-     - With cores 1 to 15 isolated, four one-core jobs are queued on core 0.
-       The first is aborted while it computes and the next two as soon as
-       their target fetch starts, 0 to 28 cycles later, under a memory of 3
-       or 40 cycles with gaps in the read data. The fourth job completes
-       bit-exact, in each of eight trials.
+     - A one-core job starts on core 0 and long score-only jobs then occupy
+       every other core and load the shared buffer, so three more one-core
+       jobs queue for core 0. The first is aborted while it computes and the
+       next two as soon as their target fetch starts, 0 to 25 cycles later,
+       under a memory of 3 or 40 cycles with gaps in the read data. The
+       fourth job completes bit-exact, in each of six trials.
    * - ``top_drain``
      - Drain with descriptors waiting: ``STATUS.draining``, the drain_done
        interrupt, no dispatch while drained, and resumption
@@ -353,7 +354,7 @@ written as cover statements, so no run records that they are hit.
    * - Phase bit after a completion ring wrap
      - ``top_random``, ``top_err_cpl``
    * - Descriptor ring wrap
-     - ``top_random``, ``top_drain``
+     - ``top_abort_restart``
    * - Read data interleaved across IDs, bursts ending at a 4 KiB boundary
      - ``top_random``, ``top_query_latency``
    * - Group sizes 1, 2, 4, 8 and 16

@@ -982,19 +982,26 @@ task automatic test_corr_once();
   if (value != 0) fail($sformatf("RAS_UNCORR reads %0d after single-bit upsets", value));
 endtask
 
-// three aborts and restarts of one core in quick succession
+// three aborts and restarts of one core in quick succession, while the other cores load the
+// shared buffer
 
 task automatic test_abort_restart();
   tb_job_t t[4];
+  tb_job_t busy;
   bit seen;
   int gap;
-  start(5, 5);
-  reg_write(REG_RAS_ISOLATE, (32'h1 << NUM_CORES) - 2);
-  isolated_cores = (16'h1 << NUM_CORES) - 2;
-  for (int trial = 0; trial < plusarg_int("trials", 8); trial++) begin
+  start(6, 6);
+  for (int trial = 0; trial < plusarg_int("trials", 6); trial++) begin
     u_mem.set_fixed_latency(trial % 2 ? 3 : 40);
     u_mem.valid_gap_permille = 300;
-    for (int n = 0; n < 4; n++) begin
+    random_job(t[0], 0, 0, 0, 3 * PES_PER_CORE + 9, 3 * PES_PER_CORE + 80, 96);
+    queue_job(t[0]);
+    pending[t[0].tag].allowed = 1 << STATUS_ABORTED;
+    for (int n = 1; n < NUM_CORES; n++) begin
+      random_job(busy, n % 3, 0, 1, 24 * PES_PER_CORE, 24 * PES_PER_CORE + 100, 128);
+      queue_job(busy);
+    end
+    for (int n = 1; n < 4; n++) begin
       random_job(t[n], n % 3, 0, 0, 3 * PES_PER_CORE + 9, 3 * PES_PER_CORE + 80, 96);
       queue_job(t[n]);
       if (n < 3) pending[t[n].tag].allowed = 1 << STATUS_ABORTED;
@@ -1004,7 +1011,7 @@ task automatic test_abort_restart();
     // the first job is aborted while it computes, each later one as its fetch starts
     wait_read(t[0].target_addr, t[0].target_addr + 31, 50000, seen);
     repeat ($urandom_range(200, 900)) @(posedge clk);
-    gap = trial * 4;
+    gap = trial * 5;
     reg_write(REG_ABORT, t[0].tag);
     for (int n = 1; n < 3; n++) begin
       wait_read(t[n].target_addr, t[n].target_addr + 31, 50000, seen);
@@ -1014,8 +1021,6 @@ task automatic test_abort_restart();
     end
     wait_all(400000);
   end
-  reg_write(REG_RAS_ISOLATE, 0);
-  isolated_cores = 0;
   wait_idle(3000);
 endtask
 

@@ -643,7 +643,7 @@ module tb_top;
   // submission
 
   task automatic queue_job(inout tb_job_t t);
-    t.desc_index   = dq_tail & 16'hFFFF;
+    t.desc_index   = dq_tail % (1 << dq_log2);
     t.submit_cycle = cycle;
     if (first_submit_cycle < 0) first_submit_cycle = cycle;
     write_descriptor(t, dq_tail);
