@@ -378,9 +378,28 @@ written as cover statements, so no run records that they are hit.
 Results
 -------
 
-Every top-level test passes against the RTL at the default build, from a
-random initial state of ``msw_top``, except ``top_perf_onecore16``, whose
-figure is below its target. The measured targets are:
+The top-level tests were run against the RTL from a random initial state of
+``msw_top``. Every test that injects a fault passes, as do ``top_regs``,
+``top_err_desc_beat``, ``top_wdog_handoff2``, ``top_wdog_handoff16`` and the
+three targets' tests other than ``top_perf_onecore16``. The remaining tests
+fail, and are listed as known issues:
+
+* Every other test that injects no fault, at all four builds, ends with
+  nonzero RAS counts, log entries and the ras interrupt, because reads of
+  shared-buffer words that no transfer wrote raise errors from a random
+  initial state. Apart from that check they pass, with every completion
+  bit-exact and the step counts of ``top_step_count`` equal to the
+  schedule's.
+* ``top_cigar_poison`` completes DMA_SLVERR instead of MEM_ERROR.
+* ``top_watchdog_hold`` gets no completion while the memory holds the job's
+  reads.
+* ``top_corr_once`` counts one corrected shared-buffer location twice in a
+  run.
+* ``top_perf_onecore16`` measures a figure below its target.
+
+``top_abort_restart`` does not show that an abort lands inside the shared
+buffer's read latency, because the bench cannot see that latency. The
+measured targets are:
 
 .. list-table::
    :header-rows: 1

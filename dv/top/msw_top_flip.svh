@@ -11,12 +11,16 @@ int store_column;
 int store_row;
 int store_index;
 event store_flip_request;
+logic store_write_at[NUM_CORES][TB_STORE_KIB / 8];
+logic store_write_seen;
 
 // a netlist has no macro hierarchy to reach, so the flip tests run on the RTL only
 `ifdef MSW_GATE_LEVEL
-assign sbuf_write_seen = 1'b0;
+assign sbuf_write_seen  = 1'b0;
+assign store_write_seen = 1'b0;
 `else
-assign sbuf_write_seen = write_at[flip_bank][flip_lane];
+assign sbuf_write_seen  = write_at[flip_bank][flip_lane];
+assign store_write_seen = store_write_at[store_core][store_column];
 
 `ifndef MSW_TB_SBUF_MACRO
 `define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
@@ -44,6 +48,10 @@ for (genvar core = 0; core < NUM_CORES; core++) begin : gen_flip_core
       if (store_core == core && store_column == column)
         `MSW_TB_STORE_MACRO(core, column).flip_bit(store_row, store_index);
     end
+
+    assign store_write_at[core][column] = `MSW_TB_STORE_MACRO(core, column).ce_in &&
+        `MSW_TB_STORE_MACRO(core, column).we_in &&
+        `MSW_TB_STORE_MACRO(core, column).addr_in == store_row;
   end
 end
 `endif
@@ -88,6 +96,23 @@ task automatic wait_sbuf_write(input int word, input int lane, input longint tim
   while (!seen && cycle - start < timeout) begin
     @(posedge clk);
     seen = sbuf_write_seen;
+  end
+  @(negedge clk);
+endtask
+
+// the write of one traceback store word, seen at the macro of one of its lanes
+task automatic wait_store_write(input int core, input int column, input int row,
+                                input longint timeout, output bit seen);
+  longint start;
+  refuse_on_netlist();
+  start = cycle;
+  seen = 0;
+  store_core = core;
+  store_column = column;
+  store_row = row;
+  while (!seen && cycle - start < timeout) begin
+    @(posedge clk);
+    seen = store_write_seen;
   end
   @(negedge clk);
 endtask
