@@ -249,12 +249,13 @@ memories held at reset.
      - A global walk over two passes and a half of a two-core and a 16-core
        group. A calibration run records when each handoff is on the
        counter-clockwise ring, and six runs of the same job then set the
-       watchdog limit to the last three handoffs. The first run of each
+       watchdog limit to each of the last six handoffs in turn. The first run of each
        waits 1,500 cycles for a held query read, so it repeats the
        calibration's timing, and its retry, which does not wait, completes
        bit-exact with ``retried``. The expiry is read from the RAS log's
-       cycle stamp, the next limit corrects by the error seen, and at least
-       one expiry must fall within 4 cycles of a handoff flit on a link.
+       cycle stamp, which gives the offset between the watchdog's start and
+       the first fetch for the next limit, and at least one expiry must fall
+       within 4 cycles of a handoff flit on a link.
    * - ``top_step_count``
      - One-core jobs with a 128-column band and two-core jobs with a
        256-column band over six passes, in every mode, on a memory of 2

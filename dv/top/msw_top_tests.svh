@@ -1131,17 +1131,20 @@ task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
   u_mem.release_holds();
 endtask
 
-task automatic handoff_trial(input tb_job_t job, input longint limit,
+task automatic handoff_trial(input tb_job_t job, inout longint limit,
                              output longint dispatch_cycle, output longint expiry_cycle,
                              output longint first[$], output longint last[$]);
   tb_job_t t;
   longint base;
+  longint step;
   longint latency;
   bit seen;
   t = job;
   t.tag = 32'h5A00_0000 + serial++;
   base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
-  latency = (limit - base) / (8 + plan_passes(t));
+  step = 8 + plan_passes(t);
+  latency = (limit - base + step / 2) / step;
+  limit = base + latency * step;
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, latency);
   ras_entries.delete();
@@ -1210,16 +1213,17 @@ task automatic test_wdog_handoff(input int group_log2);
            calibration_first.size(), calibration_first[$], calibration_last[$]);
   if (calibration_first.size() < 2) fail("the walk made fewer than two handoffs");
 
-  // aim at the middle of the last handoffs, correcting by the expiry seen in each trial
+  // aim at the middle of the later handoffs, with the offset from the count's start to the
+  // first fetch measured in each trial
   offset = 0;
   hits = 0;
   for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
     int window;
-    window = calibration_first.size() - 1 - trial % 3;
+    window = calibration_first.size() - 1 - trial;
     if (window < 0) window = 0;
     target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
     handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
-    offset += target - (expiry_cycle - dispatch_cycle);
+    offset = target - (expiry_cycle - dispatch_cycle);
     foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
     $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
              expiry_cycle - dispatch_cycle);
