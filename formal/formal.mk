@@ -8,7 +8,7 @@ FORMAL_PROOFS := \
   sbuf_wr_mux.outstanding3 sbuf_wr_mux.outstanding4 \
   sched.cores4 sched.cores8 \
   sbuf.cores2 \
-  ring_link.bmc \
+  ring_link.bmc ring_link_progress.clean ring_link_progress.error1 \
   ring_router.prove \
   ring.stops3
 

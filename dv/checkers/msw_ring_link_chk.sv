@@ -1,12 +1,16 @@
 module msw_ring_link_chk
   import msw_pkg::*;
 #(
-    parameter int VC_DEPTH = 8
+    parameter int VC_DEPTH = 8,
+    parameter int FIRST_BOUND = 3,
+    parameter int ERROR_BOUND = 7,
+    parameter int REPLAY_TIMEOUT = 16
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [LINK_SEQ_W-1:0] next_seq,
+    input logic [LINK_SEQ_W-1:0] tx_ptr,
     input logic [3:0] credits0,
     input logic [3:0] credits1,
     input logic [LINK_CREDIT_W-1:0] credit_seen0,
@@ -19,7 +23,11 @@ module msw_ring_link_chk
     input logic [$clog2(VC_DEPTH+1)-1:0] level0,
     input logic [$clog2(VC_DEPTH+1)-1:0] level1,
     input logic [LINK_CREDIT_W-1:0] freed0,
-    input logic [LINK_CREDIT_W-1:0] freed1
+    input logic [LINK_CREDIT_W-1:0] freed1,
+
+    // corrupted flits seen by the receivers of this link and of its return link
+    input logic forward_error,
+    input logic return_error
 );
 
   localparam int ENTRY_W = $bits(flit_hdr_t) + FLIT_PAYLOAD_W;
@@ -64,5 +72,72 @@ module msw_ring_link_chk
       accept |-> ({rx_flit.body.hdr, rx_flit.body.payload} ==
                   replay_entry[expected[INDEX_W-1:0]]))
   else $error("%m: flit %0d taken with other contents than were sent", expected);
+
+  // link progress: a pushed flit is accepted FIRST_BOUND cycles after its push
+  // plus one cycle for every flit still to be sent ahead of it. Each corrupted
+  // flit on the pair near the transfer may add a replay (ERROR_BOUND), the
+  // replay timer and the resending of a full window ahead of the flit.
+  localparam int HISTORY = 1024;
+  localparam int PER_ERROR = ERROR_BOUND + REPLAY_TIMEOUT + REPLAY_DEPTH - 1;
+  localparam int LOOKBACK = REPLAY_TIMEOUT + FIRST_BOUND + ERROR_BOUND;
+
+  int                    cycle;
+  int                    errors_total;
+  int                    error_history[      HISTORY];
+  int                    push_cycle   [1<<LINK_SEQ_W];
+  int                    push_ahead   [1<<LINK_SEQ_W];
+  logic [LINK_SEQ_W-1:0] next_seq_q;
+  logic [LINK_SEQ_W-1:0] tx_ptr_q;
+  int                    age;
+  int                    errors_near;
+  int                    bound;
+  logic                  progress_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      errors_total = 0;
+      next_seq_q = '0;
+      tx_ptr_q = '0;
+      foreach (error_history[k]) error_history[k] = 0;
+    end else begin
+      if (next_seq != next_seq_q) begin
+        push_cycle[next_seq_q] = cycle - 1;
+        push_ahead[next_seq_q] = int'(LINK_SEQ_W'(next_seq_q - tx_ptr_q));
+      end
+      next_seq_q = next_seq;
+      tx_ptr_q   = tx_ptr;
+      errors_total += int'(forward_error) + int'(return_error);
+      error_history[cycle%HISTORY] = errors_total;
+      cycle++;
+    end
+  end
+
+  always_comb begin
+    age = 0;
+    errors_near = 0;
+    bound = 0;
+    progress_ok = 1'b1;
+    if (accept) begin
+      int since;
+      age = cycle - push_cycle[expected] - 1;
+      since = push_cycle[expected] - LOOKBACK;
+      errors_near = errors_total + int'(forward_error) + int'(return_error) -
+          ((since > 0) ? error_history[since%HISTORY] : 0);
+      bound = FIRST_BOUND + push_ahead[expected] + PER_ERROR * errors_near;
+      progress_ok = (age < HISTORY - LOOKBACK) && (age < bound);
+    end
+  end
+
+  flit_accepted_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) progress_ok)
+  else
+    $error(
+        "%m: flit %0d accepted %0d cycles after its push, bound %0d with %0d errors near",
+        expected,
+        age,
+        bound,
+        errors_near
+    );
 
 endmodule

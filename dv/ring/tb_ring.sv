@@ -115,6 +115,7 @@ module tb_ring;
         .clk(clk),
         .rst_n(rst_n),
         .next_seq(u_stop.gen_dir[CW].u_tx.next_seq),
+        .tx_ptr(u_stop.gen_dir[CW].u_tx.tx_ptr),
         .credits0(u_stop.gen_dir[CW].u_tx.credits[0]),
         .credits1(u_stop.gen_dir[CW].u_tx.credits[1]),
         .credit_seen0(u_stop.gen_dir[CW].u_tx.credit_seen[0]),
@@ -126,7 +127,9 @@ module tb_ring;
         .level0(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.fifo_level[0]),
         .level1(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.fifo_level[1]),
         .freed0(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.freed[0]),
-        .freed1(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.freed[1])
+        .freed1(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.freed[1]),
+        .forward_error(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.crc_error),
+        .return_error(u_stop.gen_dir[CCW].u_rx.crc_error)
     );
 
     msw_ring_link_chk #(
@@ -135,6 +138,7 @@ module tb_ring;
         .clk(clk),
         .rst_n(rst_n),
         .next_seq(u_stop.gen_dir[CCW].u_tx.next_seq),
+        .tx_ptr(u_stop.gen_dir[CCW].u_tx.tx_ptr),
         .credits0(u_stop.gen_dir[CCW].u_tx.credits[0]),
         .credits1(u_stop.gen_dir[CCW].u_tx.credits[1]),
         .credit_seen0(u_stop.gen_dir[CCW].u_tx.credit_seen[0]),
@@ -146,7 +150,9 @@ module tb_ring;
         .level0(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.fifo_level[0]),
         .level1(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.fifo_level[1]),
         .freed0(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.freed[0]),
-        .freed1(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.freed[1])
+        .freed1(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.freed[1]),
+        .forward_error(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.crc_error),
+        .return_error(u_stop.gen_dir[CW].u_rx.crc_error)
     );
 
     // sources
