@@ -83,6 +83,20 @@ module msw_formal_sbuf
     if (!started) assume (!rst_n);
   end
 
+  // the fill flag is cut free and ends once per reset, so traffic may start at
+  // any depth instead of after the 2,047 cycles of the real fill
+  logic fill_ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_ended <= 1'b0;
+    else if (!u_sbuf.init_active) fill_ended <= 1'b1;
+  end
+
+  always_comb begin
+    if (!rst_n) assume (u_sbuf.init_active);
+    if (fill_ended) assume (!u_sbuf.init_active);
+  end
+
   // requests are held to banks 0 and 1 and two rows of every slot to keep the
   // proof small, the other banks are copies and row bits only travel along
   for (genvar c = 0; c < CLIENTS; c++) begin : gen_rows
@@ -105,10 +119,14 @@ module msw_formal_sbuf
     assign ram_we[b]   = u_sbuf.gen_bank[b].u_bank.u_ram.we;
     assign ram_addr[b] = u_sbuf.gen_bank[b].u_bank.u_ram.addr;
 
-    // every write done is a macro write of its lanes, and nothing else writes
+    // every write done is a macro write of its lanes, and only fill and scrub
+    // writes reach the macros without being done
     done_is_ram_write :
-    assert property (@(posedge clk) !rst_n || ((ram_en[b] && (ram_we[b] != '0))
-        == (u_sbuf.done_valid[b] && (u_sbuf.done_cells[b] != '0))));
+    assert property (@(posedge clk) !rst_n || ((ram_en[b] && (ram_we[b] != '0)
+        && !u_sbuf.maint_write[b]) == (u_sbuf.done_valid[b] && (u_sbuf.done_cells[b] != '0))));
+
+    maint_write_not_done :
+    assert property (@(posedge clk) !rst_n || !u_sbuf.maint_write[b] || !u_sbuf.done_valid[b]);
 
     done_cells_match :
     assert property (@(posedge clk) !rst_n || !u_sbuf.done_valid[b]
