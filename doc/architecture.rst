@@ -278,8 +278,11 @@ read-modify-write. The writes of one client are performed in order, even when
 the head write waits on a busy bank, and each is acknowledged when its bank
 performs it. A client hands data to another client only after its writes are
 acknowledged. A corrected error is counted and the data returned
-corrected. An uncorrectable error marks the lane poisoned, and the job that
-reads it fails.
+corrected, and the corrected lanes are written back in a later cycle that no
+client asks the bank for. An uncorrectable error marks the lane poisoned, and
+the job that reads it fails. After reset every word is written with zeros
+before the ports accept a request, as the interface specification gives
+under "Reset".
 
 Slots and regions
 ~~~~~~~~~~~~~~~~~

@@ -850,10 +850,11 @@ Isolation
 A core is isolated by the host through ``RAS_ISOLATE`` or by the RAS manager,
 whose request for a core is raised when that core's traceback memories
 reported uncorrectable errors in two job runs, or when its count of corrected
-errors passes ``RAS_CORR_THRESH``. A request takes effect only when the core
-is idle, that is after its current job has committed or its group has been
-stopped. The core then shows in ``RAS_ISOLATED``, is not allocated, and its
-ring stop forwards traffic in both directions and delivers nothing locally.
+locations (see `RAS log and counters`_) passes ``RAS_CORR_THRESH``. A
+request takes effect only when the core is idle, that is after its current
+job has committed or its group has been stopped. The core then shows in
+``RAS_ISOLATED``, is not allocated, and its ring stop forwards traffic in both
+directions and delivers nothing locally.
 
 Uncorrectable errors count once per job run of a core, because a walk reads a
 damaged word many times and the retry rewrites the store. A single upset
@@ -1239,6 +1240,10 @@ the event enters the log.
    * - 6
      - WATCHDOG
      - A job's watchdog expired
+   * - 7
+     - FLIT_DROP
+     - A ring stop dropped a flit that circled the ring without reaching its
+       core, because that core is isolated or does not exist
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -1267,7 +1272,27 @@ the event enters the log.
      - Job scheduler
 
 The info field carries detail of the source, such as a RAM address or a ring
-index, and is not checked.
+index, and is not checked, apart from the FLIT_DROP entry described in the
+ring link protocol (section "Errors and events").
+
+A corrected location counts once per job run. The RAS manager remembers, for
+the shared buffer and for the traceback memories of every core, the last four
+corrected locations (source, core and info) reported in the current job run of
+the core in the core field. For the shared buffer that core is the first core
+of the slot that holds the word. A corrected event for a location
+already remembered is dropped before the counters and the log, so it does not
+count in ``RAS_CORR`` or against ``RAS_CORR_THRESH``, is not logged and does not
+set the ras interrupt bit. A fifth location replaces the oldest one. A job run
+of a core (its dispatch or its retry) forgets the locations of that core.
+Uncorrectable errors are not filtered.
+
+A shared-buffer read that corrects a lane writes the corrected lanes back to
+the word (a scrub), so an upset is normally reported once. The scrub takes a
+later cycle in which no client requests that bank, so it never delays a client.
+A lane that a client write reaches after the read is left out of the scrub, and
+an uncorrectable lane is never written back. Each bank holds one waiting scrub.
+A corrected read that finds it occupied is not written back, and the next read
+of that word corrects it again.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -1326,6 +1351,12 @@ Concurrent requests
      - The job runs on. The core is isolated when it becomes idle.
    * - Drain set while a job's first run fails
      - The retry dispatches and the drain waits for it.
+   * - Shared-buffer scrub and a client write of the same word
+     - The client write is kept. Lanes that a client write reaches after the
+       read that found the error are left out of the scrub.
+   * - Corrected event and the start of a job run of its core
+     - The event is compared with the locations of the run that ends. If it
+       is counted, its location is remembered for the run that starts.
    * - Two shared-buffer clients on one bank
      - Round-robin per bank, so the order between clients is free. Writes of
        one client are performed and acknowledged in order, and reads of one
@@ -1343,6 +1374,15 @@ accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
 ``m_axi_*valid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` are 0.
 From the first cycle after ``rst_n`` is sampled high the register port may
 accept an access.
+
+After reset the shared buffer writes zeros, with their check bits, to every
+word, one row of every bank per cycle. The fill takes 2,048 cycles, and the
+buffer's client ports refuse every request until it ends, so they accept a
+first request in the 2,048th cycle after ``rst_n`` is sampled high. The DMA
+and the cores wait by their handshakes, and descriptor fetch goes on
+meanwhile. A reset in mid-traffic abandons every queued and in-flight buffer
+request without a response or acknowledgement, and the fill then runs again,
+so every word reads as zero afterwards with no ECC event.
 
 Reset returns the registers to their reset values and abandons all jobs,
 queued descriptors and outstanding transfers without a completion. Host memory is not

@@ -195,7 +195,9 @@ holds up the other VC.
 
 A VC1 flit that reaches the dateline output again has passed every stop
 without being delivered. It is dropped, so that a flit addressed to an
-isolated core cannot hold VC1 indefinitely.
+isolated or missing core cannot hold VC1 indefinitely, and the stop reports
+the drop as a RAS event. While no core changes its isolation, a flit whose
+destination is a healthy core of the ring is never dropped.
 
 Bypass
 ------
@@ -208,9 +210,13 @@ core is isolated stays there until it is taken.
 Errors and events
 -----------------
 
-The stop reports link events on its ras port with source RAS_SRC_RING and
-its own core index. Bit 0 of info is 0 for the clockwise link and 1 for the
-counter-clockwise link.
+The stop reports link events and dropped flits on its ras port with source
+RAS_SRC_RING and its own core index. Bit 0 of info is 0 for the clockwise
+direction and 1 for the counter-clockwise direction. A RAS_FLIT_DROP event
+also carries the destination core of the dropped flit in info bits 7:4 and
+its type in bits 10:8, and the other bits are 0. The RAS log therefore shows
+the entry as kind 7, source 3, the dateline core (NUM_CORES-1 for clockwise
+flits, 0 for counter-clockwise ones) and that info word.
 
 .. list-table:: Link events
    :header-rows: 1
@@ -221,9 +227,12 @@ counter-clockwise link.
      - a receiver drops a flit with a bad CRC
    * - RAS_LINK_REPLAY
      - a transmitter's replay timer has fired 4 times in a row without the acknowledgement advancing
+   * - RAS_FLIT_DROP
+     - a router drops a VC1 flit at the dateline because it circled the ring
 
-One event leaves per cycle, replay failures first. An event that repeats while
-the same event is still waiting is counted once.
+One event leaves per cycle, replay failures first, then drops, then CRC
+errors. An event that repeats while the same event is still waiting is
+counted once, and a waiting drop keeps the fields of the first flit.
 
 Latency and throughput
 ----------------------
