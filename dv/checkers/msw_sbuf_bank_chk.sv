@@ -79,6 +79,11 @@ module msw_sbuf_bank_chk
       access_valid && access_maint && !init_valid |-> (rd_request == '0) && (wr_request == '0))
   else $error("%m: scrub took a cycle a client asked for");
 
+  fill_without_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid |-> (rd_request == '0) && (wr_request == '0))
+  else $error("%m: client request during the fill");
+
   fill_and_scrub_not_acked :
   assert property (@(posedge clk) disable iff (!rst_n) maint_write |-> !done_valid)
   else $error("%m: fill or scrub write acknowledged");

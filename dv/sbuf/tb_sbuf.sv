@@ -543,6 +543,28 @@ module tb_sbuf;
     end
   endtask
 
+  // back-to-back reads of one unwritten word, so the bank sees a request every cycle
+  task automatic hog_reads(int c, sbuf_addr_t address, ref bit on);
+    @(negedge clk);
+    rd_valid[c] = 1'b1;
+    rd_addr[c]  = address;
+    while (on) begin
+      bit taken;
+      taken = rd_ready[c];
+      @(posedge clk);
+      if (taken) begin
+        exp_data[c].push_back('0);
+        exp_poison[c].push_back('0);
+        exp_issue[c].push_back(cycle);
+        exp_addr[c].push_back(int'(address));
+        if (!pending_reads.exists(int'(address))) pending_reads[int'(address)] = 0;
+        pending_reads[int'(address)]++;
+      end
+      @(negedge clk);
+    end
+    rd_valid[c] = 1'b0;
+  endtask
+
   task automatic test_scrub();
     sbuf_addr_t address;
     int corrected_before;
@@ -574,6 +596,41 @@ module tb_sbuf;
       read_word(2, word);
       repeat (n % 6) @(negedge clk);
       write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << (n % SBUF_LANES)), 1'b0, 1'b0);
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(2, word);
+      wait_idle();
+    end
+
+    // a scrub of two lanes waits on a busy bank while a newer write of one passes
+    for (int n = 0; n < 8; n++) begin
+      sbuf_addr_t word;
+      bit hog_on;
+      word = sbuf_addr_t'(8 * (100 + n) + 6);
+      write_word(2, word, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(word, n, 3 * n);
+      flip(word, (n + 1) % SBUF_LANES, 3 * n + 1);
+      hog_on = 1'b1;
+      fork
+        for (int c = 0; c < CLIENTS; c++) begin
+          automatic int client = c;
+          if (client == 0 || client == 1 || client == 4) begin
+            fork
+              hog_reads(client, sbuf_addr_t'(8 * (300 + 10 * client + n) + 6), hog_on);
+            join_none
+          end
+        end
+        begin
+          repeat (10) @(negedge clk);
+          read_word(2, word);
+          repeat (12) @(negedge clk);
+          write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << n), 1'b0, 1'b0);
+          repeat (40) @(negedge clk);
+          hog_on = 1'b0;
+        end
+      join
+      wait fork;
       wait_idle();
       repeat (8) @(negedge clk);
       read_word(2, word);

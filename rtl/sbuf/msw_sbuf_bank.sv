@@ -68,7 +68,7 @@ module msw_sbuf_bank
   assign wr_grant = grant[CLIENTS-1:0];
   assign rd_grant = grant[REQUESTERS-1:CLIENTS];
 
-  // grant mux, then the fill after reset, then a scrub in a cycle no client wants
+  // grant mux, fill after reset and scrub
   logic                       access_valid;
   logic                       access_write;
   logic                       access_maint;
@@ -104,19 +104,22 @@ module msw_sbuf_bank
         access_addr |= rd_addr[c];
       end
     end
+
+    // the fill runs while the ports are closed and a scrub only without requests,
+    // so neither meets a grant and both can be ored in
+    if (init_valid || scrub_issue) begin
+      access_valid = 1'b1;
+      access_write = 1'b1;
+      access_maint = 1'b1;
+    end
     if (init_valid) begin
-      access_valid = 1'b1;
-      access_write = 1'b1;
-      access_maint = 1'b1;
-      access_addr  = {init_row, BANK_W'(0)};
-      access_lanes = '1;
-    end else if (scrub_issue) begin
-      access_valid = 1'b1;
-      access_write = 1'b1;
-      access_maint = 1'b1;
-      access_addr  = scrub_addr;
-      access_data  = scrub_data;
-      access_lanes = scrub_live;
+      access_addr |= {init_row, BANK_W'(0)};
+      access_lanes |= '1;
+    end
+    if (scrub_issue) begin
+      access_addr |= scrub_addr;
+      access_data |= scrub_data;
+      access_lanes |= scrub_live;
     end
   end
 
@@ -253,23 +256,34 @@ module msw_sbuf_bank
   // scrub: the corrected lanes of a read are written back in a cycle with no
   // client request here. A write that reaches the macros after the read owns
   // the lanes it writes, so those lanes are taken out of the scrub, up to the
-  // one in stage 1 when the scrub is issued.
+  // one in stage 1 when the scrub is issued. The scrub is formed from the
+  // stage 4 registers to keep it off the decode path.
   logic        scrub_valid;
   sbuf_lanes_t scrub_lanes;
   sbuf_lanes_t s1_hit;
   sbuf_lanes_t s2_hit;
   sbuf_lanes_t s3_fixable;
+  sbuf_lanes_t s4_fixable;
+  sbuf_lanes_t s4_hit;
+  sbuf_lanes_t s4_lanes;
   logic        scrub_load;
+
+  assign s3_fixable = s3_corrected & ~s3_uncorrectable &
+      ((s2_valid && s2_write && (s2_addr == s3_addr)) ? ~s2_lanes : '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s4_fixable <= '0;
+    else s4_fixable <= s3_valid ? s3_fixable : '0;
+  end
+
+  assign s4_hit = (s2_valid && s2_write && (s2_addr == evt_addr)) ? s2_lanes : '0;
+  assign s4_lanes = s4_fixable & ~s4_hit;
 
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
   assign s2_hit = (s2_valid && s2_write && (s2_addr == scrub_addr)) ? s2_lanes : '0;
   assign scrub_live = scrub_lanes & ~s1_hit & ~s2_hit;
   assign scrub_issue = scrub_valid && !init_valid && (request == '0) && (scrub_live != '0);
-
-  assign s3_fixable = s3_corrected & ~s3_uncorrectable &
-      ((s2_valid && s2_write && (s2_addr == s3_addr)) ? ~s2_lanes : '1);
-  assign scrub_load = s3_valid && (s3_fixable != '0) &&
-      (!scrub_valid || scrub_issue || (scrub_live == '0));
+  assign scrub_load = (s4_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -283,9 +297,9 @@ module msw_sbuf_bank
 
   always_ff @(posedge clk) begin
     if (scrub_load) begin
-      scrub_addr  <= s3_addr;
-      scrub_data  <= s3_data;
-      scrub_lanes <= s3_fixable;
+      scrub_addr  <= evt_addr;
+      scrub_data  <= rsp_data;
+      scrub_lanes <= s4_lanes;
     end else if (scrub_valid) begin
       scrub_lanes <= scrub_lanes & ~s2_hit;
     end
