@@ -83,18 +83,23 @@ module msw_formal_sbuf
     if (!started) assume (!rst_n);
   end
 
-  // the fill flag is cut free and ends once per reset, so traffic may start at
-  // any depth instead of after the 2,047 cycles of the real fill
-  logic fill_ended;
+  // the fill flag of every bank is cut free and ends once per reset, so every
+  // row may be reached at any depth instead of after the real fill
+  logic [SBUF_BANKS-1:0] fill_active;
+  logic [SBUF_BANKS-1:0] fill_ended;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_ended <= 1'b0;
-    else if (!u_sbuf.init_active) fill_ended <= 1'b1;
-  end
+  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_fill
+    assign fill_active[b] = u_sbuf.gen_bank[b].u_bank.fill_active;
 
-  always_comb begin
-    if (!rst_n) assume (u_sbuf.init_active);
-    if (fill_ended) assume (!u_sbuf.init_active);
+    always_ff @(posedge clk) begin
+      if (!rst_n) fill_ended[b] <= 1'b0;
+      else if (!fill_active[b]) fill_ended[b] <= 1'b1;
+    end
+
+    always_comb begin
+      if (!rst_n) assume (fill_active[b]);
+      if (fill_ended[b]) assume (!fill_active[b]);
+    end
   end
 
   // requests are held to banks 0 and 1 and two rows of every slot to keep the

@@ -12,7 +12,7 @@ abc bmc3
 read_slang msw_pkg.sv msw_sbuf_rd_if.sv msw_sbuf_wr_if.sv msw_fifo.sv msw_rr_arb.sv msw_ecc_enc.sv msw_ecc_dec.sv msw_ram_sp.sv fakeram7_2048x39.sv msw_sbuf_bank.sv msw_sbuf.sv msw_formal_sbuf.sv --top msw_formal_sbuf -G NUM_CORES=2 --blackboxed-module fakeram7_2048x39
 # the macros hold any data, so reads return free values
 cutpoint -blackbox
-cutpoint w:u_sbuf.init_active
+cutpoint w:u_sbuf.gen_bank*.u_bank.fill_active
 prep -top msw_formal_sbuf
 memory_map
 opt_clean

@@ -5,35 +5,34 @@ module msw_sbuf_bank_chk
     parameter int CODE_W  = SBUF_LANES * ECC_CODE_W,
     parameter int ROW_W   = $clog2(SBUF_BANK_DEPTH)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_valid,
-    input logic        [CLIENTS-1:0] rd_request,
-    input logic        [CLIENTS-1:0] wr_request,
-    input logic                      access_valid,
-    input logic                      access_maint,
-    input logic                      ram_en,
-    input sbuf_lanes_t               ram_we,
-    input logic        [  ROW_W-1:0] ram_addr,
-    input logic        [ CODE_W-1:0] ram_wdata,
-    input logic                      maint_write,
-    input logic                      done_valid
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        fill_active,
+    input logic                        fill_issue,
+    input logic        [  CLIENTS-1:0] rd_request,
+    input logic        [  CLIENTS-1:0] wr_request,
+    input logic                        access_valid,
+    input logic                        access_maint,
+    input logic        [2*CLIENTS-1:0] grant,
+    input logic                        ram_en,
+    input sbuf_lanes_t                 ram_we,
+    input logic        [    ROW_W-1:0] ram_addr,
+    input logic        [   CODE_W-1:0] ram_wdata,
+    input logic                        maint_write,
+    input logic                        done_valid
 );
 
-  // fill writes reach the macros two cycles after the fill request
-  logic       fill_s1;
-  logic       fill_s2;
-  logic [1:0] out_of_reset;
+  // fill writes reach the macros two cycles after they are issued
+  logic fill_s1;
+  logic fill_s2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_s1 <= 1'b0;
       fill_s2 <= 1'b0;
-      out_of_reset <= '0;
     end else begin
-      fill_s1 <= init_valid;
+      fill_s1 <= fill_issue;
       fill_s2 <= fill_s1;
-      out_of_reset <= {out_of_reset[0], 1'b1};
     end
   end
 
@@ -73,34 +72,54 @@ module msw_sbuf_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) scrub_ok)
   else $error("%m: scrub of row %0d lane %0d differs from the last write", ram_addr, scrub_lane);
 
-  // scrubs take only cycles that no client asks for
+  // scrubs take only cycles that no client asks for, and the fill only cycles
+  // without a grant
   scrub_in_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_valid && access_maint && !init_valid |-> (rd_request == '0) && (wr_request == '0))
+      access_valid && access_maint && !fill_issue |-> (rd_request == '0) && (wr_request == '0))
   else $error("%m: scrub took a cycle a client asked for");
 
-  fill_without_requests :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_valid |-> (rd_request == '0) && (wr_request == '0))
-  else $error("%m: client request during the fill");
+  fill_without_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_issue |-> (grant == '0))
+  else $error("%m: client granted in a fill cycle");
 
   fill_and_scrub_not_acked :
   assert property (@(posedge clk) disable iff (!rst_n) maint_write |-> !done_valid)
   else $error("%m: fill or scrub write acknowledged");
 
-  // every row is written once by the fill before the fill ends
+  // the fill writes every row once, and a client reaches only filled rows
   int fill_rows;
+  bit filled[int];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_rows <= 0;
-    else if (maint_write && fill_s2) fill_rows <= fill_rows + 1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_rows = 0;
+      filled.delete();
+    end else if (maint_write && fill_s2) begin
+      filled[int'(ram_addr)] = 1'b1;
+      fill_rows++;
+    end
   end
 
+  fill_writes_each_row_once :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_write && fill_s2 |-> !filled.exists(
+      int'(ram_addr)
+  ))
+  else $error("%m: fill wrote row %0d twice", ram_addr);
+
   fill_covers_every_row :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset[1] && $fell(
-      fill_s2
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      fill_active, 3
+  ) && !$past(
+      fill_active, 2
   ) |-> fill_rows == SBUF_BANK_DEPTH)
   else $error("%m: fill wrote %0d rows", fill_rows);
+
+  client_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en && !maint_write |-> filled.exists(
+      int'(ram_addr)
+  ))
+  else $error("%m: client access to row %0d before its fill", ram_addr);
 
 endmodule
 
@@ -109,7 +128,9 @@ bind msw_sbuf_bank msw_sbuf_bank_chk #(
 ) u_sbuf_bank_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .init_valid  (init_valid),
+    .fill_active (fill_active),
+    .fill_issue  (fill_issue),
+    .grant       (grant),
     .rd_request  (rd_request),
     .wr_request  (wr_request),
     .access_valid(access_valid),

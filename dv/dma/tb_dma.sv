@@ -507,8 +507,8 @@ module tb_dma;
     byte unsigned bases[$];
     place_sequence(64'h2_0000_1000, 4000, bases);
     read_error[64'h2_0000_1400] = AXI_RESP_DECERR;
-    // the fixed wait below counts from a buffer that takes writes
-    wait (!u_sbuf.init_active);
+    // the fixed wait below counts from a filled buffer
+    wait (u_sbuf.fill_active == '0);
     dispatch(3, 2, 0, 64'h1_0000_0000, 64, 64'h2_0000_1000, 4000, 64'h0, 0, 1'b1);
     repeat (2000) @(negedge clk);
     if (fail_count != 1 || last_fail_slot != 3 || last_fail_resp != AXI_RESP_DECERR) begin

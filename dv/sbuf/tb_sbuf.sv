@@ -323,7 +323,7 @@ module tb_sbuf;
 
   for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_spill_mon
     always @(posedge clk) begin
-      if (u_dut.gen_bank[b].u_bank.u_ram.en) begin
+      if (u_dut.gen_bank[b].u_bank.u_ram.en && !u_dut.gen_bank[b].u_bank.maint_write) begin
         for (int lane = 0; lane < SBUF_LANES; lane++) begin
           if (u_dut.gen_bank[b].u_bank.u_ram.we[lane]) begin
             int word;
@@ -649,29 +649,30 @@ module tb_sbuf;
     $display("sbuf scrub: %0d corrected events", corrected_events);
   endtask
 
-  // ports refuse while every row is filled, after the first reset and after one in traffic
-  int closed_cycles;
+  // every bank fills its rows after reset while the ports take requests
+  int fill_cycles;
 
-  task automatic wait_fill(int expected);
-    closed_cycles = 0;
-    while (!(&rd_ready) || !(&wr_ready)) begin
-      if (rd_ready != '0 || wr_ready != '0) fail("ports opened one by one");
+  task automatic check_open_and_time_fill(int expected);
+    if (!(&rd_ready) || !(&wr_ready)) fail("ports closed in the first cycle after reset");
+    fill_cycles = 0;
+    while (u_dut.fill_active != '0) begin
       @(negedge clk);
-      closed_cycles++;
-      if (closed_cycles > 10000) begin
-        fail("ports never opened");
+      fill_cycles++;
+      if (fill_cycles > 10000) begin
+        fail("fill never ended");
         break;
       end
     end
-    if (expected >= 0 && closed_cycles != expected) begin
-      fail($sformatf("ports opened after %0d cycles, expected %0d", closed_cycles, expected));
-    end
+    if (expected >= 0 && fill_cycles != expected)
+      fail($sformatf("fill took %0d cycles, expected %0d", fill_cycles, expected));
   endtask
 
   task automatic test_fill();
     sbuf_addr_t address;
 
-    // every word reads zero with no event, although the macros started random
+    // an idle buffer fills in 2,048 cycles, and then every word reads zero with
+    // no event, although the macros started random
+    check_open_and_time_fill(FILL_CYCLES);
     for (int n = 0; n < 200; n++) begin
       address = sbuf_addr_t'($urandom_range(SBUF_WORDS - 1));
       read_word(n % CLIENTS, address);
@@ -707,16 +708,21 @@ module tb_sbuf;
     model.delete();
     written.delete();
     rst_n = 1'b1;
-    @(negedge clk);
-    wait_fill(FILL_CYCLES);
 
-    // the first cycle the ports are open takes a write, and the old contents are gone
-    address = 14'h0123;
-    write_word(0, address, random_word(), '1, 1'b0);
+    // the first cycle after reset takes requests for rows at both ends, which wait
+    // for the fill, and the old contents are gone
+    @(negedge clk);
+    if (!(&rd_ready) || !(&wr_ready)) fail("ports closed in the first cycle after reset");
+    fork
+      begin
+        address = 14'h3FF3;
+        write_word(0, address, random_word(), '1, 1'b0);
+        read_word(0, address);
+      end
+      for (int n = 0; n < 100; n++) read_word(1 + n % (CLIENTS - 1), sbuf_addr_t'(n * 161 + 7));
+    join
     wait_idle();
-    read_word(1, address);
-    for (int n = 0; n < 100; n++) read_word(n % CLIENTS, sbuf_addr_t'(n * 37 + 1000));
-    wait_idle();
+    if (u_dut.fill_active != '0) fail("fill still running after a read of its last row");
     if (uncorrected_events != 0 || corrected_events != 0) fail("events from filled words");
   endtask
 
@@ -725,7 +731,6 @@ module tb_sbuf;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    wait_fill(FILL_CYCLES);
 
     case (test_name)
       "random": begin
@@ -738,8 +743,15 @@ module tb_sbuf;
         test_random(16, 5);
       end
       "spill": test_spill();
-      "ecc":   test_ecc();
-      "scrub": test_scrub();
+      "ecc": begin
+        // scrubs wait for the end of the fill
+        wait (u_dut.fill_active == '0);
+        test_ecc();
+      end
+      "scrub": begin
+        wait (u_dut.fill_active == '0);
+        test_scrub();
+      end
       "fill":  test_fill();
       default: fail({"unknown test ", test_name});
     endcase

@@ -29,22 +29,6 @@ module msw_sbuf
   localparam int WR_PAYLOAD_W = SBUF_ADDR_W + SBUF_WORD_W + SBUF_LANES + 1;
   localparam int RSP_PAYLOAD_W = SBUF_WORD_W + SBUF_LANES;
   localparam int ROW_W = $clog2(SBUF_BANK_DEPTH);
-
-  // every row is written with zeros after reset, so no read finds a word that
-  // no transfer wrote with a random check code, and the ports refuse until then
-  logic             init_active;
-  logic [ROW_W-1:0] init_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_active <= 1'b1;
-      init_row <= '0;
-    end else if (init_active) begin
-      init_row <= init_row + 1'b1;
-      if (init_row == '1) init_active <= 1'b0;
-    end
-  end
-
   // client ports as flat arrays
   logic        [CLIENTS-1:0] rd_req_valid;
   logic        [CLIENTS-1:0] rd_req_ready;
@@ -123,9 +107,8 @@ module msw_sbuf
     logic [RSP_PAYLOAD_W-1:0] rsp_out;
 
     // a read is taken only with its return entry reserved
-    assign rd_req_ready[c] = rd_queue_ready[c] && !init_active &&
-        (reserved != CREDIT_W'(RETURN_DEPTH));
-    assign wr_req_ready[c] = wr_queue_ready[c] && !init_active;
+    assign rd_req_ready[c] = rd_queue_ready[c] && (reserved != CREDIT_W'(RETURN_DEPTH));
+    assign wr_req_ready[c] = wr_queue_ready[c];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -205,24 +188,72 @@ module msw_sbuf
   logic        [SBUF_BANKS-1:0]               evt_uncorrectable;
   sbuf_addr_t  [SBUF_BANKS-1:0]               evt_addr;
 
+  // every bank writes zeros to all of its rows after reset, so no read finds a
+  // check code that no write formed. A queue head waits until its row is filled.
+  localparam int SLOT_BITS = $clog2(NUM_CORES);
+  localparam int SLOT_ROW_W = ROW_W - SLOT_BITS;
+  localparam int SPILL_ROW = REGION_SPILL / SBUF_BANKS;
+  localparam int QUERY_ROW = REGION_QUERY / SBUF_BANKS;
+  localparam int CIGAR_ROW = REGION_CIGAR / SBUF_BANKS;
+  localparam int QUERY_ROWS = CIGAR_ROW - QUERY_ROW;
+  localparam int SPILL_ROWS = QUERY_ROW - SPILL_ROW;
+
+  logic [SBUF_BANKS-1:0]            fill_active;
+  logic [SBUF_BANKS-1:0][ROW_W-1:0] fill_count;
+  logic [   CLIENTS-1:0]            rd_filled;
+  logic [   CLIENTS-1:0]            wr_filled;
+
+  // position of a row in the banks' fill order
+  function automatic logic [ROW_W-1:0] fill_position(input logic [ROW_W-1:0] row);
+    logic [SLOT_ROW_W-1:0] offset;
+    logic [SLOT_ROW_W-1:0] rank;
+    offset = row[SLOT_ROW_W-1:0];
+    if ((32'(offset) >= QUERY_ROW) && (32'(offset) < CIGAR_ROW)) begin
+      rank = offset - SLOT_ROW_W'(QUERY_ROW);
+    end else if (32'(offset) < SPILL_ROWS) begin
+      rank = SLOT_ROW_W'(QUERY_ROWS) + (offset << 1);
+    end else if ((32'(offset) >= SPILL_ROW) && (32'(offset) < QUERY_ROW)) begin
+      rank = SLOT_ROW_W'(QUERY_ROWS + 1) + ((offset - SLOT_ROW_W'(SPILL_ROW)) << 1);
+    end else if (32'(offset) < SPILL_ROW) begin
+      rank = offset + SLOT_ROW_W'(QUERY_ROWS + SPILL_ROWS);
+    end else begin
+      rank = offset;
+    end
+    return (ROW_W'(rank) << SLOT_BITS) | ROW_W'(row >> SLOT_ROW_W);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      rd_filled[c] = !fill_active[rd_head_addr[c][BANK_W-1:0]] ||
+          (fill_position(rd_head_addr[c][SBUF_ADDR_W-1:BANK_W]) <
+           fill_count[rd_head_addr[c][BANK_W-1:0]]);
+      wr_filled[c] = !fill_active[wr_head_addr[c][BANK_W-1:0]] ||
+          (fill_position(wr_head_addr[c][SBUF_ADDR_W-1:BANK_W]) <
+           fill_count[wr_head_addr[c][BANK_W-1:0]]);
+    end
+  end
+
   for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_bank
     logic [CLIENTS-1:0] rd_request;
     logic [CLIENTS-1:0] wr_request;
 
     always_comb begin
       for (int c = 0; c < CLIENTS; c++) begin
-        rd_request[c] = rd_head_valid[c] && (rd_head_addr[c][BANK_W-1:0] == BANK_W'(b));
-        wr_request[c] = wr_head_valid[c] && (wr_head_addr[c][BANK_W-1:0] == BANK_W'(b));
+        rd_request[c] = rd_head_valid[c] && rd_filled[c] &&
+            (rd_head_addr[c][BANK_W-1:0] == BANK_W'(b));
+        wr_request[c] = wr_head_valid[c] && wr_filled[c] &&
+            (wr_head_addr[c][BANK_W-1:0] == BANK_W'(b));
       end
     end
 
     msw_sbuf_bank #(
-        .CLIENTS(CLIENTS)
+        .CLIENTS  (CLIENTS),
+        .SLOT_BITS(SLOT_BITS)
     ) u_bank (
         .clk              (clk),
         .rst_n            (rst_n),
-        .init_valid       (init_active),
-        .init_row         (init_row),
+        .fill_active      (fill_active[b]),
+        .fill_count       (fill_count[b]),
         .rd_request       (rd_request),
         .rd_addr          (rd_head_addr),
         .rd_grant         (bank_rd_grant[b]),

@@ -1,15 +1,16 @@
 module msw_sbuf_bank
   import msw_pkg::*;
 #(
-    parameter int CLIENTS  = 17,
-    parameter int CLIENT_W = $clog2(CLIENTS)
+    parameter int CLIENTS   = 17,
+    parameter int CLIENT_W  = $clog2(CLIENTS),
+    parameter int SLOT_BITS = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // fill after reset, one row a cycle
-    input logic                               init_valid,
-    input logic [$clog2(SBUF_BANK_DEPTH)-1:0] init_row,
+    // fill after reset, rows written so far in fill order
+    output logic                               fill_active,
+    output logic [$clog2(SBUF_BANK_DEPTH)-1:0] fill_count,
 
     // client queue heads that target this bank
     input  logic        [CLIENTS-1:0] rd_request,
@@ -48,19 +49,71 @@ module msw_sbuf_bank
   localparam int CODE_W = SBUF_LANES * ECC_CODE_W;
   localparam int ROW_W = $clog2(SBUF_BANK_DEPTH);
   localparam int BANK_W = SBUF_ADDR_W - ROW_W;
+  localparam int FILL_TURN_W = 3;
 
-  logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
+  logic [ REQUESTERS-1:0] request;
+  logic [ REQUESTERS-1:0] grant;
+  logic [FILL_TURN_W-1:0] fill_turn;
+  logic                   fill_issue;
+  logic [      ROW_W-1:0] fill_row;
+
+  // the fill takes every slot in turn. Inside a slot it writes the query rows,
+  // then the first target rows and the spill rows alternately, then the rest
+  // of the target window and the CIGAR area, so every region is ready from its
+  // start soon after reset.
+  localparam int SLOT_ROW_W = ROW_W - SLOT_BITS;
+  localparam int SPILL_ROW = REGION_SPILL / SBUF_BANKS;
+  localparam int QUERY_ROW = REGION_QUERY / SBUF_BANKS;
+  localparam int CIGAR_ROW = REGION_CIGAR / SBUF_BANKS;
+  localparam int QUERY_ROWS = CIGAR_ROW - QUERY_ROW;
+  localparam int SPILL_ROWS = QUERY_ROW - SPILL_ROW;
+  localparam int PAIRED_END = QUERY_ROWS + 2 * SPILL_ROWS;
+  localparam int TARGET_END = QUERY_ROWS + SPILL_ROWS + SPILL_ROW;
+
+  logic [SLOT_ROW_W-1:0] fill_rank;
+  logic [SLOT_ROW_W-1:0] paired;
+  logic [SLOT_ROW_W-1:0] fill_offset;
+
+  assign fill_rank = fill_count[ROW_W-1:SLOT_BITS];
+  assign paired = fill_rank - SLOT_ROW_W'(QUERY_ROWS);
+
+  always_comb begin
+    if (32'(fill_rank) < QUERY_ROWS) fill_offset = fill_rank + SLOT_ROW_W'(QUERY_ROW);
+    else if (32'(fill_rank) < PAIRED_END)
+      fill_offset = (paired >> 1) + (paired[0] ? SLOT_ROW_W'(SPILL_ROW) : '0);
+    else if (32'(fill_rank) < TARGET_END)
+      fill_offset = fill_rank - SLOT_ROW_W'(PAIRED_END - SPILL_ROWS);
+    else fill_offset = fill_rank;
+  end
+
+  assign fill_row = {fill_count[SLOT_BITS-1:0], fill_offset};
+
+  // the fill writes a row in every cycle that no client wants, and in one
+  // cycle of eight in any case, so a client waiting for a row is not starved
+  assign request = {rd_request, wr_request};
+  assign fill_issue = fill_active && ((fill_turn == '0) || (request == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_active <= 1'b1;
+      fill_count  <= '0;
+      fill_turn   <= '0;
+    end else if (fill_active) begin
+      fill_turn <= fill_turn + 1'b1;
+      if (fill_issue) begin
+        fill_count <= fill_count + 1'b1;
+        if (fill_count == '1) fill_active <= 1'b0;
+      end
+    end
+  end
 
   // round robin over writes and reads
-  assign request = {rd_request, wr_request};
-
   msw_rr_arb #(
       .N(REQUESTERS)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request),
+      .request(fill_issue ? '0 : request),
       .advance(1'b1),
       .grant  (grant)
   );
@@ -105,15 +158,14 @@ module msw_sbuf_bank
       end
     end
 
-    // the fill runs while the ports are closed and a scrub only without requests,
-    // so neither meets a grant and both can be ored in
-    if (init_valid || scrub_issue) begin
+    // the fill and the scrub take only cycles without a grant, so they are ored in
+    if (fill_issue || scrub_issue) begin
       access_valid = 1'b1;
       access_write = 1'b1;
       access_maint = 1'b1;
     end
-    if (init_valid) begin
-      access_addr |= {init_row, BANK_W'(0)};
+    if (fill_issue) begin
+      access_addr |= {fill_row, BANK_W'(0)};
       access_lanes |= '1;
     end
     if (scrub_issue) begin
@@ -282,7 +334,7 @@ module msw_sbuf_bank
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
   assign s2_hit = (s2_valid && s2_write && (s2_addr == scrub_addr)) ? s2_lanes : '0;
   assign scrub_live = scrub_lanes & ~s1_hit & ~s2_hit;
-  assign scrub_issue = scrub_valid && !init_valid && (request == '0) && (scrub_live != '0);
+  assign scrub_issue = scrub_valid && !fill_active && (request == '0) && (scrub_live != '0);
   assign scrub_load = (s4_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
