@@ -280,9 +280,9 @@ performs it. A client hands data to another client only after its writes are
 acknowledged. A corrected error is counted and the data returned
 corrected, and the corrected lanes are written back in a later cycle that no
 client asks the bank for. An uncorrectable error marks the lane poisoned, and
-the job that reads it fails. After reset every word is written with zeros
-before the ports accept a request, as the interface specification gives
-under "Reset".
+the job that reads it fails. After reset every word is written with zeros,
+and a request for a word waits until its row is written, as the interface
+specification gives under "Reset".
 
 Slots and regions
 ~~~~~~~~~~~~~~~~~

@@ -1290,7 +1290,8 @@ A shared-buffer read that corrects a lane writes the corrected lanes back to
 the word (a scrub), so an upset is normally reported once. The scrub takes a
 later cycle in which no client requests that bank, so it never delays a client.
 A lane that a client write reaches after the read is left out of the scrub, and
-an uncorrectable lane is never written back. Each bank holds one waiting scrub.
+an uncorrectable lane is never written back. A scrub waits until its bank's
+fill has ended. Each bank holds one waiting scrub.
 A corrected read that finds it occupied is not written back, and the next read
 of that word corrects it again.
 
@@ -1375,14 +1376,20 @@ accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
 From the first cycle after ``rst_n`` is sampled high the register port may
 accept an access.
 
-After reset the shared buffer writes zeros, with their check bits, to every
-word, one row of every bank per cycle. The fill takes 2,048 cycles, and the
-buffer's client ports refuse every request until it ends, so they accept a
-first request in the 2,048th cycle after ``rst_n`` is sampled high. The DMA
-and the cores wait by their handshakes, and descriptor fetch goes on
-meanwhile. A reset in mid-traffic abandons every queued and in-flight buffer
-request without a response or acknowledgement, and the fill then runs again,
-so every word reads as zero afterwards with no ECC event.
+After reset every bank of the shared buffer writes zeros, with their check
+bits, to all of its rows. It takes the slots in turn, one row of each, and
+inside a slot it writes the query rows first, then the first target rows and
+the spill rows alternately, then the rest of the target window and the CIGAR
+area. A bank writes a row in every cycle in which no client requests a row it
+has already written, and in one cycle of eight in any case, so a bank without
+client traffic is filled by the end of the 2,048th cycle after ``rst_n`` is
+sampled high, and one under load within 16,384 cycles. The buffer's client
+ports accept requests from the first cycle after reset. A request for a row that its bank has not yet written
+waits at the head of its client's queue until the row is written, so every
+word reads as zero until it is written and no read finds an ECC error that
+no upset caused. A reset in mid-traffic abandons every queued and in-flight
+buffer request without a response or acknowledgement, and the fill then
+runs again.
 
 Reset returns the registers to their reset values and abandons all jobs,
 queued descriptors and outstanding transfers without a completion. Host memory is not
