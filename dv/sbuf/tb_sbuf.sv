@@ -544,11 +544,13 @@ module tb_sbuf;
   endtask
 
   // back-to-back reads of one unwritten word, so the bank sees a request every cycle
-  task automatic hog_reads(int c, sbuf_addr_t address, ref bit on);
+  bit hog_on = 1'b0;
+
+  task automatic hog_reads(int c, sbuf_addr_t address);
     @(negedge clk);
     rd_valid[c] = 1'b1;
     rd_addr[c]  = address;
-    while (on) begin
+    while (hog_on) begin
       bit taken;
       taken = rd_ready[c];
       @(posedge clk);
@@ -605,7 +607,6 @@ module tb_sbuf;
     // a scrub of two lanes waits on a busy bank while a newer write of one passes
     for (int n = 0; n < 8; n++) begin
       sbuf_addr_t word;
-      bit hog_on;
       word = sbuf_addr_t'(8 * (100 + n) + 6);
       write_word(2, word, random_word(), '1, 1'b0);
       wait_idle();
@@ -617,7 +618,7 @@ module tb_sbuf;
           automatic int client = c;
           if (client == 0 || client == 1 || client == 4) begin
             fork
-              hog_reads(client, sbuf_addr_t'(8 * (300 + 10 * client + n) + 6), hog_on);
+              hog_reads(client, sbuf_addr_t'(8 * (300 + 10 * client + n) + 6));
             join_none
           end
         end
