@@ -1384,10 +1384,10 @@ area. A bank writes a row in every cycle in which no client requests a row it
 has already written, and in one cycle of eight in any case, so a bank without
 client traffic is filled by the end of the 2,048th cycle after ``rst_n`` is
 sampled high, and one under load within 16,384 cycles. The buffer's client
-ports accept requests from the first cycle after reset. A request for a row that its bank has not yet written
-waits at the head of its client's queue until the row is written, so every
-word reads as zero until it is written and no read finds an ECC error that
-no upset caused. A reset in mid-traffic abandons every queued and in-flight
+ports accept requests from the first cycle after reset. A request for a row
+that its bank has not yet written waits at the head of its client's queue
+until the row is written, so every word reads as zero until it is written
+and no read finds an ECC error that no upset caused. A reset in mid-traffic abandons every queued and in-flight
 buffer request without a response or acknowledgement, and the fill then
 runs again.
 
