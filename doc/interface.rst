@@ -1378,9 +1378,9 @@ accept an access.
 
 After reset every bank of the shared buffer writes zeros, with their check
 bits, to all of its rows. It takes the slots in turn, one row of each, and
-inside a slot it writes the query rows first, then the first target rows and
-the spill rows alternately, then the rest of the target window and the CIGAR
-area. A bank writes a row in every cycle in which no client requests a row it
+inside a slot it writes the query rows and the first four CIGAR rows first,
+then the first target rows and the spill rows alternately, then the rest of
+the target window and of the CIGAR area. A bank writes a row in every cycle in which no client requests a row it
 has already written, and in one cycle of eight in any case, so a bank without
 client traffic is filled by the end of the 2,048th cycle after ``rst_n`` is
 sampled high, and one under load within 16,384 cycles. The buffer's client

@@ -195,7 +195,8 @@ module msw_sbuf
   localparam int SPILL_ROW = REGION_SPILL / SBUF_BANKS;
   localparam int QUERY_ROW = REGION_QUERY / SBUF_BANKS;
   localparam int CIGAR_ROW = REGION_CIGAR / SBUF_BANKS;
-  localparam int QUERY_ROWS = CIGAR_ROW - QUERY_ROW;
+  localparam int HEAD_END = CIGAR_ROW + 4;
+  localparam int HEAD_ROWS = HEAD_END - QUERY_ROW;
   localparam int SPILL_ROWS = QUERY_ROW - SPILL_ROW;
 
   logic [SBUF_BANKS-1:0]            fill_active;
@@ -208,14 +209,14 @@ module msw_sbuf
     logic [SLOT_ROW_W-1:0] offset;
     logic [SLOT_ROW_W-1:0] rank;
     offset = row[SLOT_ROW_W-1:0];
-    if ((32'(offset) >= QUERY_ROW) && (32'(offset) < CIGAR_ROW)) begin
+    if ((32'(offset) >= QUERY_ROW) && (32'(offset) < HEAD_END)) begin
       rank = offset - SLOT_ROW_W'(QUERY_ROW);
     end else if (32'(offset) < SPILL_ROWS) begin
-      rank = SLOT_ROW_W'(QUERY_ROWS) + (offset << 1);
+      rank = SLOT_ROW_W'(HEAD_ROWS) + (offset << 1);
     end else if ((32'(offset) >= SPILL_ROW) && (32'(offset) < QUERY_ROW)) begin
-      rank = SLOT_ROW_W'(QUERY_ROWS + 1) + ((offset - SLOT_ROW_W'(SPILL_ROW)) << 1);
+      rank = SLOT_ROW_W'(HEAD_ROWS + 1) + ((offset - SLOT_ROW_W'(SPILL_ROW)) << 1);
     end else if (32'(offset) < SPILL_ROW) begin
-      rank = offset + SLOT_ROW_W'(QUERY_ROWS + SPILL_ROWS);
+      rank = offset + SLOT_ROW_W'(HEAD_ROWS + SPILL_ROWS);
     end else begin
       rank = offset;
     end

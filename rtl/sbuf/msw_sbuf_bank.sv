@@ -57,28 +57,29 @@ module msw_sbuf_bank
   logic                   fill_issue;
   logic [      ROW_W-1:0] fill_row;
 
-  // the fill takes every slot in turn. Inside a slot it writes the query rows,
-  // then the first target rows and the spill rows alternately, then the rest
-  // of the target window and the CIGAR area, so every region is ready from its
-  // start soon after reset.
+  // the fill takes every slot in turn. Inside a slot it writes the query rows
+  // and the first four CIGAR rows, then the first target rows and the spill
+  // rows alternately, then the rest of the target window and of the CIGAR
+  // area, so every region is ready from its start soon after reset.
   localparam int SLOT_ROW_W = ROW_W - SLOT_BITS;
   localparam int SPILL_ROW = REGION_SPILL / SBUF_BANKS;
   localparam int QUERY_ROW = REGION_QUERY / SBUF_BANKS;
   localparam int CIGAR_ROW = REGION_CIGAR / SBUF_BANKS;
-  localparam int QUERY_ROWS = CIGAR_ROW - QUERY_ROW;
+  localparam int HEAD_END = CIGAR_ROW + 4;
+  localparam int HEAD_ROWS = HEAD_END - QUERY_ROW;
   localparam int SPILL_ROWS = QUERY_ROW - SPILL_ROW;
-  localparam int PAIRED_END = QUERY_ROWS + 2 * SPILL_ROWS;
-  localparam int TARGET_END = QUERY_ROWS + SPILL_ROWS + SPILL_ROW;
+  localparam int PAIRED_END = HEAD_ROWS + 2 * SPILL_ROWS;
+  localparam int TARGET_END = HEAD_ROWS + SPILL_ROWS + SPILL_ROW;
 
   logic [SLOT_ROW_W-1:0] fill_rank;
   logic [SLOT_ROW_W-1:0] paired;
   logic [SLOT_ROW_W-1:0] fill_offset;
 
   assign fill_rank = fill_count[ROW_W-1:SLOT_BITS];
-  assign paired = fill_rank - SLOT_ROW_W'(QUERY_ROWS);
+  assign paired = fill_rank - SLOT_ROW_W'(HEAD_ROWS);
 
   always_comb begin
-    if (32'(fill_rank) < QUERY_ROWS) fill_offset = fill_rank + SLOT_ROW_W'(QUERY_ROW);
+    if (32'(fill_rank) < HEAD_ROWS) fill_offset = fill_rank + SLOT_ROW_W'(QUERY_ROW);
     else if (32'(fill_rank) < PAIRED_END)
       fill_offset = (paired >> 1) + (paired[0] ? SLOT_ROW_W'(SPILL_ROW) : '0);
     else if (32'(fill_rank) < TARGET_END)
