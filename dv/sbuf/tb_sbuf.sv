@@ -323,7 +323,7 @@ module tb_sbuf;
 
   for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_spill_mon
     always @(posedge clk) begin
-      if (u_dut.gen_bank[b].u_bank.u_ram.en) begin
+      if (u_dut.gen_bank[b].u_bank.u_ram.en && !u_dut.gen_bank[b].u_bank.maint_write) begin
         for (int lane = 0; lane < SBUF_LANES; lane++) begin
           if (u_dut.gen_bank[b].u_bank.u_ram.we[lane]) begin
             int word;
@@ -543,6 +543,30 @@ module tb_sbuf;
     end
   endtask
 
+  // back-to-back reads of one unwritten word, so the bank sees a request every cycle
+  bit hog_on = 1'b0;
+
+  task automatic hog_reads(int c, sbuf_addr_t address);
+    @(negedge clk);
+    rd_valid[c] = 1'b1;
+    rd_addr[c]  = address;
+    while (hog_on) begin
+      bit taken;
+      taken = rd_ready[c];
+      @(posedge clk);
+      if (taken) begin
+        exp_data[c].push_back('0);
+        exp_poison[c].push_back('0);
+        exp_issue[c].push_back(cycle);
+        exp_addr[c].push_back(int'(address));
+        if (!pending_reads.exists(int'(address))) pending_reads[int'(address)] = 0;
+        pending_reads[int'(address)]++;
+      end
+      @(negedge clk);
+    end
+    rd_valid[c] = 1'b0;
+  endtask
+
   task automatic test_scrub();
     sbuf_addr_t address;
     int corrected_before;
@@ -580,6 +604,40 @@ module tb_sbuf;
       wait_idle();
     end
 
+    // a scrub of two lanes waits on a busy bank while a newer write of one passes
+    for (int n = 0; n < 8; n++) begin
+      sbuf_addr_t word;
+      word = sbuf_addr_t'(8 * (100 + n) + 6);
+      write_word(2, word, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(word, n, 3 * n);
+      flip(word, (n + 1) % SBUF_LANES, 3 * n + 1);
+      hog_on = 1'b1;
+      fork
+        for (int c = 0; c < CLIENTS; c++) begin
+          automatic int client = c;
+          if (client == 0 || client == 1 || client == 4) begin
+            fork
+              hog_reads(client, sbuf_addr_t'(8 * (300 + 10 * client + n) + 6));
+            join_none
+          end
+        end
+        begin
+          repeat (10) @(negedge clk);
+          read_word(2, word);
+          repeat (12) @(negedge clk);
+          write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << n), 1'b0, 1'b0);
+          repeat (40) @(negedge clk);
+          hog_on = 1'b0;
+        end
+      join
+      wait fork;
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(2, word);
+      wait_idle();
+    end
+
     // busy random traffic with flips
     rsp_ready_permille = 700;
     fork
@@ -592,29 +650,30 @@ module tb_sbuf;
     $display("sbuf scrub: %0d corrected events", corrected_events);
   endtask
 
-  // ports refuse while every row is filled, after the first reset and after one in traffic
-  int closed_cycles;
+  // every bank fills its rows after reset while the ports take requests
+  int fill_cycles;
 
-  task automatic wait_fill(int expected);
-    closed_cycles = 0;
-    while (!(&rd_ready) || !(&wr_ready)) begin
-      if (rd_ready != '0 || wr_ready != '0) fail("ports opened one by one");
+  task automatic check_open_and_time_fill(int expected);
+    if (!(&rd_ready) || !(&wr_ready)) fail("ports closed in the first cycle after reset");
+    fill_cycles = 0;
+    while (u_dut.fill_active != '0) begin
       @(negedge clk);
-      closed_cycles++;
-      if (closed_cycles > 10000) begin
-        fail("ports never opened");
+      fill_cycles++;
+      if (fill_cycles > 10000) begin
+        fail("fill never ended");
         break;
       end
     end
-    if (expected >= 0 && closed_cycles != expected) begin
-      fail($sformatf("ports opened after %0d cycles, expected %0d", closed_cycles, expected));
-    end
+    if (expected >= 0 && fill_cycles != expected)
+      fail($sformatf("fill took %0d cycles, expected %0d", fill_cycles, expected));
   endtask
 
   task automatic test_fill();
     sbuf_addr_t address;
 
-    // every word reads zero with no event, although the macros started random
+    // an idle buffer fills in 2,048 cycles, and then every word reads zero with
+    // no event, although the macros started random
+    check_open_and_time_fill(FILL_CYCLES);
     for (int n = 0; n < 200; n++) begin
       address = sbuf_addr_t'($urandom_range(SBUF_WORDS - 1));
       read_word(n % CLIENTS, address);
@@ -650,16 +709,21 @@ module tb_sbuf;
     model.delete();
     written.delete();
     rst_n = 1'b1;
-    @(negedge clk);
-    wait_fill(FILL_CYCLES);
 
-    // the first cycle the ports are open takes a write, and the old contents are gone
-    address = 14'h0123;
-    write_word(0, address, random_word(), '1, 1'b0);
+    // the first cycle after reset takes requests for rows at both ends, which wait
+    // for the fill, and the old contents are gone
+    @(negedge clk);
+    if (!(&rd_ready) || !(&wr_ready)) fail("ports closed in the first cycle after reset");
+    fork
+      begin
+        address = 14'h3FF3;
+        write_word(0, address, random_word(), '1, 1'b0);
+        read_word(0, address);
+      end
+      for (int n = 0; n < 100; n++) read_word(1 + n % (CLIENTS - 1), sbuf_addr_t'(n * 161 + 7));
+    join
     wait_idle();
-    read_word(1, address);
-    for (int n = 0; n < 100; n++) read_word(n % CLIENTS, sbuf_addr_t'(n * 37 + 1000));
-    wait_idle();
+    if (u_dut.fill_active != '0) fail("fill still running after a read of its last row");
     if (uncorrected_events != 0 || corrected_events != 0) fail("events from filled words");
   endtask
 
@@ -668,7 +732,6 @@ module tb_sbuf;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    wait_fill(FILL_CYCLES);
 
     case (test_name)
       "random": begin
@@ -681,8 +744,15 @@ module tb_sbuf;
         test_random(16, 5);
       end
       "spill": test_spill();
-      "ecc":   test_ecc();
-      "scrub": test_scrub();
+      "ecc": begin
+        // scrubs wait for the end of the fill
+        wait (u_dut.fill_active == '0);
+        test_ecc();
+      end
+      "scrub": begin
+        wait (u_dut.fill_active == '0);
+        test_scrub();
+      end
       "fill":  test_fill();
       default: fail({"unknown test ", test_name});
     endcase
