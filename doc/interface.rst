@@ -769,9 +769,11 @@ Descriptors are validated and dispatched strictly in ring order, and a
 descriptor at the head of dispatch blocks the ones behind it. A job of
 G = 2\ :sup:`g` cores is given the first run of G consecutive cores, in core
 index order and without wrapping past core ``NUM_CORES - 1``, whose cores are
-healthy and idle. A core is healthy when it is neither isolated nor waiting to
-be isolated. When healthy runs of length G exist but none is idle, the head
-waits. The group's first core names the job's slot in the shared buffer.
+healthy and idle. A core is idle when it holds no job and no DMA transfer of a
+stopped group is open on its behalf (see Retry). A core is healthy when it is
+neither isolated nor waiting to be isolated. When healthy runs of length G
+exist but none is idle, the head waits. The group's first core names the job's
+slot in the shared buffer.
 
 Dispatch starts the watchdog, clears the slot's spill count and starts the
 fetch of the target window and query. A job runs until it commits or fails.
@@ -823,6 +825,17 @@ Stopping a group aborts its cores, makes flits and DMA returns of the old run
 be discarded where they arrive, waits for the slot's outstanding DMA transfers
 and then frees the cores. The host buffer of a failed or aborted job may hold
 CIGAR words of the failed run, but never outside the buffer.
+
+The wait for the outstanding transfers lasts at most
+``2 * WDOG_LATENCY + 64`` cycles, so a memory that never answers cannot keep
+a job from completing. If transfers are still open then, the job goes on to
+its retry or completion as usual, the RAS log records an event of kind
+WATCHDOG from the DMA with the slot in its info field, and the group's cores
+are not allocated again until the last of those transfers has returned. A
+retry that could only be allocated to such cores is refused, and the job
+completes with the status of its first failure. A memory that never answers a
+read therefore completes the job with WATCHDOG, after its retry where another
+run of cores can hold it.
 
 Abort
 ~~~~~

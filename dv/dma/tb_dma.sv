@@ -88,6 +88,10 @@ module tb_dma;
     axi.wready  <= rst_n && ($urandom_range(999) < ready_permille);
   end
 
+  // reads that start in this range are never answered while it is set
+  longint read_hold_lo = -1;
+  longint read_hold_hi = -2;
+
   // open bursts by id, ids are unique while open
   bit burst_open[16];
   longint burst_addr[16];
@@ -120,7 +124,9 @@ module tb_dma;
         int candidates[$];
         candidates.delete();
         for (int id = 0; id < 16; id++) begin
-          if (burst_open[id] && burst_due[id] <= cycle) candidates.push_back(id);
+          if (burst_open[id] && burst_due[id] <= cycle &&
+              !(burst_addr[id] >= read_hold_lo && burst_addr[id] <= read_hold_hi))
+            candidates.push_back(id);
         end
         if (candidates.size() != 0) begin
           int id;
@@ -535,6 +541,9 @@ module tb_dma;
     stop_slot(3);
   endtask
 
+  bit stop_left_open;
+  int stop_cycles;
+
   task automatic stop_slot(int slot);
     int waited;
     @(negedge clk);
@@ -544,6 +553,8 @@ module tb_dma;
     forever begin
       bit done;
       done = job.stop_done;
+      stop_left_open = job.stop_open;
+      stop_cycles = waited;
       @(posedge clk);
       if (done) break;
       waited++;
@@ -755,6 +766,35 @@ module tb_dma;
     run_fetch(8, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
   endtask
 
+  // a read that is never answered: the stop gives up after twice the latency register, the slot
+  // stays open until the read returns, and the slot then fetches again
+  task automatic test_stop_open();
+    byte unsigned bases[$];
+    int waited;
+    cfg.wdog_latency = 16'd100;
+    place_sequence(64'h7_0000_0000, 3000, bases);
+    read_hold_lo = 64'h7_0000_0000;
+    read_hold_hi = 64'h7_0000_01FF;
+    dispatch(9, 1, 0, 64'h3_0000_0000, 100, 64'h7_0000_0000, 3000, 64'h0, 0, 1'b1);
+    repeat (300) @(negedge clk);
+    stop_slot(9);
+    if (!stop_left_open) fail("stop did not report the read left open");
+    if (stop_cycles < 2 * 100 + 64) fail($sformatf("stop gave up after %0d cycles", stop_cycles));
+    repeat (50) @(negedge clk);
+    if (ras_count != 1 || last_ras_kind != RAS_WATCHDOG) fail("no event for the open read");
+    if (!job.open_slots[9]) fail("slot not reported open after the stop");
+    read_hold_lo = -1;
+    read_hold_hi = -2;
+    waited = 0;
+    while (job.open_slots[9] && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.open_slots[9]) fail("slot still open after the read returned");
+    if (target_ready[9]) fail("target ready after the stop");
+    run_fetch(9, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
+  endtask
+
   // double flip in one lane of the buffer
   int   flip_bank;
   int   flip_lane;
@@ -872,6 +912,7 @@ module tb_dma;
       "cpl": test_cpl();
       "cigar_error": test_cigar_error();
       "stop": test_stop();
+      "stop_open": test_stop_open();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -45,3 +45,9 @@ dma_stop.files := dv/dma/dma.f
 dma_stop.top := tb_dma
 dma_stop.args := +test=stop
 dma_stop.seed := 7
+
+TESTS += dma_stop_open
+dma_stop_open.files := dv/dma/dma.f
+dma_stop_open.top := tb_dma
+dma_stop_open.args := +test=stop_open
+dma_stop_open.seed := 8

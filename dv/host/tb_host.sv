@@ -545,6 +545,8 @@ module tb_host
 
   assign dma_bus.fetch_ready = rst_n;
   assign dma_bus.flush_ready = rst_n;
+  assign dma_bus.stop_open = 1'b0;
+  assign dma_bus.open_slots = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin

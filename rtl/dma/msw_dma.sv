@@ -86,9 +86,25 @@ module msw_dma
     else stop_seen <= job.stop_valid && !job.stop_done;
   end
 
-  // the stop is answered once the halt has reached every engine and their transfers are in
+  // the stop is answered once the halt has reached every engine and their transfers are in,
+  // or after twice the latency register, so that a memory that never answers cannot hold the
+  // job; the slot is then reported open until its last transfer returns
+  logic [SLOTS-1:0] slot_open;
+  logic [     17:0] stop_wait;
+  logic             stop_waited;
+
+  assign slot_open   = fetch_busy | cigar_busy;
+  assign stop_waited = stop_wait >= {1'b0, cfg.wdog_latency, 1'b0} + 18'd64;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !job.stop_valid || job.stop_done) stop_wait <= '0;
+    else if (!stop_waited) stop_wait <= stop_wait + 1'b1;
+  end
+
   assign job.stop_done = job.stop_valid && stop_seen
-      && !fetch_busy[SLOT_INDEX_W'(job.stop_slot)] && !cigar_busy[SLOT_INDEX_W'(job.stop_slot)];
+      && (!slot_open[SLOT_INDEX_W'(job.stop_slot)] || stop_waited);
+  assign job.stop_open = slot_open[SLOT_INDEX_W'(job.stop_slot)];
+  assign job.open_slots = core_mask_t'(slot_open);
 
   // engines
   logic                      desc_req_valid;
@@ -521,37 +537,45 @@ module msw_dma
     job.fail_resp  <= fail_code[fail_index];
   end
 
-  // error events, one a cycle
-  localparam int EVENT_SOURCES = 3;
-  logic [EVENT_SOURCES-1:0] event_pending;
-  logic [              1:0] event_code       [EVENT_SOURCES];
-  logic [             15:0] event_info       [EVENT_SOURCES];
-  logic [EVENT_SOURCES-1:0] event_new;
-  logic [              1:0] event_new_code   [EVENT_SOURCES];
-  logic [             15:0] event_new_info   [EVENT_SOURCES];
-  logic [EVENT_SOURCES-1:0] event_first;
-  logic [              1:0] event_first_code;
-  logic [             15:0] event_first_info;
+  // error events, one a cycle, the fourth a stop that left transfers open
+  localparam int EVENT_SOURCES = 4;
+  logic      [EVENT_SOURCES-1:0] event_pending;
+  ras_kind_e                     event_kind       [EVENT_SOURCES];
+  logic      [             15:0] event_info       [EVENT_SOURCES];
+  logic      [EVENT_SOURCES-1:0] event_new;
+  ras_kind_e                     event_new_kind   [EVENT_SOURCES];
+  logic      [             15:0] event_new_info   [EVENT_SOURCES];
+  logic      [EVENT_SOURCES-1:0] event_first;
+  ras_kind_e                     event_first_kind;
+  logic      [             15:0] event_first_info;
+
+  function automatic ras_kind_e response_kind(input logic [1:0] resp);
+    return (resp == AXI_RESP_DECERR) ? RAS_DMA_DECERR : RAS_DMA_SLVERR;
+  endfunction
 
   assign event_new[0] = desc_error_event;
-  assign event_new_code[0] = sts.dq_error_resp;
+  assign event_new_kind[0] = response_kind(sts.dq_error_resp);
   assign event_new_info[0] = sts.dq_error_index;
   assign event_new[1] = beat_valid && beat_pop && (beat_resp != AXI_RESP_OKAY) && beat_tag[TAG_W-1];
-  assign event_new_code[1] = beat_resp;
+  assign event_new_kind[1] = response_kind(beat_resp);
   assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_INDEX_W]);
   assign event_new[2] = axi.bvalid && axi.bready && (axi.bresp != AXI_RESP_OKAY);
-  assign event_new_code[2] = axi.bresp;
+  assign event_new_kind[2] = response_kind(axi.bresp);
   assign event_new_info[2] = b_cpl ? {2'b10, 14'(b_entry)} : 16'({2'b00, b_slot, b_epoch});
+
+  assign event_new[3] = job.stop_done && job.stop_open;
+  assign event_new_kind[3] = RAS_WATCHDOG;
+  assign event_new_info[3] = 16'(job.stop_slot);
 
   always_comb begin
     event_first = '0;
-    event_first_code = event_code[0];
+    event_first_kind = event_kind[0];
     event_first_info = event_info[0];
     for (int k = EVENT_SOURCES - 1; k >= 0; k--) begin
       if (event_pending[k]) begin
         event_first = '0;
         event_first[k] = 1'b1;
-        event_first_code = event_code[k];
+        event_first_kind = event_kind[k];
         event_first_info = event_info[k];
       end
     end
@@ -563,14 +587,14 @@ module msw_dma
       ras <= '0;
     end else begin
       ras.valid <= |event_pending;
-      ras.kind <= (event_first_code == AXI_RESP_DECERR) ? RAS_DMA_DECERR : RAS_DMA_SLVERR;
+      ras.kind <= event_first_kind;
       ras.source <= RAS_SRC_DMA;
       ras.core <= CORE_ID_W'(event_first_info);
       ras.info <= event_first_info;
       event_pending <= (event_pending & ~event_first) | event_new;
       for (int k = 0; k < EVENT_SOURCES; k++) begin
         if (event_new[k]) begin
-          event_code[k] <= event_new_code[k];
+          event_kind[k] <= event_new_kind[k];
           event_info[k] <= event_new_info[k];
         end
       end

@@ -2,47 +2,50 @@ interface msw_dma_job_if;
   import msw_pkg::*;
 
   // fetch of a dispatched job's sequences into its region
-  logic        fetch_valid;
-  logic        fetch_ready;
-  slot_t       fetch_slot;
-  epoch_t      fetch_epoch;
-  logic [2:0]  fetch_group_log2;
-  logic [63:0] fetch_query_addr;
-  qlen_t       fetch_query_len;
-  logic [63:0] fetch_target_addr;
-  tlen_t       fetch_target_len;
-  logic [63:0] fetch_cigar_addr;
-  logic [15:0] fetch_cigar_cap;
-  logic        fetch_score_only;
+  logic              fetch_valid;
+  logic              fetch_ready;
+  slot_t             fetch_slot;
+  epoch_t            fetch_epoch;
+  logic       [ 2:0] fetch_group_log2;
+  logic       [63:0] fetch_query_addr;
+  qlen_t             fetch_query_len;
+  logic       [63:0] fetch_target_addr;
+  tlen_t             fetch_target_len;
+  logic       [63:0] fetch_cigar_addr;
+  logic       [15:0] fetch_cigar_cap;
+  logic              fetch_score_only;
 
   // fetch error of a running job
-  logic        fail_valid;
-  slot_t       fail_slot;
-  epoch_t      fail_epoch;
-  logic [1:0]  fail_resp;
+  logic              fail_valid;
+  slot_t             fail_slot;
+  epoch_t            fail_epoch;
+  logic       [ 1:0] fail_resp;
 
   // CIGAR flush at the end of the walk
-  logic        flush_valid;
-  logic        flush_ready;
-  slot_t       flush_slot;
-  epoch_t      flush_epoch;
-  logic [15:0] flush_words;
+  logic              flush_valid;
+  logic              flush_ready;
+  slot_t             flush_slot;
+  epoch_t            flush_epoch;
+  logic       [15:0] flush_words;
 
-  logic        flushed_valid;
-  slot_t       flushed_slot;
-  epoch_t      flushed_epoch;
-  logic [1:0]  flushed_resp;
-  logic [63:0] flushed_first;
+  logic              flushed_valid;
+  slot_t             flushed_slot;
+  epoch_t            flushed_epoch;
+  logic       [ 1:0] flushed_resp;
+  logic       [63:0] flushed_first;
 
-  // job stop after an abort: the DMA drops the slot's work and answers when idle for it
-  logic        stop_valid;
-  slot_t       stop_slot;
-  logic        stop_done;
+  // job stop after an abort: the DMA drops the slot's work and answers when its transfers are
+  // in, or when they have been waited for long enough
+  logic              stop_valid;
+  slot_t             stop_slot;
+  logic              stop_done;
+  logic              stop_open;  // with stop_done: transfers of the slot are still open
+  core_mask_t        open_slots;  // slots with transfers open
 
   // completion entry, queued at commit
-  logic        cpl_valid;
-  logic        cpl_ready;
-  cpl_t        cpl;
+  logic              cpl_valid;
+  logic              cpl_ready;
+  cpl_t              cpl;
 
   modport sched(
       output fetch_valid,
@@ -74,6 +77,8 @@ interface msw_dma_job_if;
       output stop_valid,
       output stop_slot,
       input stop_done,
+      input stop_open,
+      input open_slots,
       output cpl_valid,
       output cpl,
       input cpl_ready
@@ -109,6 +114,8 @@ interface msw_dma_job_if;
       input stop_valid,
       input stop_slot,
       output stop_done,
+      output stop_open,
+      output open_slots,
       input cpl_valid,
       input cpl,
       output cpl_ready

@@ -63,6 +63,8 @@ module msw_sched
   logic      [NUM_CORES-1:0] owned;
   slot_t     [NUM_CORES-1:0] owner;
   logic      [NUM_CORES-1:0] isolated;
+  logic      [NUM_CORES-1:0] core_held;
+  slot_t     [NUM_CORES-1:0] held_slot;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_port
     assign busy_in[core] = job[core].busy;
@@ -193,15 +195,16 @@ module msw_sched
   end
 
   assign target_isolated = isolate_request[NUM_CORES-1:0] | cfg.ras_isolate[NUM_CORES-1:0];
-  // a core that still reports busy is never handed a new job.
+  // a core that still reports busy, or whose last group left DMA transfers open, is never
+  // handed a new job, and a retry that only held cores could take is refused
   assign available = (~owned | (retry_any ? retry_group : '0)) & ~target_isolated & ~isolated
-      & ~core_busy;
+      & ~core_busy & ~core_held;
 
   msw_sched_alloc #(
       .NUM_CORES(NUM_CORES)
   ) u_alloc (
       .available (available),
-      .healthy   (~target_isolated),
+      .healthy   (~target_isolated & ~(retry_any ? core_held : '0)),
       .group_log2(head_rec.ctx.group_log2),
       .found     (alloc_found),
       .first_core(alloc_first),
@@ -533,6 +536,24 @@ module msw_sched
 
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_stop_done
     assign stop_done[slot] = stop_valid_q && dma.stop_done && (stop_slot_q == slot_t'(slot));
+  end
+
+  // cores held while the transfers that their stop left open are out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_held <= '0;
+      held_slot <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (stop_valid_q && dma.stop_done && dma.stop_open && owned[core]
+            && (owner[core] == stop_slot_q)) begin
+          core_held[core] <= 1'b1;
+          held_slot[core] <= stop_slot_q;
+        end else if (!dma.open_slots[held_slot[core]]) begin
+          core_held[core] <= 1'b0;
+        end
+      end
+    end
   end
 
   assign dma.stop_valid = stop_valid_q;
