@@ -881,8 +881,11 @@ DMA transfers
 
 Bursts use INCR, 32-byte beats and a start address that is a multiple
 of 32 bytes, and never crosses a 4 KiB boundary. At most 16 reads are
-outstanding, each with a distinct ARID, and read data may return interleaved
-across IDs. Write IDs carry no meaning. ``m_axi_arcache``, ``m_axi_awcache``,
+outstanding. A sequence fetch that a 4 KiB boundary splits issues its next
+burst on the ARID of its open burst, so that the two return in order, and
+every other read takes an ARID with no read outstanding. Read data may return
+interleaved across IDs. Write IDs carry no meaning, and several writes may be
+outstanding on one ID. ``m_axi_arcache``, ``m_axi_awcache``,
 ``m_axi_arprot`` and ``m_axi_awprot`` are constant. Write strobes cover only
 the bytes that a transfer owns. A CIGAR write touches only its buffer and a
 completion write only its 32-byte entry. A response of EXOKAY is treated as

@@ -56,18 +56,23 @@ module msw_dma_chk
 
   localparam int IDS = 1 << AXI_ID_W;
 
-  logic [AXI_READS_OUTSTANDING-1:0] read_open;
-  int                               write_open[IDS];
+  int read_open  [IDS];
+  int write_open [IDS];
+  int reads_open;
 
-  // writes may share an id, and the responses of one id come back in order
+  // reads and writes may share an id, and the bursts of one id come back in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_open <= '0;
-      for (int id = 0; id < IDS; id++) write_open[id] <= 0;
+      reads_open <= 0;
+      for (int id = 0; id < IDS; id++) begin
+        read_open[id]  <= 0;
+        write_open[id] <= 0;
+      end
     end else begin
-      for (int id = 0; id < AXI_READS_OUTSTANDING; id++) begin
-        if (arvalid && arready && arid == AXI_ID_W'(id)) read_open[id] <= 1'b1;
-        else if (rvalid && rready && rlast && rid == AXI_ID_W'(id)) read_open[id] <= 1'b0;
+      reads_open <= reads_open + int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      for (int id = 0; id < IDS; id++) begin
+        read_open[id] <= read_open[id] + int'(arvalid && arready && arid == AXI_ID_W'(id))
+            - int'(rvalid && rready && rlast && rid == AXI_ID_W'(id));
       end
       for (int id = 0; id < IDS; id++) begin
         write_open[id] <= write_open[id] + int'(awvalid && awready && awid == AXI_ID_W'(id))
@@ -102,12 +107,13 @@ module msw_dma_chk
       arvalid |-> (13'(araddr[11:0]) + ((13'(arlen) + 13'd1) << 5)) <= 13'd4096)
   else $error("%m: read burst crosses a 4 KiB boundary");
 
-  read_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> !read_open[arid])
-  else $error("%m: read id %0d reused while open", arid);
+  reads_limited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && arready) |-> reads_open < AXI_READS_OUTSTANDING)
+  else $error("%m: more than %0d reads outstanding", AXI_READS_OUTSTANDING);
 
   return_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (rvalid && rready) |-> read_open[rid])
+  assert property (@(posedge clk) disable iff (!rst_n) (rvalid && rready) |-> read_open[rid] > 0)
   else $error("%m: read data on id %0d with no burst open", rid);
 
   response_expected :

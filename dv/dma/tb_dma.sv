@@ -92,24 +92,24 @@ module tb_dma;
   longint read_hold_lo = -1;
   longint read_hold_hi = -2;
 
-  // open bursts by id, ids are unique while open
-  bit burst_open[16];
-  longint burst_addr[16];
-  int burst_beats[16];
-  int burst_sent[16];
-  int burst_due[16];
+  // open bursts by id, returned in order within one id and interleaved across ids
+  longint burst_addr        [16] [$];
+  int     burst_beats       [16] [$];
+  int     burst_due         [16] [$];
+  int     burst_sent        [16];
+  int     bursts_open = 0;
 
   always @(posedge clk) begin
     if (rst_n && axi.arvalid && axi.arready) begin
       if (axi.arburst != 2'b01 || axi.arsize != 3'd5) fail("read burst type");
       if ((axi.araddr & 64'hFFF) + (64'(axi.arlen) + 1) * 32 > 4096) fail("read crosses 4 KiB");
       if (axi.araddr[4:0] != 0) fail("read not beat aligned");
-      if (burst_open[axi.arid]) fail($sformatf("read id %0d reused while open", axi.arid));
-      burst_open[axi.arid]  = 1'b1;
-      burst_addr[axi.arid]  = longint'(axi.araddr);
-      burst_beats[axi.arid] = int'(axi.arlen) + 1;
-      burst_sent[axi.arid]  = 0;
-      burst_due[axi.arid]   = cycle + $urandom_range(latency_max);
+      if (bursts_open >= 16) fail("more than 16 reads outstanding");
+      if (burst_addr[axi.arid].size() == 0) burst_sent[axi.arid] = 0;
+      burst_addr[axi.arid].push_back(longint'(axi.araddr));
+      burst_beats[axi.arid].push_back(int'(axi.arlen) + 1);
+      burst_due[axi.arid].push_back(cycle + $urandom_range(latency_max));
+      bursts_open++;
     end
   end
 
@@ -124,24 +124,30 @@ module tb_dma;
         int candidates[$];
         candidates.delete();
         for (int id = 0; id < 16; id++) begin
-          if (burst_open[id] && burst_due[id] <= cycle &&
-              !(burst_addr[id] >= read_hold_lo && burst_addr[id] <= read_hold_hi))
+          if (burst_addr[id].size() != 0 && burst_due[id][0] <= cycle &&
+              !(burst_addr[id][0] >= read_hold_lo && burst_addr[id][0] <= read_hold_hi))
             candidates.push_back(id);
         end
         if (candidates.size() != 0) begin
           int id;
           longint address;
           id = candidates[$urandom_range(candidates.size()-1)];
-          address = burst_addr[id] + 32 * burst_sent[id];
+          address = burst_addr[id][0] + 32 * burst_sent[id];
           for (int b = 0; b < 32; b++) begin
             axi.rdata[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 8'h00;
           end
           axi.rresp = read_error.exists(address) ? read_error[address] : AXI_RESP_OKAY;
           axi.rid   = 4'(id);
           burst_sent[id]++;
-          axi.rlast  = (burst_sent[id] == burst_beats[id]);
+          axi.rlast  = (burst_sent[id] == burst_beats[id][0]);
           axi.rvalid = 1'b1;
-          if (burst_sent[id] == burst_beats[id]) burst_open[id] = 1'b0;
+          if (burst_sent[id] == burst_beats[id][0]) begin
+            void'(burst_addr[id].pop_front());
+            void'(burst_beats[id].pop_front());
+            void'(burst_due[id].pop_front());
+            burst_sent[id] = 0;
+            bursts_open--;
+          end
         end
       end
     end

@@ -282,9 +282,6 @@ module msw_axi_mem (
     read_errors(araddr, read.beats, read.resp);
     read.held = held_for(araddr, araddr + read.beats * BEAT_BYTES - 1, 0);
     check_burst("AR", araddr, read.beats, arsize, arburst);
-    foreach (reads[k]) begin
-      if (reads[k].id == arid) protocol_error($sformatf("ARID %0d reused while outstanding", arid));
-    end
     if (reads.size() >= MAX_READS) protocol_error("more than 16 reads outstanding");
     if (read.resp.or() != 2'b00) read_error_count++;
     if (first_read_cycle < 0) first_read_cycle = cycle;

@@ -121,6 +121,9 @@ module msw_dma
   logic   [SLOT_INDEX_W-1:0] fetch_req_slot;
   logic                      fetch_req_query;
   epoch_t                    fetch_req_epoch;
+  logic                      fetch_req_reuse;
+  logic   [    AXI_ID_W-1:0] fetch_req_id;
+  logic   [    AXI_ID_W-1:0] read_id;
   logic                      fetch_beat_valid;
   logic                      fetch_beat_ready;
   logic                      fetch_fail_valid;
@@ -233,6 +236,9 @@ module msw_dma
       .req_slot         (fetch_req_slot),
       .req_query        (fetch_req_query),
       .req_epoch        (fetch_req_epoch),
+      .req_reuse        (fetch_req_reuse),
+      .req_id           (fetch_req_id),
+      .req_taken_id     (read_id),
       .beat_valid       (fetch_beat_valid),
       .beat_ready       (fetch_beat_ready),
       .beat_data        (beat_data),
@@ -335,7 +341,6 @@ module msw_dma
 
   // read address channel
   logic                             read_id_ready;
-  logic [             AXI_ID_W-1:0] read_id;
   logic [AXI_READS_OUTSTANDING-1:0] read_ids_busy;
   logic                             ar_load;
   logic                             ar_pick_fetch;
@@ -355,6 +360,10 @@ module msw_dma
       .alloc_ready   (read_id_ready),
       .alloc_id      (read_id),
       .alloc_valid   (ar_load),
+      .alloc_reuse   (ar_pick_fetch && fetch_req_reuse),
+      .alloc_reuse_id(fetch_req_id),
+      .reserve_valid (fetch_req_valid && fetch_req_reuse),
+      .reserve_id    (fetch_req_id),
       .alloc_payload ({ar_pick_fetch, fetch_req_query, fetch_req_slot, fetch_req_epoch}),
       .lookup_id     (beat_id),
       .lookup_payload(beat_tag),

@@ -32,6 +32,9 @@ module msw_dma_fetch
     output logic   [$clog2(NUM_CORES)-1:0] req_slot,
     output logic                           req_query,
     output epoch_t                         req_epoch,
+    output logic                           req_reuse,
+    output logic   [         AXI_ID_W-1:0] req_id,
+    input  logic   [         AXI_ID_W-1:0] req_taken_id,
 
     // returning beats
     input  logic                           beat_valid,
@@ -83,7 +86,9 @@ module msw_dma_fetch
   logic       [               63:0] next_addr       [STREAMS];
   logic       [               16:0] next_bases      [STREAMS];
   logic       [        STREAMS-1:0] stream_valid;
-  logic       [        STREAMS-1:0] burst_open;
+  logic       [                1:0] bursts_open     [STREAMS];
+  logic       [       AXI_ID_W-1:0] stream_id       [STREAMS];
+  logic       [        STREAMS-1:0] stream_id_valid;
   logic       [    BEAT_ADDR_W-1:0] stream_beat_addr[STREAMS];
   logic       [        BEATS_W-1:0] stream_beats    [STREAMS];
   logic       [        WORDS_W-1:0] stream_words    [STREAMS];
@@ -204,7 +209,8 @@ module msw_dma_fetch
 
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
-      issue_waiting[t] = stream_valid[t] && !burst_open[t] && !halted[t/2] && (stream_beats[t] != '0);
+      issue_waiting[t] = stream_valid[t] && (bursts_open[t] != 2'd2) && !halted[t/2]
+          && (stream_beats[t] != '0);
     end
   end
 
@@ -261,6 +267,25 @@ module msw_dma_fetch
       req_slot  <= issue_index[STREAM_W-1:1];
       req_query <= issue_index[0];
       req_epoch <= epoch[issue_index[STREAM_W-1:1]];
+      req_reuse <= (bursts_open[issue_index] != '0) && stream_id_valid[issue_index];
+      req_id    <= stream_id[issue_index];
+    end
+  end
+
+  // a stream's next burst goes out on the id of its open burst, so it returns behind it
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) stream_id[{req_slot, req_query}] <= req_taken_id;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_id_valid <= '0;
+    end else begin
+      if (req_valid && req_ready) stream_id_valid[{req_slot, req_query}] <= 1'b1;
+      if (start_valid) begin
+        stream_id_valid[{start_slot, 1'b0}] <= 1'b0;
+        stream_id_valid[{start_slot, 1'b1}] <= 1'b0;
+      end
     end
   end
 
@@ -289,7 +314,8 @@ module msw_dma_fetch
   assign beat_ready = word_ready && tag_ready && !flush_pending;
 
   // the last burst of a stream with data left over leaves one word to flush
-  assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0);
+  assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0)
+      && (bursts_open[beat_index] == 2'd1);
 
   // the flushed word waits for room, since the last beat can fill the write queue
   assign flush_push = flush_pending && word_ready && tag_ready;
@@ -361,7 +387,7 @@ module msw_dma_fetch
       halted <= '0;
       starting <= '0;
       stream_valid <= '0;
-      burst_open <= '0;
+      for (int t = 0; t < STREAMS; t++) bursts_open[t] <= '0;
       flush_pending <= 1'b0;
       fail_valid <= 1'b0;
       target_ready <= '0;
@@ -393,15 +419,18 @@ module msw_dma_fetch
       end
 
       // burst issue
+      for (int t = 0; t < STREAMS; t++) begin
+        bursts_open[t] <= bursts_open[t] + 2'(issue && issue_index == STREAM_W'(t))
+            - 2'(beat_valid && beat_ready && beat_last && beat_index == STREAM_W'(t)
+                 && beat_epoch == epoch[beat_slot]);
+      end
       if (issue) begin
-        burst_open[issue_index] <= 1'b1;
         stream_resumed[issue_index] <= 1'b1;
         stream_beat_addr[issue_index] <= stream_beat_addr[issue_index] + BEAT_ADDR_W'(issue_beats);
         stream_beats[issue_index] <= stream_beats[issue_index] - issue_beats;
       end
 
       // beats
-      if (beat_valid && beat_ready && beat_last) burst_open[beat_index] <= 1'b0;
       if (beat_error) begin
         halted[beat_slot] <= 1'b1;
         fail_valid <= 1'b1;
@@ -442,8 +471,10 @@ module msw_dma_fetch
         end
       end
 
-      // a new job resets its slot
+      // a new job resets its slot, and bursts of an earlier job in it no longer count
       if (start_valid) begin
+        bursts_open[{start_slot, 1'b0}] <= '0;
+        bursts_open[{start_slot, 1'b1}] <= '0;
         active[start_slot] <= 1'b1;
         halted[start_slot] <= 1'b0;
         stream_valid[{start_slot, 1'b0}] <= 1'b0;
@@ -464,7 +495,8 @@ module msw_dma_fetch
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      busy[s] = (burst_open[2*s+:2] != '0) || (pending[s] != '0) || (starting[2*s+:2] != '0)
+      busy[s] = (bursts_open[2*s] != '0) || (bursts_open[2*s+1] != '0) || (pending[s] != '0)
+          || (starting[2*s+:2] != '0)
           || (flush_pending && flush_index[STREAM_W-1:1] == SLOT_INDEX_W'(s));
     end
   end
