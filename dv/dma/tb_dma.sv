@@ -504,6 +504,21 @@ module tb_dma;
     join
   endtask
 
+  // sixteen one-core fetches at once, each window and query straddling a 4 KiB page, so that
+  // the sixteen reads are all out and a split fetch waits for its next burst
+  task automatic test_fetch_crowded();
+    latency_max = 120;
+    for (int slot = 0; slot < 16; slot++) begin
+      automatic int s = slot;
+      fork
+        run_fetch(s, 0, 64'h1_0000_0FE0 + 64'h10000 * s + 64'(s), 300,
+                  64'h2_0000_0F00 + 64'h10000 * s + 64'(3 * s), 1500 + 37 * s);
+      join_none
+    end
+    wait fork;
+    latency_max = 40;
+  endtask
+
   // cores write their spill rows every cycle to hold off the sequence writes
   bit core_traffic = 1'b0;
 
@@ -919,6 +934,7 @@ module tb_dma;
       "cigar_error": test_cigar_error();
       "stop": test_stop();
       "stop_open": test_stop_open();
+      "fetch_crowded": test_fetch_crowded();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -51,3 +51,9 @@ dma_stop_open.files := dv/dma/dma.f
 dma_stop_open.top := tb_dma
 dma_stop_open.args := +test=stop_open
 dma_stop_open.seed := 8
+
+TESTS += dma_fetch_crowded
+dma_fetch_crowded.files := dv/dma/dma.f
+dma_fetch_crowded.top := tb_dma
+dma_fetch_crowded.args := +test=fetch_crowded
+dma_fetch_crowded.seed := 9

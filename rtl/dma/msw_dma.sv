@@ -107,65 +107,66 @@ module msw_dma
   assign job.open_slots = core_mask_t'(slot_open);
 
   // engines
-  logic                      desc_req_valid;
-  logic                      desc_req_ready;
-  logic   [            63:0] desc_req_addr;
-  logic   [             7:0] desc_req_len;
-  logic                      desc_beat_valid;
-  logic                      desc_error_event;
+  logic                               desc_req_valid;
+  logic                               desc_req_ready;
+  logic   [                     63:0] desc_req_addr;
+  logic   [                      7:0] desc_req_len;
+  logic                               desc_beat_valid;
+  logic                               desc_error_event;
 
-  logic                      fetch_req_valid;
-  logic                      fetch_req_ready;
-  logic   [            63:0] fetch_req_addr;
-  logic   [             7:0] fetch_req_len;
-  logic   [SLOT_INDEX_W-1:0] fetch_req_slot;
-  logic                      fetch_req_query;
-  epoch_t                    fetch_req_epoch;
-  logic                      fetch_req_reuse;
-  logic   [    AXI_ID_W-1:0] fetch_req_id;
-  logic   [    AXI_ID_W-1:0] read_id;
-  logic                      fetch_beat_valid;
-  logic                      fetch_beat_ready;
-  logic                      fetch_fail_valid;
-  logic   [SLOT_INDEX_W-1:0] fetch_fail_slot;
-  epoch_t                    fetch_fail_epoch;
-  logic   [             1:0] fetch_fail_resp;
+  logic                               fetch_req_valid;
+  logic                               fetch_req_ready;
+  logic   [                     63:0] fetch_req_addr;
+  logic   [                      7:0] fetch_req_len;
+  logic   [         SLOT_INDEX_W-1:0] fetch_req_slot;
+  logic                               fetch_req_query;
+  epoch_t                             fetch_req_epoch;
+  logic                               fetch_req_reuse;
+  logic   [             AXI_ID_W-1:0] fetch_req_id;
+  logic   [             AXI_ID_W-1:0] read_id;
+  logic   [AXI_READS_OUTSTANDING-1:0] fetch_ids_kept;
+  logic                               fetch_beat_valid;
+  logic                               fetch_beat_ready;
+  logic                               fetch_fail_valid;
+  logic   [         SLOT_INDEX_W-1:0] fetch_fail_slot;
+  epoch_t                             fetch_fail_epoch;
+  logic   [                      1:0] fetch_fail_resp;
 
-  logic                      cigar_write_valid;
-  logic                      cigar_write_ready;
-  logic   [            63:0] cigar_write_addr;
-  logic   [  AXI_DATA_W-1:0] cigar_write_data;
-  logic   [AXI_DATA_W/8-1:0] cigar_write_strb;
-  logic                      cigar_write_pair;
-  logic   [  AXI_DATA_W-1:0] cigar_write_next_data;
-  logic   [AXI_DATA_W/8-1:0] cigar_write_next_strb;
-  logic   [SLOT_INDEX_W-1:0] cigar_write_slot;
-  epoch_t                    cigar_write_epoch;
-  logic                      cigar_resp_valid;
-  logic                      cigar_fail_valid;
-  logic   [SLOT_INDEX_W-1:0] cigar_fail_slot;
-  epoch_t                    cigar_fail_epoch;
-  logic   [             1:0] cigar_fail_resp;
+  logic                               cigar_write_valid;
+  logic                               cigar_write_ready;
+  logic   [                     63:0] cigar_write_addr;
+  logic   [           AXI_DATA_W-1:0] cigar_write_data;
+  logic   [         AXI_DATA_W/8-1:0] cigar_write_strb;
+  logic                               cigar_write_pair;
+  logic   [           AXI_DATA_W-1:0] cigar_write_next_data;
+  logic   [         AXI_DATA_W/8-1:0] cigar_write_next_strb;
+  logic   [         SLOT_INDEX_W-1:0] cigar_write_slot;
+  epoch_t                             cigar_write_epoch;
+  logic                               cigar_resp_valid;
+  logic                               cigar_fail_valid;
+  logic   [         SLOT_INDEX_W-1:0] cigar_fail_slot;
+  epoch_t                             cigar_fail_epoch;
+  logic   [                      1:0] cigar_fail_resp;
 
-  logic                      cpl_write_valid;
-  logic                      cpl_write_ready;
-  logic   [            63:0] cpl_write_addr;
-  logic   [  AXI_DATA_W-1:0] cpl_write_data;
-  logic   [ CPL_ENTRY_W-1:0] cpl_write_entry;
-  logic                      cpl_resp_valid;
-  logic                      cpl_busy;
+  logic                               cpl_write_valid;
+  logic                               cpl_write_ready;
+  logic   [                     63:0] cpl_write_addr;
+  logic   [           AXI_DATA_W-1:0] cpl_write_data;
+  logic   [          CPL_ENTRY_W-1:0] cpl_write_entry;
+  logic                               cpl_resp_valid;
+  logic                               cpl_busy;
 
   // read return stage
-  logic                      beat_valid;
-  logic                      beat_pop;
-  logic   [    AXI_ID_W-1:0] beat_id;
-  logic   [  AXI_DATA_W-1:0] beat_data;
-  logic   [             1:0] beat_resp;
-  logic                      beat_last;
-  logic   [       TAG_W-1:0] beat_tag;
+  logic                               beat_valid;
+  logic                               beat_pop;
+  logic   [             AXI_ID_W-1:0] beat_id;
+  logic   [           AXI_DATA_W-1:0] beat_data;
+  logic   [                      1:0] beat_resp;
+  logic                               beat_last;
+  logic   [                TAG_W-1:0] beat_tag;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [             1:0] beat_level;
+  logic   [                      1:0] beat_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   msw_fifo #(
@@ -237,6 +238,7 @@ module msw_dma
       .req_query        (fetch_req_query),
       .req_epoch        (fetch_req_epoch),
       .req_reuse        (fetch_req_reuse),
+      .ids_kept         (fetch_ids_kept),
       .req_id           (fetch_req_id),
       .req_taken_id     (read_id),
       .beat_valid       (fetch_beat_valid),
@@ -244,6 +246,7 @@ module msw_dma
       .beat_data        (beat_data),
       .beat_resp        (beat_resp),
       .beat_last        (beat_last),
+      .beat_id          (beat_id),
       .beat_slot        (beat_tag[EPOCH_W+:SLOT_INDEX_W]),
       .beat_query       (beat_tag[TAG_W-2]),
       .beat_epoch       (beat_tag[EPOCH_W-1:0]),
@@ -364,6 +367,7 @@ module msw_dma
       .alloc_reuse_id(fetch_req_id),
       .reserve_valid (fetch_req_valid && fetch_req_reuse),
       .reserve_id    (fetch_req_id),
+      .kept          (fetch_ids_kept),
       .alloc_payload ({ar_pick_fetch, fetch_req_query, fetch_req_slot, fetch_req_epoch}),
       .lookup_id     (beat_id),
       .lookup_payload(beat_tag),

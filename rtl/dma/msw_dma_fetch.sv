@@ -25,16 +25,17 @@ module msw_dma_fetch
     input logic  [NUM_CORES-1:0][15:0] query_taken,
 
     // burst requests
-    output logic                           req_valid,
-    input  logic                           req_ready,
-    output logic   [                 63:0] req_addr,
-    output logic   [                  7:0] req_len,
-    output logic   [$clog2(NUM_CORES)-1:0] req_slot,
-    output logic                           req_query,
-    output epoch_t                         req_epoch,
-    output logic                           req_reuse,
-    output logic   [         AXI_ID_W-1:0] req_id,
-    input  logic   [         AXI_ID_W-1:0] req_taken_id,
+    output logic                               req_valid,
+    input  logic                               req_ready,
+    output logic   [                     63:0] req_addr,
+    output logic   [                      7:0] req_len,
+    output logic   [    $clog2(NUM_CORES)-1:0] req_slot,
+    output logic                               req_query,
+    output epoch_t                             req_epoch,
+    output logic                               req_reuse,
+    output logic   [AXI_READS_OUTSTANDING-1:0] ids_kept,
+    output logic   [             AXI_ID_W-1:0] req_id,
+    input  logic   [             AXI_ID_W-1:0] req_taken_id,
 
     // returning beats
     input  logic                           beat_valid,
@@ -42,6 +43,7 @@ module msw_dma_fetch
     input  logic   [       AXI_DATA_W-1:0] beat_data,
     input  logic   [                  1:0] beat_resp,
     input  logic                           beat_last,
+    input  logic   [         AXI_ID_W-1:0] beat_id,
     input  logic   [$clog2(NUM_CORES)-1:0] beat_slot,
     input  logic                           beat_query,
     input  epoch_t                         beat_epoch,
@@ -97,7 +99,6 @@ module msw_dma_fetch
   logic       [        STREAMS-1:0] stream_primed;
   logic       [        STREAMS-1:0] stream_urgent;
   logic       [        STREAMS-1:0] stream_resumed;
-  logic       [     AXI_DATA_W-1:0] stream_prev     [STREAMS];
 
   // slices each slot may start now
   logic       [          SLOTS-1:0] slice_allowed;
@@ -267,7 +268,7 @@ module msw_dma_fetch
       req_slot  <= issue_index[STREAM_W-1:1];
       req_query <= issue_index[0];
       req_epoch <= epoch[issue_index[STREAM_W-1:1]];
-      req_reuse <= (bursts_open[issue_index] != '0) && stream_id_valid[issue_index];
+      req_reuse <= stream_id_valid[issue_index];
       req_id    <= stream_id[issue_index];
     end
   end
@@ -282,6 +283,7 @@ module msw_dma_fetch
       stream_id_valid <= '0;
     end else begin
       if (req_valid && req_ready) stream_id_valid[{req_slot, req_query}] <= 1'b1;
+      if (pick_valid) stream_id_valid[pick_stream] <= 1'b0;
       if (start_valid) begin
         stream_id_valid[{start_slot, 1'b0}] <= 1'b0;
         stream_id_valid[{start_slot, 1'b1}] <= 1'b0;
@@ -313,6 +315,25 @@ module msw_dma_fetch
   assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY);
   assign beat_ready = word_ready && tag_ready && !flush_pending;
 
+  // the previous beat of each stream is kept by read id, and a stream keeps its id between its
+  // bursts and until its last word is flushed, so sixteen beats cover every stream
+  logic [AXI_DATA_W-1:0] beat_prev[AXI_READS_OUTSTANDING];
+  logic [   STREAMS-1:0] keeps_id;
+
+  always_ff @(posedge clk) begin
+    if (beat_live && !beat_error) beat_prev[beat_id] <= beat_data;
+  end
+
+  always_comb begin
+    ids_kept = '0;
+    for (int t = 0; t < STREAMS; t++) begin
+      keeps_id[t] = stream_id_valid[t] && !halted[t/2] && (bursts_open[t] == '0)
+          && ((stream_valid[t] && stream_beats[t] != '0)
+              || (flush_pending && flush_index == STREAM_W'(t)));
+      if (keeps_id[t]) ids_kept[stream_id[t]] = 1'b1;
+    end
+  end
+
   // the last burst of a stream with data left over leaves one word to flush
   assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0)
       && (bursts_open[beat_index] == 2'd1);
@@ -323,8 +344,8 @@ module msw_dma_fetch
   always_comb begin
     word_index = flush_pending ? flush_index : beat_index;
     word_slot = word_index[STREAM_W-1:1];
-    joined = flush_pending ? {AXI_DATA_W'(0), stream_prev[flush_index]}
-                           : {beat_data, stream_prev[beat_index]};
+    joined = flush_pending ? {AXI_DATA_W'(0), beat_prev[stream_id[flush_index]]}
+                           : {beat_data, beat_prev[beat_id]};
     word_data = AXI_DATA_W'(joined >> {stream_offset[word_index], 3'd0});
     word_addr = stream_word_addr[word_index];
     word_push = flush_push
@@ -439,7 +460,6 @@ module msw_dma_fetch
         fail_resp <= beat_resp;
       end
       if (beat_live && !beat_error) begin
-        stream_prev[beat_index]   <= beat_data;
         stream_primed[beat_index] <= 1'b1;
       end
       if (word_push) begin

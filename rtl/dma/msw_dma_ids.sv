@@ -6,16 +6,17 @@ module msw_dma_ids
     input logic clk,
     input logic rst_n,
 
-    // allocation of the lowest free id that is not reserved, or of the reused id, which
-    // a stream continues on so that its bursts return in order
-    output logic                 alloc_ready,
-    output logic [ AXI_ID_W-1:0] alloc_id,
-    input  logic                 alloc_valid,
-    input  logic                 alloc_reuse,
-    input  logic [ AXI_ID_W-1:0] alloc_reuse_id,
-    input  logic                 reserve_valid,
-    input  logic [ AXI_ID_W-1:0] reserve_id,
-    input  logic [PAYLOAD_W-1:0] alloc_payload,
+    // allocation of the lowest free id that is neither reserved nor kept, or of the reused
+    // id, which a stream continues on so that its bursts return in order
+    output logic                             alloc_ready,
+    output logic [             AXI_ID_W-1:0] alloc_id,
+    input  logic                             alloc_valid,
+    input  logic                             alloc_reuse,
+    input  logic [             AXI_ID_W-1:0] alloc_reuse_id,
+    input  logic                             reserve_valid,
+    input  logic [             AXI_ID_W-1:0] reserve_id,
+    input  logic [AXI_READS_OUTSTANDING-1:0] kept,
+    input  logic [            PAYLOAD_W-1:0] alloc_payload,
 
     // lookup and release by the returning id
     input  logic [             AXI_ID_W-1:0] lookup_id,
@@ -38,7 +39,7 @@ module msw_dma_ids
   always_comb begin
     for (int id = 0; id < IDS; id++) begin
       busy[id] = (open_count[id] != '0);
-      claimable[id] = !busy[id] && !(reserve_valid && reserve_id == AXI_ID_W'(id));
+      claimable[id] = !busy[id] && !kept[id] && !(reserve_valid && reserve_id == AXI_ID_W'(id));
     end
   end
 
