@@ -173,7 +173,7 @@ endtask
 task automatic test_groups();
   tb_job_t t;
   start(6, 6);
-  for (int g = 0; g <= 4 && (1 << g) <= NUM_CORES; g++) begin
+  for (int g = 0; g <= 4; g++) begin
     for (int n = 0; n < 2; n++) begin
       random_job(t, (g + n) % 3, g, n == 1, $urandom_range(1, 2 * PES_PER_CORE << g),
                  $urandom_range(40, 300), 96);
@@ -384,6 +384,7 @@ endtask
 task automatic test_err_desc();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   for (int pass = 0; pass < 2; pass++) begin
     logic [1:0] resp;
     resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -400,13 +401,12 @@ task automatic test_err_desc();
     reg_read(REG_STATUS, value);
     if (!value[2]) fail("STATUS.dq_error not set");
 
-    // a burst that holds several descriptors fails as a whole, so the entry named can be earlier
     reg_read(REG_DQ_ERROR, value);
-    if (value[2:0] != {resp, 1'b1} || value[31:16] > 2)
+    if (value[2:0] != {resp, 1'b1} || value[31:16] != 2)
       fail($sformatf("DQ_ERROR reads %08h after a failed read of entry 2", value));
-    reg_expect(REG_DQ_HEAD, 32'hFFFF, value[31:16], "DQ_HEAD at the failed entry");
-    if (pending.size() != 4 - value[31:16])
-      fail($sformatf("%0d jobs pending with DQ_ERROR at entry %0d", pending.size(), value[31:16]));
+    reg_expect(REG_DQ_HEAD, 32'hFFFF, 2, "DQ_HEAD at the failed entry");
+    if (pending.size() != 2)
+      fail($sformatf("%0d jobs pending with DQ_ERROR at entry 2, expected 2", pending.size()));
     reg_write(REG_DQ_ERROR, 1);
     wait_all(200000);
     reg_expect(REG_DQ_ERROR, 32'h1, 0, "DQ_ERROR after the clear");
@@ -418,6 +418,7 @@ endtask
 
 task automatic test_err_seq();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   u_mem.latency_max = 40;
 
@@ -450,6 +451,7 @@ endtask
 
 task automatic test_err_cigar();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   u_mem.latency_max = 40;
   random_job(t, 1, 0, 0, 90, 120, 64);
@@ -473,6 +475,7 @@ endtask
 task automatic test_err_cpl();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   for (int pass = 0; pass < 2; pass++) begin
     logic [1:0] resp;
     resp = pass == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -506,6 +509,7 @@ endtask
 task automatic test_cpl_wait();
   tb_job_t t;
   logic [31:0] value;
+  expect_clean_ras = 0;
   start(4, 4);
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, 200);
@@ -532,6 +536,7 @@ endtask
 
 task automatic test_watchdog();
   tb_job_t t;
+  expect_clean_ras = 0;
   start(5, 5);
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, 16);
@@ -677,6 +682,7 @@ endtask
 
 task automatic test_crc();
   logic [31:0] value;
+  expect_clean_ras = 0;
   start(5, 5);
   crc_period = plusarg_int("crc_period", 300);
   crc_on = 1;
@@ -698,6 +704,7 @@ task automatic test_sram(input int bits_per_word);
   int word;
   int lane;
   int first_bit;
+  expect_clean_ras = 0;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
     random_job(t, n, 1, n == 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 200, 128);
@@ -739,6 +746,7 @@ task automatic test_store_double();
   byte unsigned s[$];
   logic [31:0] value;
   int rows;
+  expect_clean_ras = 0;
   start(5, 5);
   rows = NUM_CORES * PES_PER_CORE + PES_PER_CORE / 2;
   ref_random_pair(rows, rows + 150, 40, 10, q, s);
@@ -760,6 +768,471 @@ task automatic test_store_double();
   if (value == 0) fail("the flipped store words were never read");
 endtask
 
+// a descriptor beat that fails names its own entry, and the entries before it run
+
+task automatic test_err_desc_beat();
+  tb_job_t t;
+  logic [31:0] value;
+  int failing[3];
+  expect_clean_ras = 0;
+  failing[0] = 5;
+  failing[1] = 0;
+  failing[2] = 7;
+  for (int pass = 0; pass < 3; pass++) begin
+    logic [1:0] resp;
+    resp = pass == 1 ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    start(4, 4);
+    u_mem.errors_by_range.delete();
+
+    // only the second beat of the entry fails, inside one eight-entry burst
+    u_mem.add_error(DQ_BASE + 64 * failing[pass] + 32, DQ_BASE + 64 * failing[pass] + 63, 0, resp,
+                    1);
+    for (int n = 0; n < 8; n++) begin
+      random_job(t, n % 3, 0, n % 4 == 3, 50, 70, 40);
+      queue_job(t);
+    end
+    ring_tail();
+    for (int k = 0; k < 200 && pending.size() > 8 - failing[pass]; k++) repeat (100) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    $display("entry %0d failed in a burst of %0d beats from entry %0d", failing[pass],
+             u_mem.last_error_beats, (u_mem.last_error_addr - DQ_BASE) / 64);
+    if (!irq_seen[IRQ_DQ_ERROR]) fail("no dq_error interrupt");
+    reg_read(REG_DQ_ERROR, value);
+    if (value[2:0] != {resp, 1'b1} || value[31:16] != failing[pass])
+      fail($sformatf("DQ_ERROR reads %08h after a failed beat of entry %0d", value, failing[pass]));
+    reg_expect(REG_DQ_HEAD, 32'hFFFF, failing[pass], "DQ_HEAD at the failed entry");
+    if (pending.size() != 8 - failing[pass])
+      fail($sformatf("%0d jobs pending with entry %0d failed, expected %0d", pending.size(),
+                     failing[pass], 8 - failing[pass]));
+    reg_write(REG_DQ_ERROR, 1);
+    wait_all(200000);
+    reg_expect(REG_DQ_ERROR, 32'h1, 0, "DQ_ERROR after the clear");
+    wait_idle(2000);
+    irq_seen = 0;
+    stop_monitor();
+  end
+endtask
+
+// poisoned CIGAR staging words on both runs
+
+task automatic poison_staging(input int first_core, input int words);
+  int base;
+  base = first_core * (SBUF_WORDS / NUM_CORES) + REGION_CIGAR;
+  for (int w = 0; w < words; w++) begin
+    flip_sbuf(base + w / 8, w % 8, 4);
+    flip_sbuf(base + w / 8, w % 8, 21);
+  end
+endtask
+
+task automatic test_cigar_poison();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  logic [31:0] value;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+  u_mem.latency_max = 20;
+  reg_write(REG_WDOG_SCALE, 7);
+
+  // many short indels give a CIGAR of well over a hundred words
+  ref_random_pair(600, 640, 30, 120, q, s);
+  t = new_job(1, 0, 0, q, s, -60, 160);
+  place_job(t, -1);
+  t.allowed = 1 << STATUS_MEM_ERROR;
+  t.retried = 1;
+  $display("CIGAR of %0d words", t.expected.cigar.size());
+  if (t.expected.cigar.size() < 64) fail("the CIGAR is too short to outlast the DMA's buffering");
+
+  // the writes stall, so the staged words wait in the buffer while they are damaged
+  for (int run = 0; run < 2; run++) begin
+    if (run == 0) begin
+      u_mem.stall_writes = 1;
+      submit(t);
+    end else begin
+      wait_read(t.target_addr, t.target_addr + t.job.target.size() / 2, 200000, seen);
+      if (!seen) fail("the job was not dispatched again");
+      u_mem.stall_writes = 1;
+    end
+    repeat (12000) @(posedge clk);
+    poison_staging(0, t.expected.cigar.size());
+    u_mem.stall_writes = 0;
+  end
+  wait_all(200000);
+  wait_idle(3000);
+  reg_read(REG_RAS_UNCORR, value);
+  if (value == 0) fail("RAS_UNCORR did not count the poisoned staging words");
+endtask
+
+// a read held by the memory: the watchdog completes the job, and the cores wait for the read
+
+// a short limit is taken at validation, and later jobs get the reset values again
+task automatic held_job(inout tb_job_t t);
+  bit seen;
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, 16);
+  u_mem.add_hold(t.target_addr, t.target_addr + t.job.target.size() / 2, 0);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_WATCHDOG;
+  pending[t.tag].retried = 1;
+  wait_read(t.target_addr, t.target_addr + 31, 20000, seen);
+  reg_write(REG_WDOG_SCALE, 2);
+  reg_write(REG_WDOG_LATENCY, 512);
+endtask
+
+task automatic test_watchdog_hold();
+  tb_job_t t;
+  tb_job_t wide;
+  tb_job_t single;
+  int expiries;
+  expect_clean_ras = 0;
+  start(5, 5);
+
+  // released much later
+  random_job(t, 0, 1, 0, 100, 140, 64);
+  held_job(t);
+  wait_all(60000);
+
+  // both runs' groups still wait for their reads, so a full-width job cannot start
+  random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
+  submit(wide);
+  repeat (20000) @(posedge clk);
+  if (!pending.exists(wide.tag))
+    fail("a full-width job ran while a stopped group still had reads outstanding");
+  collect_ras_log();
+  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
+  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+  u_mem.release_holds();
+  wait_all(100000);
+  wait_idle(3000);
+
+  // never released
+  random_job(t, 2, 1, 0, 100, 140, 64);
+  held_job(t);
+  wait_all(60000);
+  random_job(single, 0, 0, 0, 60, 90, 48);
+  submit(single);
+  wait_all(60000);
+  random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
+  submit(wide);
+  repeat (20000) @(posedge clk);
+  if (!pending.exists(wide.tag))
+    fail("a full-width job ran on cores whose reads never returned");
+  ras_entries.delete();
+  collect_ras_log();
+  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
+  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+
+  // the held reads have no owner after a reset
+  pending.delete();
+  monitor_on = 0;
+  stop_monitor();
+  apply_reset(4);
+  u_mem.release_holds();
+endtask
+
+// one upset read by a long walk counts once
+
+task automatic test_corr_once();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  logic [31:0] value;
+  int corrected;
+  int expected;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+
+  // the walk ends at step 0, so it decodes the first words of the store, some of them twice
+  for (int row = 0; row < 4; row++) begin
+    ref_random_pair(4 * PES_PER_CORE + 5, 4 * PES_PER_CORE + 5, 40, 0, q, s);
+    repeat (60) s.push_back(byte'($urandom_range(0, 3)));
+    t = new_job(1, 0, 0, q, s, -40, 128);
+    place_job(t, -1);
+    submit(t);
+    wait_read(t.target_addr, t.target_addr + 31, 20000, seen);
+    expected = 1;
+    if (row == 0) begin
+      wait_sbuf_write(2, 3, 2000, seen);
+      if (seen) flip_sbuf(2, 3, 5);
+      else fail("target word 2 was never written");
+      expected = 2;
+    end
+    repeat (1000) @(posedge clk);
+    flip_store(0, 5, row, 9);
+    wait_all(400000);
+    reg_read(REG_RAS_CORR, value);
+    ras_entries.delete();
+    collect_ras_log();
+    corrected = ras_kind_count(RAS_KIND_CORRECTED);
+    foreach (ras_entries[k])
+      if (ras_entries[k].kind == RAS_KIND_CORRECTED)
+        $display("job %0d: corrected, source %0d core %0d info %04h", row, ras_entries[k].source,
+                 ras_entries[k].core, ras_entries[k].info);
+    if (value != expected)
+      fail($sformatf("RAS_CORR reads %0d for %0d upset locations in one run", value, expected));
+    if (corrected != expected)
+      fail($sformatf("%0d corrected entries in the RAS log for %0d upset locations", corrected,
+                     expected));
+    reg_write(REG_RAS_CORR, 0);
+  end
+  wait_idle(3000);
+  reg_read(REG_RAS_UNCORR, value);
+  if (value != 0) fail($sformatf("RAS_UNCORR reads %0d after single-bit upsets", value));
+endtask
+
+// three aborts and restarts of one core in quick succession, while the other cores load the
+// shared buffer
+
+task automatic test_abort_restart();
+  tb_job_t t[4];
+  tb_job_t busy;
+  bit seen;
+  int gap;
+  start(6, 6);
+  for (int trial = 0; trial < plusarg_int("trials", 6); trial++) begin
+    u_mem.set_fixed_latency(trial % 2 ? 3 : 40);
+    u_mem.valid_gap_permille = 300;
+    random_job(t[0], 0, 0, 0, 3 * PES_PER_CORE + 9, 3 * PES_PER_CORE + 80, 96);
+    queue_job(t[0]);
+    pending[t[0].tag].allowed = 1 << STATUS_ABORTED;
+    for (int n = 1; n < NUM_CORES; n++) begin
+      random_job(busy, n % 3, 0, 1, 24 * PES_PER_CORE, 24 * PES_PER_CORE + 100, 128);
+      queue_job(busy);
+    end
+    for (int n = 1; n < 4; n++) begin
+      random_job(t[n], n % 3, 0, 0, 3 * PES_PER_CORE + 9, 3 * PES_PER_CORE + 80, 96);
+      queue_job(t[n]);
+      if (n < 3) pending[t[n].tag].allowed = 1 << STATUS_ABORTED;
+    end
+    ring_tail();
+
+    // the first job is aborted while it computes, each later one as its fetch starts
+    wait_read(t[0].target_addr, t[0].target_addr + 31, 50000, seen);
+    repeat ($urandom_range(200, 900)) @(posedge clk);
+    gap = trial * 5;
+    reg_write(REG_ABORT, t[0].tag);
+    for (int n = 1; n < 3; n++) begin
+      wait_read(t[n].target_addr, t[n].target_addr + 31, 50000, seen);
+      if (!seen) fail($sformatf("job %0d of trial %0d never started", n, trial));
+      repeat (gap) @(posedge clk);
+      reg_write(REG_ABORT, t[n].tag);
+    end
+    wait_all(400000);
+  end
+  wait_idle(3000);
+endtask
+
+// traceback paths that cross a pass wrap inside an F gap, or next to an E gap
+
+// row of the I run or of the D run that the CIGAR holds first, -1 when it has none
+function automatic void first_gap(input int unsigned cigar[$], input int op, output int first_row,
+                                  output int last_row);
+  int row;
+  int length;
+  first_row = -1;
+  last_row = -1;
+  row = 0;
+  foreach (cigar[k]) begin
+    length = cigar[k] >> 4;
+    if ((cigar[k] & 32'hF) == op) begin
+      first_row = (op == REF_OP_I) ? row : row - 1;
+      last_row = (op == REF_OP_I) ? row + length - 1 : row - 1;
+      return;
+    end
+    if ((cigar[k] & 32'hF) == REF_OP_M || (cigar[k] & 32'hF) == REF_OP_I ||
+        (cigar[k] & 32'hF) == REF_OP_S)
+      row += length;
+  end
+endfunction
+
+// kind 0 puts an insertion over rows boundary-3 to boundary+2, kind 1 a deletion in row
+// boundary-1 and kind 2 one in row boundary, the first row of the pass
+task automatic gap_job(input int group_log2, input int boundary, input int kind, input int mode,
+                       output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  byte unsigned extra[$];
+  int first_row;
+  int last_row;
+  bit placed;
+  placed = 0;
+  for (int attempt = 0; attempt < 40 && !placed; attempt++) begin
+    random_bases(boundary + 60 + 6, s);
+    case (kind)
+      0: begin
+        random_bases(6, extra);
+        q = {s[0:boundary-4], extra, s[boundary-3:boundary+59]};
+      end
+      1: q = {s[0:boundary-1], s[boundary+5:boundary+64]};
+      default: q = {s[0:boundary], s[boundary+6:boundary+65]};
+    endcase
+    s = s[0:boundary+59+(kind == 0 ? 0 : 5)+(kind == 2 ? 1 : 0)];
+    t = new_job(mode, group_log2, 0, q, s, -20, 64);
+    t.job.mode = mode;
+    ref_align(t.job, t.expected);
+    first_gap(t.expected.cigar, kind == 0 ? REF_OP_I : REF_OP_D, first_row, last_row);
+    case (kind)
+      0: placed = first_row <= boundary - 1 && last_row >= boundary;
+      1: placed = first_row == boundary - 1;
+      default: placed = first_row == boundary;
+    endcase
+  end
+  if (!placed) fail($sformatf("no gap of kind %0d placed at row %0d", kind, boundary));
+  place_job(t, -1);
+endtask
+
+task automatic test_gap_wrap();
+  tb_job_t t;
+  int rows;
+  start(6, 6);
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    rows = PES_PER_CORE << group_log2;
+    for (int pass = 1; pass < 3; pass++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        gap_job(group_log2, pass * rows, kind, 1 + (kind + pass) % 2, t);
+        submit(t);
+      end
+    end
+  end
+  wait_all(600000);
+  wait_idle(3000);
+endtask
+
+// a watchdog expiry while a walker handoff is on the counter-clockwise ring
+
+// handoff wire cycles grouped into messages, as first and last cycle
+function automatic void handoff_windows(input longint wire_cycles[$], output longint first[$],
+                                        output longint last[$]);
+  first.delete();
+  last.delete();
+  wire_cycles.sort();
+  foreach (wire_cycles[k]) begin
+    if (last.size() > 0 && wire_cycles[k] - last[$] <= 8) last[$] = wire_cycles[k];
+    else begin
+      first.push_back(wire_cycles[k]);
+      last.push_back(wire_cycles[k]);
+    end
+  end
+endfunction
+
+// the first run waits for a held query read and so repeats the calibration run's timing up
+// to its expiry, while the retry reads at once and commits well before the same limit
+task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
+  bit seen;
+  u_mem.add_hold(t.query_addr, t.query_addr + t.job.query.size() / 2, 0);
+  handoff_wire.delete();
+  handoff_watch = 1;
+  submit(t);
+  wait_read(t.target_addr, t.target_addr + 31, 100000, seen);
+  dispatch_cycle = cycle;
+  repeat (1500) @(posedge clk);
+  u_mem.release_holds();
+endtask
+
+task automatic handoff_trial(input tb_job_t job, inout longint limit,
+                             output longint dispatch_cycle, output longint expiry_cycle,
+                             output longint first[$], output longint last[$]);
+  tb_job_t t;
+  longint base;
+  longint step;
+  longint latency;
+  bit seen;
+  t = job;
+  t.tag = 32'h5A00_0000 + serial++;
+  base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
+  step = 8 + plan_passes(t);
+  latency = (limit - base + step / 2) / step;
+  limit = base + latency * step;
+  reg_write(REG_WDOG_SCALE, 0);
+  reg_write(REG_WDOG_LATENCY, latency);
+  ras_entries.delete();
+  delayed_run(t, dispatch_cycle);
+  pending[t.tag].retried = 1;
+  wait_read(t.target_addr, t.target_addr + 31, 400000, seen);
+  if (!seen) fail("the job was not dispatched again");
+  handoff_watch = 0;
+  wait_all(400000);
+  reg_write(REG_WDOG_SCALE, 2);
+  reg_write(REG_WDOG_LATENCY, 512);
+  collect_ras_log();
+  expiry_cycle = -1;
+  foreach (ras_entries[k])
+    if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
+  if (expiry_cycle < 0) fail("no watchdog entry in the RAS log");
+  handoff_windows(handoff_wire, first, last);
+endtask
+
+function automatic longint plan_passes(input tb_job_t t);
+  longint rows;
+  rows = PES_PER_CORE << t.group_log2;
+  return (t.job.query.size() + rows - 1) / rows;
+endfunction
+
+function automatic longint plan_period(input tb_job_t t);
+  longint period;
+  period = 2 * (PES_PER_CORE << t.group_log2) + 8 * (1 << t.group_log2) + 40;
+  return t.job.band_width > period ? t.job.band_width : period;
+endfunction
+
+task automatic test_wdog_handoff(input int group_log2);
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  longint dispatch_cycle;
+  longint expiry_cycle;
+  longint first[$];
+  longint last[$];
+  longint calibration_first[$];
+  longint calibration_last[$];
+  longint offset;
+  longint target;
+  int hits;
+  int rows;
+  expect_clean_ras = 0;
+  start(5, 5);
+  u_mem.set_fixed_latency(4);
+  rows = PES_PER_CORE << group_log2;
+
+  // a global walk through every core of the group over two passes and more
+  ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
+  t = new_job(1, group_log2, 0, q, s, -20, 96);
+  place_job(t, -1);
+
+  // calibration run with the reset limit
+  delayed_run(t, dispatch_cycle);
+  wait_all(400000);
+  handoff_watch = 0;
+  handoff_windows(handoff_wire, calibration_first, calibration_last);
+  foreach (calibration_first[k]) begin
+    calibration_first[k] -= dispatch_cycle;
+    calibration_last[k] -= dispatch_cycle;
+  end
+  $display("%0d handoffs after the first fetch, the last from cycle %0d to %0d",
+           calibration_first.size(), calibration_first[$], calibration_last[$]);
+  if (calibration_first.size() < 2) fail("the walk made fewer than two handoffs");
+
+  // aim at the middle of the later handoffs, with the offset from the count's start to the
+  // first fetch measured in each trial
+  offset = 0;
+  hits = 0;
+  for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
+    int window;
+    window = calibration_first.size() - 1 - trial;
+    if (window < 0) window = 0;
+    target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
+    handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+    offset = target - (expiry_cycle - dispatch_cycle);
+    foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
+    $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
+             expiry_cycle - dispatch_cycle);
+  end
+  $display("%0d of 6 expiries landed while a handoff was on the ring", hits);
+  if (hits == 0) fail("no watchdog expiry landed while a handoff was on the ring");
+  wait_idle(3000);
+endtask
+
 // targets
 
 task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
@@ -767,6 +1240,76 @@ task automatic read_perf(output longint unsigned cycles, output longint unsigned
   read_counter(REG_PERF_CYCLES_LO, cycles);
   read_counter(REG_PERF_CELLS_LO, cells);
   read_counter(REG_PERF_ACTIVE_LO, active);
+endtask
+
+// PE spans of a job at one step a cycle, from the wavefront schedule
+
+function automatic longint schedule_active(input tb_job_t t);
+  longint rows;
+  longint period;
+  longint passes;
+  longint total;
+  longint first;
+  longint last;
+  longint row;
+  longint step;
+  rows = PES_PER_CORE << t.group_log2;
+  period = plan_period(t);
+  passes = plan_passes(t);
+  total = 0;
+  for (int r = 0; r < rows; r++) begin
+    first = -1;
+    last = -1;
+    for (int p = 0; p < passes; p++) begin
+      row = p * rows + r;
+      if (row >= t.job.query.size()) break;
+      for (int m = 0; m < t.job.band_width; m++) begin
+        if (row + t.job.band_lo + m < 0 || row + t.job.band_lo + m >= t.job.target.size()) continue;
+        step = p * period + 2 * r + m;
+        if (first < 0) first = step;
+        last = step;
+      end
+    end
+    if (first >= 0) total += last - first + 1;
+  end
+  return total;
+endfunction
+
+task automatic test_step_count();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  longint unsigned cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  longint expected;
+  int widths[2];
+  start(5, 5);
+  u_mem.set_fixed_latency(2);
+  widths[0] = 128;
+  widths[1] = 256;
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      ref_random_pair(5 * (PES_PER_CORE << group_log2) + 13, 5 * (PES_PER_CORE << group_log2) + 60,
+                      50, 10, q, s);
+      t = new_job(mode, group_log2, mode == 2, q, s, -40, widths[group_log2]);
+      place_job(t, -1);
+      reg_write(REG_PERF_CTRL, 2);
+      submit(t);
+      wait_all(400000);
+      wait_idle(3000);
+      read_perf(cycles, cells, active);
+      expected = schedule_active(t);
+      $display("%0d-core job, %0d-column band, T %0d: PERF_ACTIVE %0d, schedule %0d, PERF_CELLS %0d",
+               1 << group_log2, t.job.band_width, plan_period(t), active, expected, cells);
+      if (active != expected)
+        fail($sformatf("%s: PERF_ACTIVE %0d, the schedule gives %0d (%0d steps lost)", describe(t),
+                       active, expected, longint'(active) - expected));
+      if (cells != ref_computed_cells(t.job))
+        fail($sformatf("%s: PERF_CELLS %0d, expected %0d", describe(t), cells,
+                       ref_computed_cells(t.job)));
+    end
+  end
 endtask
 
 task automatic score16_job(input int query_len, output tb_job_t t);
@@ -855,6 +1398,7 @@ task automatic test_crc_cost();
   longint unsigned cells;
   longint unsigned active;
   real cost;
+  expect_clean_ras = 0;
   start(4, 4);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), t);
@@ -895,6 +1439,15 @@ task automatic run_test(input string name);
     "sram_single": test_sram(1);
     "sram_double": test_sram(2);
     "store_double": test_store_double();
+    "err_desc_beat": test_err_desc_beat();
+    "cigar_poison": test_cigar_poison();
+    "watchdog_hold": test_watchdog_hold();
+    "corr_once": test_corr_once();
+    "abort_restart": test_abort_restart();
+    "gap_wrap": test_gap_wrap();
+    "wdog_handoff2": test_wdog_handoff(1);
+    "wdog_handoff16": test_wdog_handoff($clog2(NUM_CORES));
+    "step_count": test_step_count();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();
     "crc_cost": test_crc_cost();
