@@ -45,6 +45,13 @@ module msw_dma
   logic                        start;
 
   assign job.fetch_ready = rst_n;
+
+  // the buffer refuses writes while it initializes after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) job.buffer_up <= 1'b0;
+    else if (sbuf_wr.req_ready) job.buffer_up <= 1'b1;
+  end
+
   assign start = job.fetch_valid && job.fetch_ready;
 
   always_ff @(posedge clk) begin

@@ -443,6 +443,7 @@ module msw_sched
         .flushed_resp       (flushed_resp_q),
         .flushed_first      (flushed_first_q),
         .host_abort         (host_abort[slot]),
+        .wdog_run           (dma.buffer_up),
         .flush_grant        (flush_grant[slot]),
         .stop_grant         (stop_grant[slot]),
         .stop_done          (stop_done[slot]),
@@ -648,7 +649,7 @@ module msw_sched
     end else begin
       if (!cfg.drain) drain_reported <= 1'b0;
       else if (drained) drain_reported <= 1'b1;
-      sts.idle <= drained && !check_busy && !desc.valid;
+      sts.idle <= drained && !check_busy && !desc.valid && dma.buffer_up;
       sts.draining <= cfg.drain && !drained;
       sts.drain_done <= cfg.drain && drained && !drain_reported;
       sts.job_running <= !(&slot_free);
