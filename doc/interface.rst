@@ -796,9 +796,9 @@ the register values of that moment and used for both runs:
 
 The limit is computed in 32 bits and saturates at 2\ :sup:`32` - 1. The count
 starts again at each dispatch and stops at commit. After reset it does not
-advance until the shared buffer has finished its initialization, which also
-holds ``STATUS.idle`` at 0, so jobs submitted at once are fetched meanwhile
-and that time never counts against them. The watchdog expires in the
+advance until the shared buffer has finished its initialization, so jobs
+submitted at once are fetched meanwhile and that time never counts against
+them. The watchdog expires in the
 cycle in which the count reaches the limit. The second term allows for the job's serial
 memory round trips, and ``WDOG_LATENCY`` should be set to the host memory's
 worst round trip in cycles.

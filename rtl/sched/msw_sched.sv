@@ -649,7 +649,7 @@ module msw_sched
     end else begin
       if (!cfg.drain) drain_reported <= 1'b0;
       else if (drained) drain_reported <= 1'b1;
-      sts.idle <= drained && !check_busy && !desc.valid && dma.buffer_up;
+      sts.idle <= drained && !check_busy && !desc.valid;
       sts.draining <= cfg.drain && !drained;
       sts.drain_done <= cfg.drain && drained && !drain_reported;
       sts.job_running <= !(&slot_free);
