@@ -776,9 +776,7 @@ exist but none is idle, the head waits. The group's first core names the job's
 slot in the shared buffer.
 
 Dispatch starts the watchdog, clears the slot's spill count and starts the
-fetch of the target window and query. After reset no job is dispatched before
-the shared buffer has finished its initialization, so that time never counts
-against a watchdog. Descriptors are fetched and validated meanwhile. A job runs until it commits or fails.
+fetch of the target window and query. A job runs until it commits or fails.
 An invalid descriptor, or one that completes with NO_CORES, commits at the
 head of dispatch without running.
 
@@ -797,7 +795,10 @@ the register values of that moment and used for both runs:
    limit = ((P * T + Nq + Nt) << WDOG_SCALE) + (8 + P) * WDOG_LATENCY
 
 The limit is computed in 32 bits and saturates at 2\ :sup:`32` - 1. The count
-starts again at each dispatch and stops at commit. The watchdog expires in the
+starts again at each dispatch and stops at commit. After reset it does not
+advance until the shared buffer has finished its initialization, so jobs
+submitted at once are fetched meanwhile and that time never counts against
+them. The watchdog expires in the
 cycle in which the count reaches the limit. The second term allows for the job's serial
 memory round trips, and ``WDOG_LATENCY`` should be set to the host memory's
 worst round trip in cycles.

@@ -547,6 +547,7 @@ module tb_host
   assign dma_bus.flush_ready = rst_n;
   assign dma_bus.stop_open = 1'b0;
   assign dma_bus.open_slots = '0;
+  assign dma_bus.buffer_up = rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) begin

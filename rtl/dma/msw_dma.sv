@@ -44,16 +44,14 @@ module msw_dma
   logic  [    SLOTS-1:0][15:0] query_ready;
   logic                        start;
 
-  // the buffer refuses writes while it initializes after reset, and no job is taken before
-  // it is up, so that no watchdog counts that time
-  logic                        buffer_up;
+  assign job.fetch_ready = rst_n;
 
+  // the buffer refuses writes while it initializes after reset
   always_ff @(posedge clk) begin
-    if (!rst_n) buffer_up <= 1'b0;
-    else if (sbuf_wr.req_ready) buffer_up <= 1'b1;
+    if (!rst_n) job.buffer_up <= 1'b0;
+    else if (sbuf_wr.req_ready) job.buffer_up <= 1'b1;
   end
 
-  assign job.fetch_ready = rst_n && buffer_up;
   assign start = job.fetch_valid && job.fetch_ready;
 
   always_ff @(posedge clk) begin

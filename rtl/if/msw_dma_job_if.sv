@@ -41,6 +41,7 @@ interface msw_dma_job_if;
   logic              stop_done;
   logic              stop_open;  // with stop_done: transfers of the slot are still open
   core_mask_t        open_slots;  // slots with transfers open
+  logic              buffer_up;  // the shared buffer has finished its initialization after reset
 
   // completion entry, queued at commit
   logic              cpl_valid;
@@ -79,6 +80,7 @@ interface msw_dma_job_if;
       input stop_done,
       input stop_open,
       input open_slots,
+      input buffer_up,
       output cpl_valid,
       output cpl,
       input cpl_ready
@@ -116,6 +118,7 @@ interface msw_dma_job_if;
       output stop_done,
       output stop_open,
       output open_slots,
+      output buffer_up,
       input cpl_valid,
       input cpl,
       output cpl_ready

@@ -214,8 +214,7 @@ module msw_sched
 
   logic fetch_valid_q;
 
-  // the DMA takes no job while the shared buffer initializes after reset
-  assign fetch_free = dma.fetch_ready;
+  assign fetch_free = !fetch_valid_q || dma.fetch_ready;
   assign dispatch = head_valid && !head_rec.invalid && alloc_fits && alloc_found && fetch_free;
   assign head_complete = !retry_waiting && check_valid && first_allowed
       && (check_rec.invalid || !alloc_fits);
@@ -444,6 +443,7 @@ module msw_sched
         .flushed_resp       (flushed_resp_q),
         .flushed_first      (flushed_first_q),
         .host_abort         (host_abort[slot]),
+        .wdog_run           (dma.buffer_up),
         .flush_grant        (flush_grant[slot]),
         .stop_grant         (stop_grant[slot]),
         .stop_done          (stop_done[slot]),

@@ -23,6 +23,7 @@ module msw_sched_slot
     input  logic        [ 1:0] flushed_resp,
     input  logic        [63:0] flushed_first,
     input  logic               host_abort,
+    input  logic               wdog_run,
     input  logic               flush_grant,
     input  logic               stop_grant,
     input  logic               stop_done,
@@ -124,7 +125,8 @@ module msw_sched_slot
       walk_seen <= 1'b0;
       wdog_count <= '0;
     end else begin
-      if (watched && !expired) wdog_count <= wdog_count - 1'b1;
+      // the shared buffer's initialization after reset does not count against a job
+      if (watched && !expired && wdog_run) wdog_count <= wdog_count - 1'b1;
 
       case (state)
         SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED: begin
