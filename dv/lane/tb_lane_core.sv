@@ -901,6 +901,9 @@ module tb_lane_core
         target_delay = 12;
         random_jobs(6, 0);
         abort_jobs(2, 0);
+        target_delay = 40;
+        random_jobs(6, 0);
+        random_jobs(3, 1);
       end
       "core_restart": begin
         restart_jobs(0);

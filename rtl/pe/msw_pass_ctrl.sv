@@ -212,9 +212,9 @@ module msw_pass_ctrl
 
   // the first pass loads one row a cycle while the core already runs. PE k reads its row
   // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
-  // first cell counted from its first row with cells, and its edge base ahead of step
-  // 2k + W - 1, where the edge bases may be written later than the rows. The steps are
-  // held one cycle ahead of both loads.
+  // first cell counted from its first row with cells, and its edge base LOAD_MARGIN steps
+  // ahead of step 2k + W - 1, where the edge bases may be written later than the rows. The
+  // steps are held one cycle ahead of both loads.
   logic rows_all;
   logic edges_all;
   assign rows_all  = (rows_loaded == PES_COUNT);
@@ -226,7 +226,7 @@ module msw_pass_ctrl
     end else begin
       rows_ready <= (passes_loaded != '0) || (load_gated && (rows_all ||
           (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
-          (edges_all || (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded})))));
+          (edges_all || (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
     end
   end
 
@@ -524,6 +524,7 @@ module msw_pass_ctrl
       .column_h_pass_step((job.mode == MODE_LOCAL) ? '0 :
                           (SCORE_W + 2)'(job.gap_extend) << rows_log2),
       .target_ready(target_ready),
+      .target_words(target_words),
       .query_ready(query_ready),
       .query_taken(query_taken),
       .rd_req_valid(load_req_valid),

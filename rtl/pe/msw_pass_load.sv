@@ -22,6 +22,7 @@ module msw_pass_load
     input  score_t                        column_h,
     input  logic        [    SCORE_W+1:0] column_h_pass_step,
     input  logic                          target_ready,
+    input  logic        [            9:0] target_words,
     input  logic        [           15:0] query_ready,
     output logic        [           15:0] query_taken,
     output logic                          rd_req_valid,
@@ -83,6 +84,13 @@ module msw_pass_load
   logic edge_late;
   logic patching;
   logic edge_skip;
+  logic edges_landed;
+  assign edges_landed = target_ready || ({1'b0, edge_word_second} < target_words);
+
+  // the first pass goes on without its edge bases when they have not landed by the time its
+  // query word returns
+  logic go_late;
+  assign go_late   = (pass == '0) && !patching && (requests == 2'd1) && !edges_landed;
   assign edge_skip = edge_late && !patching;
 
   always_comb begin
@@ -96,11 +104,11 @@ module msw_pass_load
               SBUF_ADDR_W'(pass[0] ? REGION_QUERY_SLICE_WORDS : 0) + SBUF_ADDR_W'(core_row[9:6]);
         end
         2'd1: begin
-          rd_req_valid = target_ready && !edge_skip;
+          rd_req_valid = edges_landed && !edge_skip;
           rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_first);
         end
         2'd2: begin
-          rd_req_valid = target_ready;
+          rd_req_valid = edges_landed;
           rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(edge_word_second);
         end
         default: ;
@@ -180,7 +188,7 @@ module msw_pass_load
             pass      <= '0;
             requests  <= '0;
             responses <= '0;
-            edge_late <= !target_ready;
+            edge_late <= 1'b0;
           end
         end
         LOAD_FETCH: begin
@@ -188,7 +196,8 @@ module msw_pass_load
           if (rd_rsp_valid) begin
             responses <= responses + 1'b1;
             if (responses == 2'd0) query_taken <= 16'(pass) + 1'b1;
-            if (responses == 2'd2 || (edge_skip && responses == 2'd0)) begin
+            if (responses == 2'd0 && go_late) edge_late <= 1'b1;
+            if (responses == 2'd2 || (responses == 2'd0 && go_late)) begin
               state     <= LOAD_WRITE;
               row_index <= '0;
             end
