@@ -88,24 +88,28 @@ module tb_dma;
     axi.wready  <= rst_n && ($urandom_range(999) < ready_permille);
   end
 
-  // open bursts by id, ids are unique while open
-  bit burst_open[16];
-  longint burst_addr[16];
-  int burst_beats[16];
-  int burst_sent[16];
-  int burst_due[16];
+  // reads that start in this range are never answered while it is set
+  longint read_hold_lo = -1;
+  longint read_hold_hi = -2;
+
+  // open bursts by id, returned in order within one id and interleaved across ids
+  longint burst_addr        [16] [$];
+  int     burst_beats       [16] [$];
+  int     burst_due         [16] [$];
+  int     burst_sent        [16];
+  int     bursts_open = 0;
 
   always @(posedge clk) begin
     if (rst_n && axi.arvalid && axi.arready) begin
       if (axi.arburst != 2'b01 || axi.arsize != 3'd5) fail("read burst type");
       if ((axi.araddr & 64'hFFF) + (64'(axi.arlen) + 1) * 32 > 4096) fail("read crosses 4 KiB");
       if (axi.araddr[4:0] != 0) fail("read not beat aligned");
-      if (burst_open[axi.arid]) fail($sformatf("read id %0d reused while open", axi.arid));
-      burst_open[axi.arid]  = 1'b1;
-      burst_addr[axi.arid]  = longint'(axi.araddr);
-      burst_beats[axi.arid] = int'(axi.arlen) + 1;
-      burst_sent[axi.arid]  = 0;
-      burst_due[axi.arid]   = cycle + $urandom_range(latency_max);
+      if (bursts_open >= 16) fail("more than 16 reads outstanding");
+      if (burst_addr[axi.arid].size() == 0) burst_sent[axi.arid] = 0;
+      burst_addr[axi.arid].push_back(longint'(axi.araddr));
+      burst_beats[axi.arid].push_back(int'(axi.arlen) + 1);
+      burst_due[axi.arid].push_back(cycle + $urandom_range(latency_max));
+      bursts_open++;
     end
   end
 
@@ -120,22 +124,30 @@ module tb_dma;
         int candidates[$];
         candidates.delete();
         for (int id = 0; id < 16; id++) begin
-          if (burst_open[id] && burst_due[id] <= cycle) candidates.push_back(id);
+          if (burst_addr[id].size() != 0 && burst_due[id][0] <= cycle &&
+              !(burst_addr[id][0] >= read_hold_lo && burst_addr[id][0] <= read_hold_hi))
+            candidates.push_back(id);
         end
         if (candidates.size() != 0) begin
           int id;
           longint address;
           id = candidates[$urandom_range(candidates.size()-1)];
-          address = burst_addr[id] + 32 * burst_sent[id];
+          address = burst_addr[id][0] + 32 * burst_sent[id];
           for (int b = 0; b < 32; b++) begin
             axi.rdata[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 8'h00;
           end
           axi.rresp = read_error.exists(address) ? read_error[address] : AXI_RESP_OKAY;
           axi.rid   = 4'(id);
           burst_sent[id]++;
-          axi.rlast  = (burst_sent[id] == burst_beats[id]);
+          axi.rlast  = (burst_sent[id] == burst_beats[id][0]);
           axi.rvalid = 1'b1;
-          if (burst_sent[id] == burst_beats[id]) burst_open[id] = 1'b0;
+          if (burst_sent[id] == burst_beats[id][0]) begin
+            void'(burst_addr[id].pop_front());
+            void'(burst_beats[id].pop_front());
+            void'(burst_due[id].pop_front());
+            burst_sent[id] = 0;
+            bursts_open--;
+          end
         end
       end
     end
@@ -492,6 +504,21 @@ module tb_dma;
     join
   endtask
 
+  // sixteen one-core fetches at once, each window and query straddling a 4 KiB page, so that
+  // the sixteen reads are all out and a split fetch waits for its next burst
+  task automatic test_fetch_crowded();
+    latency_max = 120;
+    for (int slot = 0; slot < 16; slot++) begin
+      automatic int s = slot;
+      fork
+        run_fetch(s, 0, 64'h1_0000_0FE0 + 64'h10000 * s + 64'(s), 300,
+                  64'h2_0000_0F00 + 64'h10000 * s + 64'(3 * s), 1500 + 37 * s);
+      join_none
+    end
+    wait fork;
+    latency_max = 40;
+  endtask
+
   // cores write their spill rows every cycle to hold off the sequence writes
   bit core_traffic = 1'b0;
 
@@ -537,6 +564,9 @@ module tb_dma;
     stop_slot(3);
   endtask
 
+  bit stop_left_open;
+  int stop_cycles;
+
   task automatic stop_slot(int slot);
     int waited;
     @(negedge clk);
@@ -546,6 +576,8 @@ module tb_dma;
     forever begin
       bit done;
       done = job.stop_done;
+      stop_left_open = job.stop_open;
+      stop_cycles = waited;
       @(posedge clk);
       if (done) break;
       waited++;
@@ -757,6 +789,35 @@ module tb_dma;
     run_fetch(8, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
   endtask
 
+  // a read that is never answered: the stop gives up after twice the latency register, the slot
+  // stays open until the read returns, and the slot then fetches again
+  task automatic test_stop_open();
+    byte unsigned bases[$];
+    int waited;
+    cfg.wdog_latency = 16'd100;
+    place_sequence(64'h7_0000_0000, 3000, bases);
+    read_hold_lo = 64'h7_0000_0000;
+    read_hold_hi = 64'h7_0000_01FF;
+    dispatch(9, 1, 0, 64'h3_0000_0000, 100, 64'h7_0000_0000, 3000, 64'h0, 0, 1'b1);
+    repeat (300) @(negedge clk);
+    stop_slot(9);
+    if (!stop_left_open) fail("stop did not report the read left open");
+    if (stop_cycles < 2 * 100 + 64) fail($sformatf("stop gave up after %0d cycles", stop_cycles));
+    repeat (50) @(negedge clk);
+    if (ras_count != 1 || last_ras_kind != RAS_WATCHDOG) fail("no event for the open read");
+    if (!job.open_slots[9]) fail("slot not reported open after the stop");
+    read_hold_lo = -1;
+    read_hold_hi = -2;
+    waited = 0;
+    while (job.open_slots[9] && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.open_slots[9]) fail("slot still open after the read returned");
+    if (target_ready[9]) fail("target ready after the stop");
+    run_fetch(9, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
+  endtask
+
   // double flip in one lane of the buffer
   int   flip_bank;
   int   flip_lane;
@@ -874,6 +935,8 @@ module tb_dma;
       "cpl": test_cpl();
       "cigar_error": test_cigar_error();
       "stop": test_stop();
+      "stop_open": test_stop_open();
+      "fetch_crowded": test_fetch_crowded();
       default: fail({"unknown test ", test_name});
     endcase
 
