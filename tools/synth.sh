@@ -23,6 +23,7 @@ done
 
 args=(--top "$top" --sdc "${SYNTH_SDC:-syn/msw.sdc}" --same-polarity --threads "${SYNTH_THREADS:-2}" --mem-max-bits "${SYNTH_MEM_MAX_BITS:-4096}")
 for p in $params; do args+=(-G "$p"); done
+for box in ${SYNTH_BLACKBOX:-}; do args+=(--blackbox "$box" --boxes-by-parameters); done
 for l in "${libs[@]}"; do args+=(--lib "$l"); done
 for cell in '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'; do args+=(--dont-use "$cell"); done
 
