@@ -88,9 +88,11 @@ for macro in sorted(listed - used):
     problems.append(f"macro {macro} in UNIT_MACROS is not in the netlist")
 
 final = json.loads(needed["final metrics"].read_text())
-summary = [f"{work.name}: {final.get('finish__design__instance__count', '?')} instances",
-           f"area {final.get('finish__design__instance__area', '?')} um2",
-           f"{len(used)} macro types"]
+cells = final["finish__design__instance__count__stdcell"]
+area = final["finish__design__instance__area__stdcell"]
+summary = [f"{work.name}: {cells} standard cells", f"cell area {area:.0f} um2",
+           f"die {final.get('finish__design__die__area', 0):.0f} um2",
+           f"{final.get('finish__design__instance__count__macros', 0)} macros"]
 for corner in corners:
     for delay, check in (("max", "setup"), ("min", "hold")):
         if slack.get((corner, delay)):
