@@ -515,3 +515,170 @@ Budgets
    * - 16-PE lane array worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +3 ps (``make synth-unit UNIT=msw_lane_array UNIT_PARAMS=PES=16``)
+
+Synthesis
+---------
+
+Every unit is synthesized on its own at the slow corner (ASAP7 RVT cells at
+SS) against the 2,778 ps clock of 360 MHz, with input and output budgets of
+0.3 of the period. The table lists cells (registers and macros included),
+register bits and RAM macros for the default build (16 cores of 64 PEs with
+128 KiB stores) and for 4 cores of 16 PEs with 32 KiB stores, as printed by
+``make synth-table``. The pass controller contains the lane array, and the
+lane array contains its PEs, so these rows overlap.
+
+.. list-table:: Cells, register bits and macros per unit
+   :header-rows: 1
+   :widths: 28 12 12 10 12 12 10
+
+   * - Unit
+     - Cells, default
+     - Register bits, default
+     - Macros, default
+     - Cells, 4 cores
+     - Register bits, 4 cores
+     - Macros, 4 cores
+   * - PE
+     - 2,031
+     - 357
+     - 0
+     - 2,031
+     - 357
+     - 0
+   * - Lane array
+     - 145,053
+     - 24,644
+     - 0
+     - 36,817
+     - 6,154
+     - 0
+   * - Pass controller, with the lane array
+     - 166,429
+     - 30,097
+     - 0
+     - 61,204
+     - 11,695
+     - 0
+   * - Traceback store
+     - 75,196
+     - 9,939
+     - 17
+     - 12,666
+     - 2,494
+     - 5
+   * - Walker
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Ring stop
+     - 36,867
+     - 10,265
+     - 0
+     - 36,618
+     - 10,265
+     - 0
+   * - Shared buffer
+     - 186,568
+     - 36,337
+     - 64
+     - 79,653
+     - 15,957
+     - 64
+   * - DMA
+     - 140,162
+     - 34,078
+     - 0
+     - 76,748
+     - 19,906
+     - 0
+   * - Scheduler
+     - 82,714
+     - 19,948
+     - 0
+     - 27,356
+     - 8,146
+     - 0
+   * - Host interface
+     - 4,558
+     - 1,158
+     - 0
+     - 3,345
+     - 766
+     - 0
+   * - RAS
+     - 11,961
+     - 3,100
+     - 0
+     - 7,190
+     - 1,896
+     - 0
+
+Every unit has also been placed and routed on its own at 4 cores of 16 PEs
+with 32 KiB stores (``make pnr``). A run passes when every net is routed, the
+router reports no violation and no setup or hold slack is negative at the
+slow (WC) and fast (BC) corners, with separate minimum and maximum delays on
+every port. The reset is timed from clock tree synthesis on. The figures below
+are the standard cells after layout (hold buffers included), their area, and
+the worst setup slack at the slow corner and hold slack at the fast corner.
+
+.. list-table:: Layout of each unit at 4 cores of 16 PEs, 32 KiB stores
+   :header-rows: 1
+   :widths: 30 14 14 10 16 16
+
+   * - Run
+     - Standard cells
+     - Cell area (um²)
+     - Macros
+     - Setup slack, WC
+     - Hold slack, BC
+   * - Lane array (``make pnr-lane_array``)
+     - 43,254
+     - 5,341
+     - 0
+     - +101 ps
+     - +14 ps
+   * - Pass controller with the lane array (``make pnr-pass_ctrl``)
+     - 74,707
+     - 9,413
+     - 0
+     - +101 ps
+     - +11 ps
+   * - Traceback store (``make pnr-tb_store``)
+     - 23,472
+     - 2,363
+     - 5
+     - +197 ps
+     - +14 ps
+   * - Ring stop (``make pnr-ring_stop``)
+     - 47,447
+     - 6,645
+     - 0
+     - +297 ps
+     - +23 ps
+   * - DMA (``make pnr-dma``)
+     - 103,183
+     - 13,486
+     - 0
+     - +34 ps
+     - +19 ps
+   * - Scheduler (``make pnr-sched``)
+     - 42,905
+     - 5,642
+     - 0
+     - +254 ps
+     - +17 ps
+   * - Host interface (``make pnr-host_if``)
+     - 4,741
+     - 570
+     - 0
+     - +857 ps
+     - +17 ps
+   * - RAS (``make pnr-ras``)
+     - 10,236
+     - 1,249
+     - 0
+     - +324 ps
+     - +16 ps
