@@ -15,6 +15,7 @@ module msw_pass_ctrl
     output logic                                           evt_valid,
     output core_evt_t                                      evt,
     input  logic                                           target_ready,
+    input  logic                     [                9:0] target_words,
     input  logic                     [               15:0] query_ready,
     output logic                     [               15:0] query_taken,
            msw_sbuf_rd_if.client                           sbuf_rd,
@@ -33,6 +34,8 @@ module msw_pass_ctrl
   localparam int PES_LOG2 = $clog2(PES);
   localparam int SLOT_WORDS_LOG2 = $clog2(SBUF_WORDS) - $clog2(NUM_CORES);
   localparam int STEP_SW = STEP_W + 1;
+  localparam int LOAD_MARGIN = 8;
+  localparam logic [PES_LOG2:0] PES_COUNT = (PES_LOG2 + 1)'(PES);
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -47,8 +50,7 @@ module msw_pass_ctrl
   job_state_e       state;
   job_ctx_t         job;
   core_id_t         core;
-  logic             generation;
-  logic       [3:0] unused_tag_level;
+  logic       [3:0] tag_level;
   core_id_t         unused_first_core;
   logic             clear;
   assign clear = job_abort;
@@ -99,6 +101,9 @@ module msw_pass_ctrl
   assign first_band_step = has_rows ? ((lead_row - core_row) <<< 1) + lead_offset : width;
 
   logic signed [STEP_W:0] step_begin;
+  logic signed [STEP_W:0] load_gate_step;
+  logic signed [STEP_W:0] edge_gate_step;
+  logic                   load_gated;
   logic signed [STEP_W:0] step_end;
   logic signed [STEP_W:0] pass_span;
   row_t                   element_first;
@@ -121,6 +126,10 @@ module msw_pass_ctrl
   always_ff @(posedge clk) begin
     if (state == JOB_SETUP) begin
       step_begin <= STEP_SW'((first_band_step < width) ? first_band_step : width) - STEP_SW'(5);
+      load_gate_step <= STEP_SW'(first_band_step) - STEP_SW'(lead_row - core_row) -
+          STEP_SW'(LOAD_MARGIN);
+      edge_gate_step <= STEP_SW'(width) - STEP_SW'(1 + LOAD_MARGIN);
+      load_gated <= has_rows;
       pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
       spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
       gap_column <= -(26'(job.gap_open) + 26'(core_row + 1) * 26'(job.gap_extend));
@@ -160,22 +169,25 @@ module msw_pass_ctrl
   assign period_last = $signed({1'b0, job.period}) - 1;
   assign width_phase = $signed({1'b0, job.band_width});
 
-  logic                   pop_next;
-  token_t                 token_next;
-  logic                   turn_ready;
-  logic                   element_ready;
-  logic                   sink_ready;
-  logic                   advance_next;
-  logic                   advance;
-  logic                   pop;
-  col_t                   pop_col;
-  token_t                 head_token;
-  score_t                 head_edge_h;
-  logic signed [STEP_W:0] executing_step;
-  pass_t                  passes_loaded;
-  logic        [     4:0] element_level;
-  logic                   element_arriving;
-  logic        [     3:0] sink_space;
+  logic                     rows_ready;
+  logic        [PES_LOG2:0] rows_loaded;
+  logic        [PES_LOG2:0] edges_loaded;
+  logic                     pop_next;
+  token_t                   token_next;
+  logic                     turn_ready;
+  logic                     element_ready;
+  logic                     sink_ready;
+  logic                     advance_next;
+  logic                     advance;
+  logic                     pop;
+  col_t                     pop_col;
+  token_t                   head_token;
+  score_t                   head_edge_h;
+  logic signed [  STEP_W:0] executing_step;
+  pass_t                    passes_loaded;
+  logic        [       4:0] element_level;
+  logic                     element_arriving;
+  logic        [       3:0] sink_space;
 
   assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < job.passes);
   always_comb begin
@@ -196,7 +208,27 @@ module msw_pass_ctrl
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready;
+      element_ready && sink_ready && rows_ready;
+
+  // the first pass loads one row a cycle while the core already runs. PE k reads its row
+  // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
+  // first cell counted from its first row with cells, and its edge base ahead of step
+  // 2k + W - 1, where the edge bases may be written later than the rows. The steps are
+  // held one cycle ahead of both loads.
+  logic rows_all;
+  logic edges_all;
+  assign rows_all  = (rows_loaded == PES_COUNT);
+  assign edges_all = (edges_loaded == PES_COUNT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rows_ready <= 1'b0;
+    end else begin
+      rows_ready <= (passes_loaded != '0) || (load_gated && (rows_all ||
+          (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
+          (edges_all || (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded})))));
+    end
+  end
 
   function automatic logic signed [PERIOD_W:0] phase_step(input logic signed [PERIOD_W:0] phase,
                                                           input logic signed [PERIOD_W:0] last);
@@ -321,24 +353,24 @@ module msw_pass_ctrl
   assign ptr.mask = ptr_mask;
 
   // shared buffer reads, tagged by requester and job
-  logic             source_req_valid;
-  logic             source_req_ready;
-  sbuf_addr_t       source_req_addr;
-  logic             load_req_valid;
-  logic             load_req_ready;
-  sbuf_addr_t       load_req_addr;
-  logic             tag_in_ready;
-  logic             tag_valid;
-  logic       [1:0] tag_head;
-  logic             source_rsp_valid;
-  logic             load_rsp_valid;
+  logic       source_req_valid;
+  logic       source_req_ready;
+  sbuf_addr_t source_req_addr;
+  logic       load_req_valid;
+  logic       load_req_ready;
+  sbuf_addr_t load_req_addr;
+  logic       tag_in_ready;
+  logic       tag_valid;
+  logic       tag_head;
+  logic       source_rsp_valid;
+  logic       load_rsp_valid;
 
-  logic             read_hold;
-  sbuf_addr_t       read_hold_addr;
-  logic             read_pending;
-  logic             read_waiting;
-  logic             read_waiting_load;
-  logic             pick_load;
+  logic       read_hold;
+  sbuf_addr_t read_hold_addr;
+  logic       read_pending;
+  logic       read_waiting;
+  logic       read_waiting_load;
+  logic       pick_load;
 
   // a request left waiting keeps its requester, so the address never changes under it
   assign pick_load = read_waiting ? read_waiting_load : !source_req_valid;
@@ -371,22 +403,38 @@ module msw_pass_ctrl
   end
 
   msw_fifo #(
-      .WIDTH(2),
+      .WIDTH(1),
       .DEPTH(8)
   ) u_read_tags (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
       .in_ready (tag_in_ready),
-      .in_data  ({generation, read_hold || pick_load}),
+      .in_data  (read_hold || pick_load),
       .out_valid(tag_valid),
       .out_ready(sbuf_rd.rsp_valid),
       .out_data (tag_head),
-      .level    (unused_tag_level)
+      .level    (tag_level)
   );
 
-  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b0});
-  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (tag_head == {generation, 1'b1});
+  // every read open or held at an abort is stale, and responses come back in order, so the
+  // next stale_reads responses are dropped whatever jobs start in the meantime
+  logic [3:0] stale_reads;
+  logic [3:0] reads_after;
+  logic       hold_after;
+
+  assign reads_after = tag_level + 4'(sbuf_rd.req_valid && sbuf_rd.req_ready) -
+      4'(sbuf_rd.rsp_valid && tag_valid);
+  assign hold_after = (read_hold && !sbuf_rd.req_ready) || (clear && read_pending && !sbuf_rd.req_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale_reads <= '0;
+    else if (clear) stale_reads <= reads_after + 4'(hold_after);
+    else if (sbuf_rd.rsp_valid && tag_valid && stale_reads != '0) stale_reads <= stale_reads - 1'b1;
+  end
+
+  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && !tag_head;
+  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && tag_head;
 
   // clockwise receive: rows to the stream, the reduction to its holder
   logic         flit_ours;
@@ -432,6 +480,7 @@ module msw_pass_ctrl
       .band_width     (job.band_width),
       .ring_first_step(band_width_t'(element_first)),
       .target_ready   (target_ready),
+      .target_words   (target_words),
       .spill_commit   (spill_commit),
       .rd_req_valid   (source_req_valid),
       .rd_req_ready   (source_req_ready),
@@ -489,6 +538,8 @@ module msw_pass_ctrl
       .load_data(load_data),
       .load_ready(load_ready),
       .passes_loaded(passes_loaded),
+      .rows_loaded(rows_loaded),
+      .edges_loaded(edges_loaded),
       .poisoned(load_poisoned)
   );
 
@@ -634,22 +685,18 @@ module msw_pass_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= JOB_IDLE;
-      generation <= 1'b0;
+      state <= JOB_IDLE;
     end else if (clear) begin
       state <= JOB_IDLE;
     end else begin
       case (state)
         JOB_IDLE: begin
-          if (start) begin
-            state      <= JOB_SETUP;
-            generation <= !generation;
-          end
+          if (start) state <= JOB_SETUP;
         end
         JOB_SETUP: state <= JOB_PLAN;
         JOB_PLAN:  state <= JOB_LOAD;
         JOB_LOAD: begin
-          if (passes_loaded != '0 && sink_filled) state <= JOB_RUN;
+          if ((passes_loaded != '0 || rows_loaded != '0) && sink_filled) state <= JOB_RUN;
         end
         JOB_RUN: begin
           if (last_step_done) state <= JOB_DRAIN;
