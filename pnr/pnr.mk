@@ -121,7 +121,8 @@ gate-test: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
 	  > $(GATE_DIR)/test/files.f
 	@failed=""; for test in $(GATE_TESTS); do \
 	  $(call gate_sim_cmd,$(GATE_DIR)/test/files.f,tb_top,$(BUILD_SMALL),MSW_GATE_LEVEL,+test=$$test) \
-	    > $(GATE_DIR)/test/$$test.log 2>&1 || failed="$$failed $$test"; done; \
+	    > $(GATE_DIR)/test/$$test.log 2>&1 && grep -q "^TEST top_$$test PASS" $(GATE_DIR)/test/$$test.log \
+	    || failed="$$failed $$test"; done; \
 	[ -z "$$failed" ] && echo "gate-level tests passed: $(GATE_TESTS)" \
 	  || { echo "gate-level tests failed:$$failed (logs in $(GATE_DIR)/test)"; exit 1; }
 
