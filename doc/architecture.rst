@@ -569,7 +569,8 @@ SS) against the 2,778 ps clock of 360 MHz, with input and output budgets of
 register bits and RAM macros for the default build (16 cores of 64 PEs with
 128 KiB stores) and for 4 cores of 16 PEs with 32 KiB stores, as printed by
 ``make synth-table``. The pass controller contains the lane array, and the
-lane array contains its PEs, so these rows overlap.
+lane array contains its PEs, so these rows overlap. The walker row stays
+empty until the rebuilt walker is synthesized.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
@@ -685,35 +686,41 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +101 ps
      - +14 ps
    * - Pass controller with the lane array (``make pnr-pass_ctrl``)
-     - 74,707
-     - 9,413
+     - 74,103
+     - 9,351
      - 0
-     - +101 ps
+     - +87 ps
      - +11 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 23,472
-     - 2,363
+     - 24,980
+     - 2,378
      - 5
-     - +197 ps
-     - +14 ps
+     - +174 ps
+     - +8 ps
    * - Ring stop (``make pnr-ring_stop``)
-     - 47,447
-     - 6,645
+     - 47,756
+     - 6,658
      - 0
-     - +297 ps
+     - +274 ps
      - +23 ps
+   * - Shared buffer (``make pnr-sbuf``)
+     - 255,424
+     - 23,834
+     - 64
+     - -22 ps
+     - +20 ps
    * - DMA (``make pnr-dma``)
-     - 103,183
-     - 13,486
-     - 0
-     - +34 ps
-     - +19 ps
+     - 94,441
+     - 11,640
+     - 9
+     - -48 ps
+     - +22 ps
    * - Scheduler (``make pnr-sched``)
-     - 42,905
-     - 5,642
+     - 41,889
+     - 5,558
      - 0
-     - +254 ps
-     - +17 ps
+     - +302 ps
+     - +13 ps
    * - Host interface (``make pnr-host_if``)
      - 4,741
      - 570
@@ -721,8 +728,20 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +857 ps
      - +17 ps
    * - RAS (``make pnr-ras``)
-     - 10,236
-     - 1,249
+     - 12,949
+     - 1,734
      - 0
-     - +324 ps
-     - +16 ps
+     - +314 ps
+     - +14 ps
+
+Two runs miss setup at the slow corner, so the layout is not closed. The DMA
+misses by 48 ps on the descriptor address path, from the configuration port
+through the address sum to ``u_desc.req_addr``. The shared buffer misses by
+22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
+Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
+router pads each port path with hold buffers until it covers the tree against
+the 20 ps minimum input delay, and the padding then eats the setup budget of
+the same path.
+
+The routed netlist of every run, the two that miss included, is proved equal
+to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
