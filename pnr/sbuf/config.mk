@@ -1,0 +1,29 @@
+export DESIGN_NAME = msw_sbuf
+export DESIGN_NICKNAME = sbuf
+export VERILOG_TOP_PARAMS = NUM_CORES 4
+export PLATFORM = asap7
+
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/netlist.v
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros of the unit, with their views
+export UNIT_MACROS = fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(LIB_DIR)/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.65
+
+# hold at the macro data pins moves by a few ps between repair and the extracted layout
+export HOLD_SLACK_MARGIN = 20
+
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))../time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../signoff.tcl
