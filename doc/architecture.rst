@@ -572,6 +572,12 @@ register bits and RAM macros for the default build (16 cores of 64 PEs with
 lane array contains its PEs, so these rows overlap. The walker row stays
 empty until the rebuilt walker is synthesized.
 
+By the synthesis tool's layout estimate every unit meets the clock at both
+sizes but one. The 64-PE lane array on its own misses by 63 ps on paths from
+its gap penalty ports, which fan out to all 64 PEs after the 0.3-period input
+budget. Inside the pass controller the same logic starts at the job registers
+and meets by 47 ps.
+
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
    :widths: 28 12 12 10 12 12 10
@@ -598,18 +604,18 @@ empty until the rebuilt walker is synthesized.
      - 6,154
      - 0
    * - Pass controller, with the lane array
-     - 166,429
-     - 30,097
+     - 166,787
+     - 30,141
      - 0
-     - 61,204
-     - 11,695
+     - 61,513
+     - 11,735
      - 0
    * - Traceback store
-     - 75,196
-     - 9,939
+     - 75,071
+     - 10,029
      - 17
-     - 12,666
-     - 2,494
+     - 12,897
+     - 2,560
      - 5
    * - Walker
      - not run
@@ -619,31 +625,31 @@ empty until the rebuilt walker is synthesized.
      - not run
      - not run
    * - Ring stop
-     - 36,867
-     - 10,265
+     - 36,894
+     - 10,289
      - 0
-     - 36,618
-     - 10,265
+     - 36,837
+     - 10,289
      - 0
    * - Shared buffer
-     - 186,568
-     - 36,337
+     - 191,588
+     - 38,649
      - 64
-     - 79,653
-     - 15,957
+     - 85,524
+     - 18,269
      - 64
    * - DMA
-     - 140,162
-     - 34,078
-     - 0
-     - 76,748
-     - 19,906
-     - 0
+     - 124,914
+     - 29,200
+     - 9
+     - 59,457
+     - 14,910
+     - 9
    * - Scheduler
-     - 82,714
+     - 82,276
      - 19,948
      - 0
-     - 27,356
+     - 27,415
      - 8,146
      - 0
    * - Host interface
@@ -654,11 +660,11 @@ empty until the rebuilt walker is synthesized.
      - 766
      - 0
    * - RAS
-     - 11,961
-     - 3,100
+     - 22,057
+     - 5,865
      - 0
-     - 7,190
-     - 1,896
+     - 9,329
+     - 2,729
      - 0
 
 Every unit has also been placed and routed on its own at 4 cores of 16 PEs
