@@ -61,6 +61,7 @@ all: lint test elab
 
 help:
 	@echo "targets: lint test elab mutants model synth synth-unit UNIT=<top> clean"
+	@echo "outside CI: synth-table synth-split pnr pnr-<run> pnr-check pnr-equiv gate-netlist gate-reset gate-test"
 	@echo "one test: make build/test/<name>/result"
 
 # file list of one unit with its dependencies, flattened
@@ -131,10 +132,10 @@ UNIT ?= msw_top
 UNIT_PARAMS ?=
 
 synth: $(LINT_DIR)/top.f
-	$(call synth_cmd,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(SYNTH_DIR)/msw_top)
+	$(call synth_capped,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(SYNTH_DIR)/msw_top,syn/msw.sdc)
 
 synth-unit: $(LINT_DIR)/all.f
-	$(call synth_cmd,$(UNIT),$(UNIT_PARAMS),$(LINT_DIR)/all.f,$(SYNTH_DIR)/$(UNIT))
+	$(call synth_capped,$(UNIT),$(UNIT_PARAMS),$(LINT_DIR)/all.f,$(SYNTH_DIR)/$(UNIT),syn/msw.sdc)
 
 $(LINT_DIR)/all.f: FORCE
 	@mkdir -p $(@D)
