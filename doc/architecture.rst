@@ -567,3 +567,195 @@ Budgets
    * - 16-PE lane array worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +3 ps (``make synth-unit UNIT=msw_lane_array UNIT_PARAMS=PES=16``)
+
+Synthesis
+---------
+
+Every unit is synthesized on its own at the slow corner (ASAP7 RVT cells at
+SS) against the 2,778 ps clock of 360 MHz, with input and output budgets of
+0.3 of the period. The table lists cells (registers and macros included),
+register bits and RAM macros for the default build (16 cores of 64 PEs with
+128 KiB stores) and for 4 cores of 16 PEs with 32 KiB stores, as printed by
+``make synth-table``. The pass controller contains the lane array, and the
+lane array contains its PEs, so these rows overlap. The walker row stays
+empty until the rebuilt walker is synthesized.
+
+By the synthesis tool's layout estimate every unit meets the clock at both
+sizes but one. The 64-PE lane array on its own misses by 63 ps on paths from
+its gap penalty ports, which fan out to all 64 PEs after the 0.3-period input
+budget. Inside the pass controller the same logic starts at the job registers
+and meets by 47 ps.
+
+.. list-table:: Cells, register bits and macros per unit
+   :header-rows: 1
+   :widths: 28 12 12 10 12 12 10
+
+   * - Unit
+     - Cells, default
+     - Register bits, default
+     - Macros, default
+     - Cells, 4 cores
+     - Register bits, 4 cores
+     - Macros, 4 cores
+   * - PE
+     - 2,031
+     - 357
+     - 0
+     - 2,031
+     - 357
+     - 0
+   * - Lane array
+     - 145,053
+     - 24,644
+     - 0
+     - 36,817
+     - 6,154
+     - 0
+   * - Pass controller, with the lane array
+     - 166,787
+     - 30,141
+     - 0
+     - 61,513
+     - 11,735
+     - 0
+   * - Traceback store
+     - 75,071
+     - 10,029
+     - 17
+     - 12,897
+     - 2,560
+     - 5
+   * - Walker
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Ring stop
+     - 36,894
+     - 10,289
+     - 0
+     - 36,837
+     - 10,289
+     - 0
+   * - Shared buffer
+     - 191,588
+     - 38,649
+     - 64
+     - 85,524
+     - 18,269
+     - 64
+   * - DMA
+     - 124,914
+     - 29,200
+     - 9
+     - 59,457
+     - 14,910
+     - 9
+   * - Scheduler
+     - 82,276
+     - 19,948
+     - 0
+     - 27,415
+     - 8,146
+     - 0
+   * - Host interface
+     - 4,558
+     - 1,158
+     - 0
+     - 3,345
+     - 766
+     - 0
+   * - RAS
+     - 22,057
+     - 5,865
+     - 0
+     - 9,329
+     - 2,729
+     - 0
+
+Every unit has also been placed and routed on its own at 4 cores of 16 PEs
+with 32 KiB stores (``make pnr``). A run passes when every net is routed, the
+router reports no violation and no setup or hold slack is negative at the
+slow (WC) and fast (BC) corners, with separate minimum and maximum delays on
+every port. The reset is timed from clock tree synthesis on. The figures below
+are the standard cells after layout (hold buffers included), their area, and
+the worst setup slack at the slow corner and hold slack at the fast corner.
+
+.. list-table:: Layout of each unit at 4 cores of 16 PEs, 32 KiB stores
+   :header-rows: 1
+   :widths: 30 14 14 10 16 16
+
+   * - Run
+     - Standard cells
+     - Cell area (um²)
+     - Macros
+     - Setup slack, WC
+     - Hold slack, BC
+   * - Lane array (``make pnr-lane_array``)
+     - 43,254
+     - 5,341
+     - 0
+     - +101 ps
+     - +14 ps
+   * - Pass controller with the lane array (``make pnr-pass_ctrl``)
+     - 74,103
+     - 9,351
+     - 0
+     - +87 ps
+     - +11 ps
+   * - Traceback store (``make pnr-tb_store``)
+     - 24,980
+     - 2,378
+     - 5
+     - +174 ps
+     - +8 ps
+   * - Ring stop (``make pnr-ring_stop``)
+     - 47,756
+     - 6,658
+     - 0
+     - +274 ps
+     - +23 ps
+   * - Shared buffer (``make pnr-sbuf``)
+     - 255,424
+     - 23,834
+     - 64
+     - -22 ps
+     - +20 ps
+   * - DMA (``make pnr-dma``)
+     - 94,441
+     - 11,640
+     - 9
+     - -48 ps
+     - +22 ps
+   * - Scheduler (``make pnr-sched``)
+     - 41,889
+     - 5,558
+     - 0
+     - +302 ps
+     - +13 ps
+   * - Host interface (``make pnr-host_if``)
+     - 4,741
+     - 570
+     - 0
+     - +857 ps
+     - +17 ps
+   * - RAS (``make pnr-ras``)
+     - 12,949
+     - 1,734
+     - 0
+     - +314 ps
+     - +14 ps
+
+Two runs miss setup at the slow corner, so the layout is not closed. The DMA
+misses by 48 ps on the descriptor address path, from the configuration port
+through the address sum to ``u_desc.req_addr``. The shared buffer misses by
+22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
+Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
+router pads each port path with hold buffers until it covers the tree against
+the 20 ps minimum input delay, and the padding then eats the setup budget of
+the same path.
+
+The routed netlist of every run, the two that miss included, is proved equal
+to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
