@@ -944,7 +944,7 @@ task automatic test_corr_once();
   expect_clean_ras = 0;
   start(5, 5);
 
-  // the walk ends at step 0, so it decodes the first words of the store, some of them twice
+  // the walk ends at the first step, so it decodes the first words of the store
   for (int row = 0; row < 4; row++) begin
     ref_random_pair(4 * PES_PER_CORE + 5, 4 * PES_PER_CORE + 5, 40, 0, q, s);
     repeat (60) s.push_back(byte'($urandom_range(0, 3)));
