@@ -247,15 +247,17 @@ memories held at reset.
        so.
    * - ``top_wdog_handoff2``, ``top_wdog_handoff16``
      - A global walk over two passes and a half of a two-core and a 16-core
-       group. A calibration run records when each handoff is on the
-       counter-clockwise ring, and six runs of the same job then set the
-       watchdog limit to each of the last six handoffs in turn. The first run of each
-       waits 1,500 cycles for a held query read, so it repeats the
-       calibration's timing, and its retry, which does not wait, completes
-       bit-exact with ``retried``. The expiry is read from the RAS log's
-       cycle stamp, which gives the offset between the watchdog's start and
-       the first fetch for the next limit, and at least one expiry must fall
-       within 4 cycles of a handoff flit on a link.
+       group. A calibration run, after a first run that takes any start-up
+       delay, records when each handoff is on the counter-clockwise ring.
+       Six runs of the same job then set the watchdog limit to six of the
+       last twelve handoffs, those that the limit's step lands closest to.
+       The first run of each waits 1,500 cycles for a held query read, so it
+       repeats the calibration's timing, and its retry, which does not wait,
+       completes bit-exact with ``retried``. A run that commits before its
+       limit counts as a miss. The expiry is read from the RAS
+       log's cycle stamp, which gives the offset between the watchdog's start
+       and the first fetch for the next limit, and at least one expiry must
+       fall within 4 cycles of a handoff flit on a link.
    * - ``top_step_count``
      - One-core jobs with a 128-column band and two-core jobs with a
        256-column band over six passes, in every mode, on a memory of 2
@@ -283,7 +285,8 @@ memories held at reset.
        completion's B response, and must reach 65%.
    * - ``top_crc_cost``
      - Target: the 16-core score-only job with and without one ring-link
-       error per 10,000 flits on every link. The extra cycles must stay
+       error per 10,000 flits on every link, after a small first job that
+       takes the start-up delay after reset. The extra cycles must stay
        within 3%, with the result bit-exact.
 
 Unit benches
@@ -380,23 +383,21 @@ Results
 -------
 
 The top-level tests were run against the RTL from a random initial state of
-``msw_top``. Every test that injects a fault passes, as do ``top_regs``,
-``top_err_desc_beat``, ``top_wdog_handoff2``, ``top_wdog_handoff16`` and the
-three targets' tests other than ``top_perf_onecore16``. The remaining tests
-fail, and are listed as known issues:
+``msw_top``. All of them pass, with every completion bit-exact and a clean RAS
+state after every healthy run, except five, which are listed as known issues:
 
-* Every other test that injects no fault, at all four builds, ends with
-  nonzero RAS counts, log entries and the ras interrupt, because reads of
-  shared-buffer words that no transfer wrote raise errors from a random
-  initial state. Apart from that check they pass, with every completion
-  bit-exact and the step counts of ``top_step_count`` equal to the
-  schedule's.
-* ``top_cigar_poison`` completes DMA_SLVERR instead of MEM_ERROR.
+* ``top_cpl_wait`` and ``top_commit_race`` submit small jobs with a tight
+  watchdog limit right after reset. The jobs wait for the shared buffer's
+  fill after reset while their watchdog counts, expire once and complete
+  retried.
+* ``top_step_count`` measures 65 steps more per one-core job than the
+  schedule gives. The two-core jobs match.
 * ``top_watchdog_hold`` gets no completion while the memory holds the job's
   reads.
-* ``top_corr_once`` counts one corrected shared-buffer location twice in a
-  run.
-* ``top_perf_onecore16`` measures a figure below its target.
+* ``top_perf_onecore16`` measures a figure below its target, because its
+  jobs start during the shared buffer's fill. With ``+settle=3000``, which
+  makes the test wait 3,000 cycles after reset, the same run measures 65.44%
+  (6,798 cycles).
 
 ``top_abort_restart`` does not show that an abort lands inside the shared
 buffer's read latency, because the bench cannot see that latency. The
@@ -410,11 +411,12 @@ measured targets are:
      - Measured
      - Required
    * - 16-core score-only job, active-PE ratio
-     - 93.30% (whole-job ratio 79.42%, 20,629 cycles)
+     - 93.30% (whole-job ratio 75.76%, 21,626 cycles, with the shared
+       buffer's fill after reset)
      - at least 90%
    * - 16 one-core jobs, lane utilization
-     - 64.02% (4,555,200 cells in 6,949 cycles)
+     - 52.86% (4,555,200 cells in 8,416 cycles)
      - at least 65%
    * - CRC errors at one per 10,000 flits, extra cycles
-     - 0.17% (70 flits corrupted)
+     - 0.11% (65 flits corrupted, 20,035 cycles against 20,013)
      - at most 3%

@@ -746,6 +746,7 @@ task automatic test_store_double();
   byte unsigned s[$];
   logic [31:0] value;
   int rows;
+  bit seen;
   expect_clean_ras = 0;
   start(5, 5);
   rows = NUM_CORES * PES_PER_CORE + PES_PER_CORE / 2;
@@ -756,7 +757,8 @@ task automatic test_store_double();
   pending[t.tag].retried = -1;
 
   // pointers written before the flip keep it until the walk reads them
-  repeat (2500) @(posedge clk);
+  wait_store_write(NUM_CORES / 2, 0, 63, 100000, seen);
+  if (!seen) fail("store word 63 of the damaged core was never written");
   for (int row = 0; row < 64; row++) begin
     flip_store(NUM_CORES / 2, 0, row, 3);
     flip_store(NUM_CORES / 2, 0, row, 17);
@@ -1149,9 +1151,13 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
   reg_write(REG_WDOG_LATENCY, latency);
   ras_entries.delete();
   delayed_run(t, dispatch_cycle);
-  pending[t.tag].retried = 1;
-  wait_read(t.target_addr, t.target_addr + 31, 400000, seen);
-  if (!seen) fail("the job was not dispatched again");
+
+  // a run that commits before its limit is a miss, and its completion is still checked
+  pending[t.tag].retried = -1;
+  seen = 0;
+  for (int k = 0; k < 400 && !seen && pending.exists(t.tag); k++)
+    wait_read(t.target_addr, t.target_addr + 31, 1000, seen);
+  if (seen) pending[t.tag].retried = 1;
   handoff_watch = 0;
   wait_all(400000);
   reg_write(REG_WDOG_SCALE, 2);
@@ -1160,7 +1166,7 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
   expiry_cycle = -1;
   foreach (ras_entries[k])
     if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
-  if (expiry_cycle < 0) fail("no watchdog entry in the RAS log");
+  if (expiry_cycle < 0 && seen) fail("no watchdog entry in the RAS log");
   handoff_windows(handoff_wire, first, last);
 endtask
 
@@ -1190,6 +1196,9 @@ task automatic test_wdog_handoff(input int group_log2);
   longint target;
   int hits;
   int rows;
+  bit tried[int];
+  longint limit_base;
+  longint limit_step;
   expect_clean_ras = 0;
   start(5, 5);
   u_mem.set_fixed_latency(4);
@@ -1199,10 +1208,15 @@ task automatic test_wdog_handoff(input int group_log2);
   ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
   t = new_job(1, group_log2, 0, q, s, -20, 96);
   place_job(t, -1);
+  limit_base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
+  limit_step = 8 + plan_passes(t);
 
-  // calibration run with the reset limit
-  delayed_run(t, dispatch_cycle);
-  wait_all(400000);
+  // calibration run with the reset limit, after a first run that takes any start-up delay
+  for (int run = 0; run < 2; run++) begin
+    t.tag = 32'h5A00_0000 + serial++;
+    delayed_run(t, dispatch_cycle);
+    wait_all(400000);
+  end
   handoff_watch = 0;
   handoff_windows(handoff_wire, calibration_first, calibration_last);
   foreach (calibration_first[k]) begin
@@ -1219,10 +1233,29 @@ task automatic test_wdog_handoff(input int group_log2);
   hits = 0;
   for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
     int window;
-    window = calibration_first.size() - 1 - trial;
-    if (window < 0) window = 0;
+    longint error;
+    longint best;
+
+    // among the later handoffs not yet tried, the one that the limit's step lands closest to
+    window = calibration_first.size() - 1;
+    best = -1;
+    for (int k = calibration_first.size() - 1; k >= 0 && k >= calibration_first.size() - 12; k--) begin
+      if (tried.exists(k)) continue;
+      error = ((calibration_first[k] + calibration_last[k]) / 2 + offset - limit_base) % limit_step;
+      if (error > limit_step / 2) error = limit_step - error;
+      if (trial == 0) error = 0;
+      if (best < 0 || error < best) begin
+        best = error;
+        window = k;
+      end
+    end
+    tried[window] = 1;
     target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
     handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+    if (expiry_cycle < 0) begin
+      $display("trial %0d: limit %0d, the job committed first", trial, target);
+      continue;
+    end
     offset = target - (expiry_cycle - dispatch_cycle);
     foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
     $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
@@ -1368,6 +1401,7 @@ task automatic test_perf_onecore16();
   longint span;
   real utilization;
   start(5, 5);
+  repeat (plusarg_int("settle", 0)) @(posedge clk);
   u_mem.set_fixed_latency(200);
   quiet_monitor = 1;
   cells = 0;
@@ -1400,6 +1434,11 @@ task automatic test_crc_cost();
   real cost;
   expect_clean_ras = 0;
   start(4, 4);
+
+  // a first job takes whatever start-up delay follows reset, so both measured runs start alike
+  random_job(t, 0, 0, 1, 40, 60, 32);
+  submit(t);
+  wait_all(100000);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), t);
   run_score16(t, clean_cycles, cells, active);

@@ -44,23 +44,17 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(eval top_$(b)_$(t).seed := 1) \
   $(eval top_$(b)_$(t).random_init := msw_top)))
 
-# lane utilization measures 64.0%, below the 65% target
+# lane utilization measures 52.9%, below the 65% target, because the jobs are submitted
+# during the shared buffer's fill after reset (65.4% with +settle=3000)
 KNOWN_ISSUES += top_perf_onecore16
 
-# reads of shared-buffer words that no transfer wrote raise RAS events from a random initial
-# state, so a healthy run ends with nonzero RAS counts, log entries and the ras interrupt
-KNOWN_ISSUES += top_smoke top_two_core top_one_core top_groups top_modes top_random \
-  top_random_seed2 top_corner top_spill_stall top_query_latency top_commit_race top_abort \
-  top_drain top_reset top_abort_restart top_gap_wrap top_step_count \
-  $(foreach b,$(TOP_BUILDS),$(addprefix top_$(b)_,smoke groups modes random corner reset))
+# jobs dispatched during the shared buffer's fill after reset count it against their
+# watchdog, so small jobs with a tight limit expire once and complete retried
+KNOWN_ISSUES += top_cpl_wait top_commit_race
 
-# a poisoned CIGAR staging word completes DMA_SLVERR instead of MEM_ERROR
-KNOWN_ISSUES += top_cigar_poison
+# a one-core job stalls 65 steps against the wavefront schedule
+KNOWN_ISSUES += top_step_count
 
 # a stopped group waits for its held reads, so the job gets no completion until they return
 KNOWN_ISSUES += top_watchdog_hold
-
-# corrected reads are counted per read, not once per location and job run, and reads of
-# unwritten shared-buffer words add to the counts
-KNOWN_ISSUES += top_corr_once
 
