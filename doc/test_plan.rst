@@ -239,6 +239,14 @@ memories held at reset.
      - Double-bit flips in one core's traceback store during a 16-core
        traceback job: the run fails on the walk's read, is retried on the same
        cores and completes OK with exact results
+   * - ``top_store_neighbour``
+     - One-core local jobs whose alignment starts near row 40 or ends before
+       the query does. The reference model of the traceback code gives the
+       store's lane layout, and a double-bit error is put into the lane of
+       the block before the walk's first block, or after its last, that
+       shares a store word with a lane of a segment the walk needs, as soon
+       as that word is written. Each job completes OK, bit-exact and without
+       ``retried``.
    * - ``top_gap_wrap``
      - One- and two-core jobs, global and semi-global, whose path crosses the
        wrap into pass 1 or 2 inside an F gap of six rows, or right before or
@@ -376,6 +384,9 @@ written as cover statements, so no run records that they are hit.
      - ``top_sram_single``, ``top_sram_double``
    * - Uncorrectable traceback-store error in a multi-core walk
      - ``top_store_double``
+   * - Uncorrectable lane of an unused block in a store word that the walk
+       reads
+     - ``top_store_neighbour``
    * - Register access in the first cycle after reset
      - ``top_regs``, ``top_reset``
 
@@ -384,7 +395,7 @@ Results
 
 The top-level tests were run against the RTL from a random initial state of
 ``msw_top``. All of them pass, with every completion bit-exact and a clean RAS
-state after every healthy run, except five, which are listed as known issues:
+state after every healthy run, except six, which are listed as known issues:
 
 * ``top_cpl_wait`` and ``top_commit_race`` submit small jobs with a tight
   watchdog limit right after reset. The jobs wait for the shared buffer's
@@ -394,6 +405,8 @@ state after every healthy run, except five, which are listed as known issues:
   schedule gives. The two-core jobs match.
 * ``top_watchdog_hold`` gets no completion while the memory holds the job's
   reads.
+* ``top_store_neighbour`` needs the reference model of the traceback code,
+  which is not on main yet, and a store that follows it.
 * ``top_perf_onecore16`` measures a figure below its target, because its
   jobs start during the shared buffer's fill. With ``+settle=3000``, which
   makes the test wait 3,000 cycles after reset, the same run measures 65.44%

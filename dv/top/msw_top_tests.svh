@@ -1266,6 +1266,121 @@ task automatic test_wdog_handoff(input int group_log2);
   wait_idle(3000);
 endtask
 
+`ifdef MSW_TB_CODE_MODEL
+// a double-bit error in a store lane of a block that the walk never needs, sharing its word
+// with a lane the walk does need
+
+// store lane layout of a one-core job, from the reference code
+task automatic model_store(input tb_job_t t, output code_pack_t pack, output longint first_step);
+  ref_dp_t dp;
+  code_geom_t geom;
+  code_active_t active;
+  code_active_t previous;
+  code_row_t row;
+  int cells[$];
+  longint last;
+  ref_fill(t.job, dp);
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
+  first_step = code_first_step(geom);
+  last = code_last_step(geom);
+  code_pack_start(pack, first_step);
+  previous = code_active(geom, first_step - 1);
+  for (longint step = first_step; step <= last; step++) begin
+    active = code_active(geom, step);
+    row = code_dp_row(geom, step, dp.ptr, t.job.band_width);
+    code_cells(geom, active, row, cells);
+    code_pack_step(pack, PES_PER_CORE, cells, code_row_step(active, previous));
+    previous = active;
+  end
+  code_pack_end(pack);
+endtask
+
+function automatic longint cell_step(input tb_job_t t, input int row, input int col);
+  longint pass;
+  pass = row / PES_PER_CORE;
+  return pass * plan_period(t) + 2 * (row % PES_PER_CORE) + col - row - t.job.band_lo;
+endfunction
+
+// side 0 damages the last lane of the block before the walk's first block, side 1 the first
+// lane of the block after its last; returns the lane, or -1 when the job does not fit
+task automatic neighbour_lane(input tb_job_t t, input int side, output int lane);
+  code_pack_t pack;
+  longint first_step;
+  longint low;
+  longint high;
+  int block;
+  int lanes;
+  lanes = TB_STORE_KIB / 8;
+  lane = -1;
+  model_store(t, pack, first_step);
+
+  // the walk looks up to four steps past its stop cell
+  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - first_step;
+  high = cell_step(t, t.expected.end_row, t.expected.end_col) - first_step;
+  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return;
+  if (side == 0) begin
+    block = low / CODE_BLOCK_STEPS;
+    if (block == 0 || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return;
+    if (pack.index[block].seg0_lane % lanes == 0) return;
+    lane = pack.index[block].seg0_lane - 1;
+  end else begin
+    block = high / CODE_BLOCK_STEPS;
+    if (block + 1 >= pack.index.size() || high % CODE_BLOCK_STEPS < CODE_SEG_FIRST[2]) return;
+    if (pack.index[block+1].seg0_lane % lanes == 0) return;
+    lane = pack.index[block+1].seg0_lane;
+  end
+endtask
+
+task automatic test_store_neighbour();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int lane;
+  int found;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+  found = 0;
+  for (int side = 0; side < 2; side++) begin
+    for (int job = 0; job < 3; job++) begin
+      lane = -1;
+      // the query aligns from about row 40 on, so the walk's first block is block 1 and
+      // its stop lies in segment 0
+      for (int attempt = 0; attempt < 200 && lane < 0; attempt++) begin
+        byte unsigned flank[$];
+        ref_random_pair(180, 300, 40, 10, q, s);
+        random_bases(38 + $urandom_range(0, 6), flank);
+        q = {flank, q};
+        random_bases(50, flank);
+        q = {q, flank};
+        t = new_job(0, 0, 0, q, s, -50 - 80 + $urandom_range(0, 20), 160);
+        t.expected.cigar.delete();
+        ref_align(t.job, t.expected);
+        if (!t.expected.empty) neighbour_lane(t, side, lane);
+      end
+      if (lane < 0) begin
+        fail($sformatf("no job found with a shared store word on side %0d", side));
+        continue;
+      end
+      found++;
+      place_job(t, -1);
+      submit(t);
+
+      // damage the lane as soon as its word is written, long before the walk
+      wait_store_write(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 20000, seen);
+      if (!seen) fail($sformatf("store word %0d was never written", lane / (TB_STORE_KIB / 8)));
+      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 2);
+      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 30);
+      $display("side %0d: lane %0d damaged, in store word %0d", side, lane,
+               lane / (TB_STORE_KIB / 8));
+      wait_all(200000);
+    end
+  end
+  wait_idle(3000);
+endtask
+`endif
+
 // targets
 
 task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
@@ -1486,6 +1601,9 @@ task automatic run_test(input string name);
     "gap_wrap": test_gap_wrap();
     "wdog_handoff2": test_wdog_handoff(1);
     "wdog_handoff16": test_wdog_handoff($clog2(NUM_CORES));
+`ifdef MSW_TB_CODE_MODEL
+    "store_neighbour": test_store_neighbour();
+`endif
     "step_count": test_step_count();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();

@@ -1,6 +1,14 @@
+// the reference model of the traceback code, for the one test that needs the store's layout
+`ifdef MSW_TB_CODE_MODEL
+`include "msw_ref_code_pkg.sv"
+`endif
+
 module tb_top;
   import msw_pkg::*;
   import msw_ref_pkg::*;
+`ifdef MSW_TB_CODE_MODEL
+  import msw_ref_code_pkg::*;
+`endif
 
   parameter int NUM_CORES = 16;
   parameter int PES_PER_CORE = 64;

@@ -28,6 +28,14 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
+# the store lane layout comes from the reference model of the traceback code
+TESTS += top_store_neighbour
+top_store_neighbour.files := dv/top/top_tb.f
+top_store_neighbour.top := tb_top
+top_store_neighbour.args := +test=store_neighbour +define+MSW_TB_CODE_MODEL
+top_store_neighbour.seed := 1
+top_store_neighbour.random_init := msw_top
+
 # the same tests at three more builds, as NUM_CORES PES_PER_CORE TB_STORE_KIB
 TOP_BUILDS := c2p16s32 c4p32s64 c8p64s32
 TOP_BUILD_c2p16s32 := -G NUM_CORES=2 -G PES_PER_CORE=16 -G TB_STORE_KIB=32
@@ -58,3 +66,7 @@ KNOWN_ISSUES += top_step_count
 # a stopped group waits for its held reads, so the job gets no completion until they return
 KNOWN_ISSUES += top_watchdog_hold
 
+
+# the reference model of the traceback code is not on main yet, and the lane layout it gives
+# holds for the store only once the bit code's encoder and the new walker are in the RTL
+KNOWN_ISSUES += top_store_neighbour

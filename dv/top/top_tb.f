@@ -3,6 +3,7 @@
 dv/ref/msw_ref_pkg.sv
 -f dv/top/top_checkers.f
 +incdir+dv/top
++incdir+dv/ref
 dv/top/msw_axil_host.sv
 dv/top/msw_axi_mem.sv
 dv/top/tb_top.sv
