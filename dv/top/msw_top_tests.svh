@@ -746,6 +746,7 @@ task automatic test_store_double();
   byte unsigned s[$];
   logic [31:0] value;
   int rows;
+  bit seen;
   expect_clean_ras = 0;
   start(5, 5);
   rows = NUM_CORES * PES_PER_CORE + PES_PER_CORE / 2;
@@ -756,7 +757,8 @@ task automatic test_store_double();
   pending[t.tag].retried = -1;
 
   // pointers written before the flip keep it until the walk reads them
-  repeat (2500) @(posedge clk);
+  wait_store_write(NUM_CORES / 2, 0, 63, 100000, seen);
+  if (!seen) fail("store word 63 of the damaged core was never written");
   for (int row = 0; row < 64; row++) begin
     flip_store(NUM_CORES / 2, 0, row, 3);
     flip_store(NUM_CORES / 2, 0, row, 17);
@@ -944,7 +946,7 @@ task automatic test_corr_once();
   expect_clean_ras = 0;
   start(5, 5);
 
-  // the walk ends at step 0, so it decodes the first words of the store, some of them twice
+  // the walk ends at the first step, so it decodes the first words of the store
   for (int row = 0; row < 4; row++) begin
     ref_random_pair(4 * PES_PER_CORE + 5, 4 * PES_PER_CORE + 5, 40, 0, q, s);
     repeat (60) s.push_back(byte'($urandom_range(0, 3)));
@@ -1149,9 +1151,13 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
   reg_write(REG_WDOG_LATENCY, latency);
   ras_entries.delete();
   delayed_run(t, dispatch_cycle);
-  pending[t.tag].retried = 1;
-  wait_read(t.target_addr, t.target_addr + 31, 400000, seen);
-  if (!seen) fail("the job was not dispatched again");
+
+  // a run that commits before its limit is a miss, and its completion is still checked
+  pending[t.tag].retried = -1;
+  seen = 0;
+  for (int k = 0; k < 400 && !seen && pending.exists(t.tag); k++)
+    wait_read(t.target_addr, t.target_addr + 31, 1000, seen);
+  if (seen) pending[t.tag].retried = 1;
   handoff_watch = 0;
   wait_all(400000);
   reg_write(REG_WDOG_SCALE, 2);
@@ -1160,7 +1166,7 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
   expiry_cycle = -1;
   foreach (ras_entries[k])
     if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
-  if (expiry_cycle < 0) fail("no watchdog entry in the RAS log");
+  if (expiry_cycle < 0 && seen) fail("no watchdog entry in the RAS log");
   handoff_windows(handoff_wire, first, last);
 endtask
 
@@ -1190,6 +1196,9 @@ task automatic test_wdog_handoff(input int group_log2);
   longint target;
   int hits;
   int rows;
+  bit tried[int];
+  longint limit_base;
+  longint limit_step;
   expect_clean_ras = 0;
   start(5, 5);
   u_mem.set_fixed_latency(4);
@@ -1199,10 +1208,15 @@ task automatic test_wdog_handoff(input int group_log2);
   ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
   t = new_job(1, group_log2, 0, q, s, -20, 96);
   place_job(t, -1);
+  limit_base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
+  limit_step = 8 + plan_passes(t);
 
-  // calibration run with the reset limit
-  delayed_run(t, dispatch_cycle);
-  wait_all(400000);
+  // calibration run with the reset limit, after a first run that takes any start-up delay
+  for (int run = 0; run < 2; run++) begin
+    t.tag = 32'h5A00_0000 + serial++;
+    delayed_run(t, dispatch_cycle);
+    wait_all(400000);
+  end
   handoff_watch = 0;
   handoff_windows(handoff_wire, calibration_first, calibration_last);
   foreach (calibration_first[k]) begin
@@ -1219,10 +1233,29 @@ task automatic test_wdog_handoff(input int group_log2);
   hits = 0;
   for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
     int window;
-    window = calibration_first.size() - 1 - trial;
-    if (window < 0) window = 0;
+    longint error;
+    longint best;
+
+    // among the later handoffs not yet tried, the one that the limit's step lands closest to
+    window = calibration_first.size() - 1;
+    best = -1;
+    for (int k = calibration_first.size() - 1; k >= 0 && k >= calibration_first.size() - 12; k--) begin
+      if (tried.exists(k)) continue;
+      error = ((calibration_first[k] + calibration_last[k]) / 2 + offset - limit_base) % limit_step;
+      if (error > limit_step / 2) error = limit_step - error;
+      if (trial == 0) error = 0;
+      if (best < 0 || error < best) begin
+        best = error;
+        window = k;
+      end
+    end
+    tried[window] = 1;
     target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
     handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+    if (expiry_cycle < 0) begin
+      $display("trial %0d: limit %0d, the job committed first", trial, target);
+      continue;
+    end
     offset = target - (expiry_cycle - dispatch_cycle);
     foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
     $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
@@ -1232,6 +1265,121 @@ task automatic test_wdog_handoff(input int group_log2);
   if (hits == 0) fail("no watchdog expiry landed while a handoff was on the ring");
   wait_idle(3000);
 endtask
+
+`ifdef MSW_TB_CODE_MODEL
+// a double-bit error in a store lane of a block that the walk never needs, sharing its word
+// with a lane the walk does need
+
+// store lane layout of a one-core job, from the reference code
+task automatic model_store(input tb_job_t t, output code_pack_t pack, output longint first_step);
+  ref_dp_t dp;
+  code_geom_t geom;
+  code_active_t active;
+  code_active_t previous;
+  code_row_t row;
+  int cells[$];
+  longint last;
+  ref_fill(t.job, dp);
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
+  first_step = code_first_step(geom);
+  last = code_last_step(geom);
+  code_pack_start(pack, first_step);
+  previous = code_active(geom, first_step - 1);
+  for (longint step = first_step; step <= last; step++) begin
+    active = code_active(geom, step);
+    row = code_dp_row(geom, step, dp.ptr, t.job.band_width);
+    code_cells(geom, active, row, cells);
+    code_pack_step(pack, PES_PER_CORE, cells, code_row_step(active, previous));
+    previous = active;
+  end
+  code_pack_end(pack);
+endtask
+
+function automatic longint cell_step(input tb_job_t t, input int row, input int col);
+  longint pass;
+  pass = row / PES_PER_CORE;
+  return pass * plan_period(t) + 2 * (row % PES_PER_CORE) + col - row - t.job.band_lo;
+endfunction
+
+// side 0 damages the last lane of the block before the walk's first block, side 1 the first
+// lane of the block after its last; returns the lane, or -1 when the job does not fit
+task automatic neighbour_lane(input tb_job_t t, input int side, output int lane);
+  code_pack_t pack;
+  longint first_step;
+  longint low;
+  longint high;
+  int block;
+  int lanes;
+  lanes = TB_STORE_KIB / 8;
+  lane = -1;
+  model_store(t, pack, first_step);
+
+  // the walk looks up to four steps past its stop cell
+  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - first_step;
+  high = cell_step(t, t.expected.end_row, t.expected.end_col) - first_step;
+  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return;
+  if (side == 0) begin
+    block = low / CODE_BLOCK_STEPS;
+    if (block == 0 || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return;
+    if (pack.index[block].seg0_lane % lanes == 0) return;
+    lane = pack.index[block].seg0_lane - 1;
+  end else begin
+    block = high / CODE_BLOCK_STEPS;
+    if (block + 1 >= pack.index.size() || high % CODE_BLOCK_STEPS < CODE_SEG_FIRST[2]) return;
+    if (pack.index[block+1].seg0_lane % lanes == 0) return;
+    lane = pack.index[block+1].seg0_lane;
+  end
+endtask
+
+task automatic test_store_neighbour();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int lane;
+  int found;
+  bit seen;
+  expect_clean_ras = 0;
+  start(5, 5);
+  found = 0;
+  for (int side = 0; side < 2; side++) begin
+    for (int job = 0; job < 3; job++) begin
+      lane = -1;
+      // the query aligns from about row 40 on, so the walk's first block is block 1 and
+      // its stop lies in segment 0
+      for (int attempt = 0; attempt < 200 && lane < 0; attempt++) begin
+        byte unsigned flank[$];
+        ref_random_pair(180, 300, 40, 10, q, s);
+        random_bases(38 + $urandom_range(0, 6), flank);
+        q = {flank, q};
+        random_bases(50, flank);
+        q = {q, flank};
+        t = new_job(0, 0, 0, q, s, -50 - 80 + $urandom_range(0, 20), 160);
+        t.expected.cigar.delete();
+        ref_align(t.job, t.expected);
+        if (!t.expected.empty) neighbour_lane(t, side, lane);
+      end
+      if (lane < 0) begin
+        fail($sformatf("no job found with a shared store word on side %0d", side));
+        continue;
+      end
+      found++;
+      place_job(t, -1);
+      submit(t);
+
+      // damage the lane as soon as its word is written, long before the walk
+      wait_store_write(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 20000, seen);
+      if (!seen) fail($sformatf("store word %0d was never written", lane / (TB_STORE_KIB / 8)));
+      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 2);
+      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 30);
+      $display("side %0d: lane %0d damaged, in store word %0d", side, lane,
+               lane / (TB_STORE_KIB / 8));
+      wait_all(200000);
+    end
+  end
+  wait_idle(3000);
+endtask
+`endif
 
 // targets
 
@@ -1368,6 +1516,7 @@ task automatic test_perf_onecore16();
   longint span;
   real utilization;
   start(5, 5);
+  repeat (plusarg_int("settle", 0)) @(posedge clk);
   u_mem.set_fixed_latency(200);
   quiet_monitor = 1;
   cells = 0;
@@ -1400,6 +1549,11 @@ task automatic test_crc_cost();
   real cost;
   expect_clean_ras = 0;
   start(4, 4);
+
+  // a first job takes whatever start-up delay follows reset, so both measured runs start alike
+  random_job(t, 0, 0, 1, 40, 60, 32);
+  submit(t);
+  wait_all(100000);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), t);
   run_score16(t, clean_cycles, cells, active);
@@ -1447,6 +1601,9 @@ task automatic run_test(input string name);
     "gap_wrap": test_gap_wrap();
     "wdog_handoff2": test_wdog_handoff(1);
     "wdog_handoff16": test_wdog_handoff($clog2(NUM_CORES));
+`ifdef MSW_TB_CODE_MODEL
+    "store_neighbour": test_store_neighbour();
+`endif
     "step_count": test_step_count();
     "perf_score16": test_perf_score16();
     "perf_onecore16": test_perf_onecore16();
