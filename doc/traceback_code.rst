@@ -2,76 +2,155 @@ Traceback code
 ==============
 
 Every step the lane array of a core hands the traceback store one pointer word
-of PES_PER_CORE 4-bit pointers and a mask of the PEs that computed a cell. The
-store codes each word into a step record as it arrives, one record a cycle,
-and packs the records into blocks of 32 consecutive steps. A block is decoded
-without any other block, so the walker can read the store backward.
+of PES_PER_CORE 4-bit pointers. The store codes the pointers of the PEs that
+computed a cell at that step into a step record, one record a cycle, and packs
+the records into blocks of 32 consecutive steps. A block is decoded without any
+other block, so the walker can read the store backward.
+
+Which PEs compute a cell at a step follows from the step and the job geometry
+alone, so the record carries nothing for the other PEs. Encoder and decoder
+derive this active set with the same module (msw_tb_active).
 
 Most pointers of a step repeat one of a few values. Cells to the right of the
-alignment's diagonal mostly carry an E source with E extension, cells to the
-left an F source with F extension, and each region is sprinkled with diagonal
-sources wherever a match wins. A PE's pointer is therefore predicted from a
-palette of a primary and a secondary value, chosen separately for the PEs
-below and above a split point in the step. Two masks mark the PEs that miss
-the primary value and, among those, the PEs that also miss the secondary
-value. Only these last PEs carry a literal pointer.
+alignment's path mostly carry an E source with E extension, cells to the left
+an F source with F extension, and each region is sprinkled with diagonal
+sources wherever a match wins. A cell's pointer is therefore predicted from a
+palette of a primary and a secondary value, one palette for the cells before a
+split point of the step and one for the cells after it. A miss mask marks the
+cells that miss the primary value, a literal mask marks those of them that
+also miss the secondary value, and only these last cells carry their pointer.
+Consecutive records usually keep their palettes while the split follows the
+path, so most records carry a two-bit header.
+
+Active cells of a step
+----------------------
+
+The job context gives the period T (ctx.period), the band width W
+(ctx.band_width), the first band offset lo (ctx.band_lo), the query length Nq,
+the target length Nt, the number of passes and the core's position c in its
+group. A pass covers N = PES_PER_CORE << ctx.group_log2 rows.
+
+PE k computes a cell at core step s when x = s - 2k is not negative and, with
+p = floor(x / T) and m = x - p T,
+
+* m < W and p < ctx.passes,
+* the row i = p N + c PES_PER_CORE + k is below Nq,
+* the column j = i + lo + m lies in 0 to Nt - 1.
+
+The cells of a step are ordered by their core row r = p PES_PER_CORE + k. The
+PEs of the current pass hold the higher rows and those still in the previous
+pass the lower ones. Because T is larger than 2 PES_PER_CORE, the active cells
+hold consecutive core rows, so cell t of a record (t from 0 to n - 1, n the
+number of active PEs) is in PE (f + t) mod PES_PER_CORE, where f is the PE of
+the first cell. The core row of the first cell grows by 0 or 1 from one step to
+the next whenever both steps have active cells.
+
+.. list-table:: msw_tb_active ports
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - clk, rst_n
+     - in
+     - Clock and synchronous active-low reset
+   * - ctx
+     - in
+     - Job context, stable from ACTIVE_SETUP cycles before the first step to
+       the end of the job
+   * - step_valid
+     - in
+     - One step, at most one a cycle
+   * - step_load
+     - in
+     - With step_valid, the step is step_value. Otherwise it is the step after
+       the previous one
+   * - step_value
+     - in
+     - Core step of a load
+   * - out_valid
+     - out
+     - The step's active set, exactly ACTIVE_LATENCY cycles after step_valid
+   * - out_step
+     - out
+     - Core step
+   * - out_mask
+     - out
+     - Bit k set when PE k is active
+   * - out_count
+     - out
+     - Number n of active PEs, 0 to PES_PER_CORE
+   * - out_first_pe
+     - out
+     - PE f of the first cell, zero when n is zero
+   * - out_row_step
+     - out
+     - Set when the first cell's core row is one above that of the previous
+       step. Zero after a load and when either step has no active PE
+
+A load divides the step by the period, which takes most of the latency. The
+following steps are tracked with adds and compares only.
 
 Step records
 ------------
 
-A record is a whole number of nibbles. Nibble 0 holds the low bits of the
-header byte, and fields follow in the order of the table, each starting at
-bit 0 of its first nibble.
+A record is a string of bits, laid down from bit 0 of its first field in the
+order of the table. A step without active PEs has an empty record of no bits.
 
-.. list-table:: Record of a coded step
+.. list-table:: Coded record
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 20 20 60
 
    * - Field
-     - Nibbles
+     - Bits
      - Content
-   * - Split
+   * - Kind
      - 2
-     - PEs below the split take the low palette, the others the high palette
-       (0 to PES_PER_CORE)
-   * - Palettes
-     - 1
-     - Bits 1:0 low palette, bits 3:2 high palette
+     - Record kind, see below
    * - Miss mask
-     - PES_PER_CORE / 4
-     - Bit k is set when PE k misses its primary value
+     - n
+     - Bit t set when cell t misses the primary value of its palette
    * - Literal mask
-     - ceil(n1 / 4)
-     - One bit for each of the n1 missing PEs in PE order, set when the PE
-       also misses its secondary value, padded with zeros
+     - n1, the set bits of the miss mask
+     - Bit u set when the u-th missing cell also misses its secondary value
    * - Literals
-     - n2
-     - The pointers of the n2 PEs with a literal bit, in PE order
-
-Two header values replace the masks.
+     - 4 n2, n2 the set bits of the literal mask
+     - Pointers of the literal cells in cell order
+   * - Split
+     - SPLIT_W = clog2(PES_PER_CORE + 1), full records only
+     - Number of cells that take the low palette, 0 to n
+   * - Palettes
+     - 4, full records only
+     - Bits 1:0 low palette, bits 3:2 high palette
 
 .. list-table:: Record kinds
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 15 25 60
 
-   * - Header byte
-     - Nibbles
+   * - Kind
+     - Name
      - Meaning
-   * - 0x00 to PES_PER_CORE
-     - as above
-     - Coded step
-   * - 0x80 plus split
-     - 3
-     - Uniform step, every PE takes its primary value (no miss)
-   * - 0xFF
-     - 3 + PES_PER_CORE
-     - Raw step, nibble 2 is zero and PE k's pointer is nibble 3 + k
+   * - 0
+     - Short, split kept
+     - Palettes of the previous record, split row kept
+   * - 1
+     - Short, split up
+     - Palettes of the previous record, split row one higher
+   * - 2
+     - Full
+     - Split and palettes follow the literals
+   * - 3
+     - Raw
+     - The 4n bits after the kind hold the pointers of all cells in cell
+       order, and nothing else follows
 
-The encoder writes a uniform record when no PE misses and a raw record when
-the coded record would be longer than the raw one. Masked PEs count as hits,
-so an idle PE costs one miss-mask bit and a step without any computed cell is
-a uniform record. A masked pointer reads back as its primary value, or as zero
-in a raw record.
+The split of a short record is the previous record's split plus the kind, less
+out_row_step of the step. Put differently, the split is kept as a core row and
+the cells of the rows below it take the low palette. A short record follows
+only a coded record (full or short) of the previous step in the same segment,
+so the first record of a segment, and the first after an empty or raw record,
+is full or raw.
 
 .. list-table:: Palettes (pointer bits f_ext, e_ext, source)
    :header-rows: 1
@@ -96,13 +175,64 @@ in a raw record.
    * - 3
      - 1
      - 5
-     - Near the alignment's diagonal
+     - Near the alignment's path
 
-The split and the two palettes are chosen per step for the fewest coded bits,
-counting a secondary hit as 1 bit and a literal as 5 bits. For every split the
-encoder takes the cheapest palette on each side from prefix sums of these
-costs, then the cheapest split, ties to the lowest split and palette. The
-choice needs six pipeline stages and never stalls the lane array.
+Record length
+-------------
+
+The length of a record in bits is
+
+* 0 when n is zero,
+* 2 + 4n for a raw record,
+* 2 + n + n1 + 4 n2 for a short record,
+* 2 + n + n1 + 4 n2 + SPLIT_W + 4 for a full record.
+
+The miss mask always starts two bits after the record, and n comes from the
+active set before the record is reached. A decoder that holds the offset of a
+record therefore forms the next offset from the two kind bits, the popcount n1
+of the n bits after them and one add. The count n2 does not wait for n1. The
+decoder counts the set bits of the first u bits after the miss mask for every
+u from 0 to PES_PER_CORE in parallel with n1, and n1 selects one of these
+prefix counts. The start of the literal mask, the offset plus 2 + n, is formed
+by the same add as the next offset, with n of the next record, so it is a
+register of the loop as well.
+
+Decoding a cell
+---------------
+
+A decoded record gives the pointer of any cell by prefix counts, with no serial
+parse. For a short or full record, with M the miss mask, L the literal mask
+and S the split, cell t takes
+
+* the palette low when t < S and high otherwise,
+* its primary value when bit t of M is clear,
+* else its secondary value when bit u of L is clear, u being the number of set
+  bits of M below t,
+* else the literal whose index is the number of set bits of L below u.
+
+Cell t of a raw record is bits 4t + 5 to 4t + 2 of the record. Spreading the
+literal mask onto the missing cells is a bit deposit, and rotating the cells by
+f gives the pointer row in PE order. Inactive PEs read as zero.
+
+Encoder choice
+--------------
+
+The choice is fixed, so that the bench can compare the store with the
+reference encoder bit for bit. A cell costs 0 under a palette when its pointer
+is the primary value, 1 when it is the secondary value and 5 otherwise.
+
+* Full record. For every split S from 0 to n the encoder takes the cheapest
+  palette for cells 0 to S - 1 and for cells S to n - 1, ties to the lower
+  palette, and then the split of the lowest total cost, ties to the lower
+  split.
+* Short record, when allowed. The encoder costs kinds 0 and 1 with the
+  previous palettes and takes the cheaper, ties to kind 0. A kind whose split
+  falls outside 0 to n is not used.
+* The shorter of the short and the full record is taken, ties to the short
+  one. A raw record replaces it when the raw record is shorter.
+
+A raw record bounds the length of every record to 2 + 4 PES_PER_CORE bits. The
+encoder takes one record a cycle and never stalls the lane array.
 
 Blocks and the block index
 --------------------------
@@ -110,7 +240,8 @@ Blocks and the block index
 Block b holds steps 32b to 32b + 31 counted from the first step that the core
 wrote in the job. Its records form three segments of 11, 11 and 10 steps, and
 each segment starts on a 32-bit lane of the store, so that three decoders can
-work on one block at once. The block index holds one entry per block.
+work on one block at once. The bits from the end of a segment's last record to
+the next lane are zero. The block index holds one entry per block.
 
 .. list-table:: Block index entry
    :header-rows: 1
@@ -133,20 +264,13 @@ block. The index is written when a block is complete, and for a last block that
 is cut short, when the stream ends. The segment offsets of a short block's
 missing segments are zero.
 
-A PE's pointer in a decoded step needs no serial parse. With m1 the miss mask
-and m2 the literal mask spread back onto the PEs, PE k takes
-
-* its primary value when bit k of m1 is clear,
-* its secondary value when bit k of m2 is clear,
-* otherwise the literal whose rank is the number of set bits of m2 below k.
-
 Store
 -----
 
 The store is TB_STORE_KIB built from 2048-word macros side by side, one per
 32-bit lane with SECDED on each lane, so its word is TB_STORE_KIB / 8 lanes wide
 (512 data bits at 128 KiB). The block index is one 2048-entry macro with SECDED.
-Records are packed in lane-address order, lane L holding nibbles 8L to 8L + 7
+Records are packed in lane-address order, lane L holding bits 32L to 32L + 31
 of the stream, and a store word is written whenever it is complete. The
 partial last word is written when the stream ends.
 
@@ -159,8 +283,8 @@ partial last word is written when the stream ends.
    * - Blocks a job
      - 2048, so 65,536 steps
    * - Room for a block
-     - Checked when a block starts, against a block of 32 raw records plus
-       three lanes of padding
+     - Checked when a block starts, against a block of 32 raw records of
+       2 + 4 PES_PER_CORE bits plus three lanes of padding
    * - Rate
      - One record a cycle. A store narrower than a raw record (32 KiB with 64
        PEs) can fall behind on a run of raw steps, and the backlog is bounded
@@ -316,34 +440,5 @@ receiver merges the open run with its first moves.
 Measured compression
 --------------------
 
-``make tbcode`` runs the compression bench, which feeds pointer streams from
-the reference model through the store of a 64-PE core with a 128 KiB store and
-compares the bits written, block padding included, with 4 bits per computed
-cell. Each mode uses two pairs of 1,000-base queries with 5% substitutions and
-1% indels, with a 100-base target flank in local and semi-global mode, a band
-of 256 columns, match 2, mismatch -4, N -1, gap open 4 and gap extend 2.
-
-.. list-table:: Store bits against raw pointer bits
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Band (columns)
-     - Local
-     - Global
-     - Semi-global
-   * - 256 (``make tbcode``)
-     - 46.2%
-     - 43.5%
-     - 45.1%
-   * - 512
-     - 47.0%
-     - 43.9%
-     - 47.0%
-   * - 128
-     - 59.0%
-     - 56.8%
-     - 57.8%
-
-A band narrower than the pass period leaves PEs idle in part of every pass,
-and each idle PE still costs a miss-mask bit. With 64 PEs the period is at
-least 176 steps, so a 128-column band exceeds half the raw pointer bits.
+The compression of this code is measured again when the new encoder is in
+place.

@@ -17,11 +17,35 @@ package msw_trace_pkg;
   localparam int LANE_ADDR_MAX_W = 15;
   localparam int SEG_OFFSET_W = 8;
 
-  // step record header
+  // step record header of the nibble code, read by the walker until it moves to the bit code
   localparam int HEADER_NIBBLES = 3;
   localparam logic [7:0] SPLIT_RAW = 8'hFF;
   localparam int PALETTES = 4;
   localparam int PALETTE_W = 2;
+
+  // step record of the bit code
+  localparam int KIND_W = 2;
+  typedef enum logic [KIND_W-1:0] {
+    KIND_SHORT_KEEP = 2'd0,
+    KIND_SHORT_UP   = 2'd1,
+    KIND_FULL       = 2'd2,
+    KIND_RAW        = 2'd3
+  } record_kind_e;
+  localparam int PALETTE_PAIR_W = 2 * PALETTE_W;
+  localparam int COST_SECONDARY = 1;
+  localparam int COST_LITERAL = 5;
+
+  function automatic int split_width(input int pes);
+    return $clog2(pes + 1);
+  endfunction
+
+  function automatic int record_max_bits(input int pes);
+    return KIND_W + PTR_W * pes;
+  endfunction
+
+  // active set of a step
+  localparam int ACTIVE_LATENCY = 10;
+  localparam int ACTIVE_SETUP = 2;
 
   // palettes as primary and secondary pointer
   localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_PRIMARY = {4'd1, 4'd0, 4'd11, 4'd6};
