@@ -8,3 +8,15 @@ tbcode.seed := 1
 .PHONY: tbcode
 tbcode: $(TEST_DIR)/tbcode/result
 	@grep -E "^(tbcode|TEST)" $(TEST_DIR)/tbcode/sim.log
+
+TESTS += tb_active
+tb_active.files := dv/tbcode/tb_active.f
+tb_active.top := tb_tb_active
+tb_active.args := +jobs=40
+tb_active.seed := 1
+
+TESTS += tb_active_16
+tb_active_16.files := dv/tbcode/tb_active.f
+tb_active_16.top := tb_tb_active_16
+tb_active_16.args := +jobs=40 +name=tb_active_16
+tb_active_16.seed := 2

@@ -44,7 +44,7 @@ package msw_trace_pkg;
   endfunction
 
   // active set of a step
-  localparam int ACTIVE_LATENCY = 10;
+  localparam int ACTIVE_LATENCY = 8;
   localparam int ACTIVE_SETUP = 2;
 
   // palettes as primary and secondary pointer

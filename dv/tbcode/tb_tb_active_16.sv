@@ -1,0 +1,3 @@
+module tb_tb_active_16;
+  tb_tb_active #(.PES(16)) u_bench ();
+endmodule
