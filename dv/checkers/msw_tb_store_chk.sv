@@ -1,6 +1,8 @@
 module msw_tb_store_chk
   import msw_pkg::*;
-(
+#(
+    parameter int PES = 64
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             start,
@@ -14,7 +16,11 @@ module msw_tb_store_chk
     input logic                             index_read,
     input logic                             index_req_ready,
     input logic                             tb_overflow,
-    input logic  [$clog2(TB_INDEX_DEPTH):0] blocks
+    input logic  [$clog2(TB_INDEX_DEPTH):0] blocks,
+    input logic                             coded_valid,
+    input logic  [                 PES-1:0] coded_mask,
+    input logic                             active_valid,
+    input logic  [                 PES-1:0] active_mask
 );
 
   // last step taken in this job
@@ -57,9 +63,17 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(blocks) <= TB_INDEX_DEPTH)
   else $error("%m: %0d blocks indexed", blocks);
 
+  // the records cover exactly the PEs that computed a cell
+  active_set_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coded_valid |-> active_valid && active_mask == coded_mask)
+  else $error("%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask));
+
 endmodule
 
-bind msw_tb_store msw_tb_store_chk u_tb_store_chk (
+bind msw_tb_store msw_tb_store_chk #(
+    .PES(PES)
+) u_tb_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .start          (start),
@@ -73,5 +87,9 @@ bind msw_tb_store msw_tb_store_chk u_tb_store_chk (
     .index_read     (index_read),
     .index_req_ready(index_req_ready),
     .tb_overflow    (tb_overflow),
-    .blocks         (info_blocks)
+    .blocks         (info_blocks),
+    .coded_valid    (valid_delay[ACTIVE_LATENCY-1]),
+    .coded_mask     (mask_delay[ACTIVE_LATENCY-1]),
+    .active_valid   (active_valid),
+    .active_mask    (active_mask)
 );

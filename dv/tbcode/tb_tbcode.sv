@@ -1,10 +1,12 @@
-module tb_tbcode;
+module tb_tbcode #(
+    parameter int PES = 64,
+    parameter int TB_STORE_KIB = 128
+);
   import msw_pkg::*;
   import msw_trace_pkg::*;
   import msw_ref_pkg::*;
+  import msw_ref_code_pkg::*;
 
-  localparam int PES = 64;
-  localparam int TB_STORE_KIB = 128;
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
 
@@ -13,23 +15,27 @@ module tb_tbcode;
 
   always #5 clk = !clk;
 
-  logic                             start;
-  logic                             abort;
-  job_ctx_t                         ctx;
-  logic                             tb_overflow;
-  logic                             info_done;
-  step_t                            info_first_step;
-  logic         [  BLOCK_INDEX_W:0] info_blocks;
-  logic         [LANE_ADDR_MAX_W:0] info_end_lane;
-  ras_evt_t                         ras;
-  logic                             index_rsp_valid;
-  index_entry_t                     index_rsp_data;
-  logic                             index_rsp_error;
-  logic                             index_req_ready;
-  logic                             word_req_ready;
-  logic                             word_rsp_valid;
-  logic         [       WORD_W-1:0] word_rsp_data;
-  logic                             word_rsp_error;
+  logic                                   start;
+  logic                                   abort;
+  job_ctx_t                               ctx;
+  logic                                   tb_overflow;
+  logic                                   info_done;
+  step_t                                  info_first_step;
+  logic         [      BLOCK_INDEX_W:0]   info_blocks;
+  logic         [    LANE_ADDR_MAX_W:0]   info_end_lane;
+  ras_evt_t                               ras;
+  logic                                   index_req_valid;
+  logic         [    BLOCK_INDEX_W-1:0]   index_req_addr;
+  logic                                   index_req_ready;
+  logic                                   index_rsp_valid;
+  index_entry_t                           index_rsp_data;
+  logic                                   index_rsp_error;
+  logic                                   word_req_valid;
+  logic         [     STORE_ADDR_W-1:0]   word_req_addr;
+  logic                                   word_req_ready;
+  logic                                   word_rsp_valid;
+  logic         [           WORD_W-1:0]   word_rsp_data;
+  logic                                   word_rsp_error;
 
   msw_ptr_if #(.PES(PES)) ptr ();
 
@@ -45,15 +51,15 @@ module tb_tbcode;
       .ctx            (ctx),
       .core_id        ('0),
       .tb_overflow    (tb_overflow),
-      .index_req_valid(1'b0),
+      .index_req_valid(index_req_valid),
       .index_req_ready(index_req_ready),
-      .index_req_addr ('0),
+      .index_req_addr (index_req_addr),
       .index_rsp_valid(index_rsp_valid),
       .index_rsp_data (index_rsp_data),
       .index_rsp_error(index_rsp_error),
-      .word_req_valid (1'b0),
+      .word_req_valid (word_req_valid),
       .word_req_ready (word_req_ready),
-      .word_req_addr  ('0),
+      .word_req_addr  (word_req_addr),
       .word_rsp_valid (word_rsp_valid),
       .word_rsp_data  (word_rsp_data),
       .word_rsp_error (word_rsp_error),
@@ -69,125 +75,208 @@ module tb_tbcode;
   int flank = 100;
   int width = 256;
   int pairs = 2;
+  int modes[$];
+  string name = "tbcode";
   int failures = 0;
+  int checks = 0;
   string mode_name[3] = '{"local", "global", "semi-global"};
 
-  ref_job_t blank_job;
+  function automatic int wrap_margin_of(input int group_log2);
+    return 8 * (1 << group_log2) + 40;
+  endfunction
 
+  task automatic read_word(input int address, output logic [WORD_W-1:0] data);
+    word_req_valid <= 1'b1;
+    word_req_addr  <= STORE_ADDR_W'(address);
+    do @(posedge clk); while (!word_req_ready);
+    word_req_valid <= 1'b0;
+    do @(posedge clk); while (!word_rsp_valid);
+    data = word_rsp_data;
+  endtask
+
+  task automatic read_index(input int address, output index_entry_t data);
+    index_req_valid <= 1'b1;
+    index_req_addr  <= BLOCK_INDEX_W'(address);
+    do @(posedge clk); while (!index_req_ready);
+    index_req_valid <= 1'b0;
+    do @(posedge clk); while (!index_rsp_valid);
+    data = index_rsp_data;
+  endtask
+
+  // one pair through the store, checked against the reference encoder
   task automatic measure(input int mode, output longint bits, output longint cells);
     ref_job_t job;
     ref_dp_t dp;
+    code_geom_t geom;
+    code_pack_t pack;
+    code_active_t previous;
     byte unsigned query[$];
     byte unsigned target[$];
     int period;
-    int final_step;
-    int first;
+    longint first;
+    longint last;
+    int end_lane;
+    int mismatches;
 
-    job = blank_job;
     job.mode = mode;
     job.gap_open = 4;
     job.gap_extend = 2;
-    for (int q = 0; q < 5; q++) begin
+    for (int q = 0; q < 5; q++)
       for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
-    end
     ref_random_pair(query_len, query_len + ((mode == REF_MODE_GLOBAL) ? 0 : flank), 50, 10, query,
                     target);
     job.query = query;
     job.target = target;
     job.band_width = width;
-    job.band_lo = (mode == REF_MODE_GLOBAL) ? target.size() - query.size() - width / 2 : -(width / 2);
+    job.band_lo = (mode == REF_MODE_GLOBAL) ? int'(target.size()) - int'(query.size()) - width / 2 :
+        -(width / 2);
     ref_fill(job, dp);
 
-    period = (width > 2 * PES + wrap_margin(0)) ? width : 2 * PES + wrap_margin(0);
-    final_step = ((query.size() + PES - 1) / PES - 1) * period + 2 * (PES - 1) + width - 1;
-    cells = 0;
-    for (int n = 0; n < dp.computed.size(); n++) cells += dp.computed[n];
+    period = (width > 2 * PES + wrap_margin_of(0)) ? width : 2 * PES + wrap_margin_of(0);
+    geom = code_geometry(PES, period, width, job.band_lo, query.size(), target.size(), 0, 0);
+    first = code_first_step(geom);
+    last = code_last_step(geom);
 
     ctx = '0;
     ctx.mode = mode_e'(mode);
+    ctx.period = period_t'(geom.period);
+    ctx.band_width = band_width_t'(geom.width);
+    ctx.band_lo = band_lo_t'(geom.band_lo);
+    ctx.query_len = qlen_t'(geom.query_len);
+    ctx.target_len = tlen_t'(geom.target_len);
+    ctx.passes = pass_t'(geom.passes);
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    repeat (ACTIVE_SETUP + 2) @(posedge clk);
 
-    first = -1;
-    for (int s = 0; s <= final_step; s++) begin
-      logic [PES*PTR_W-1:0] word;
-      logic [PES-1:0] mask;
-      word = '0;
-      mask = '0;
-      for (int k = 0; k < PES; k++) begin
-        int x;
-        int p;
-        int m;
-        int i;
-        x = s - 2 * k;
-        if (x < 0) continue;
-        p = x / period;
-        m = x - p * period;
-        i = p * PES + k;
-        if (m >= width || i >= query.size() || !dp.computed[i*width+m]) continue;
-        mask[k] = 1'b1;
-        word[k*PTR_W+:PTR_W] = PTR_W'(dp.ptr[i*width+m]);
-      end
-      if (first < 0 && mask == '0) continue;
-      if (first < 0) first = s;
+    // the stream, and the reference encoder alongside
+    code_pack_start(pack, first);
+    previous = code_active(geom, first - 1);
+    cells = 0;
+    for (longint step = first; step <= last; step++) begin
+      code_active_t active;
+      code_row_t row;
+      int cell_values[$];
+      active = code_active(geom, step);
+      row = code_dp_row(geom, step, dp.ptr, width);
+      cells += active.count;
+      code_cells(geom, active, row, cell_values);
+      code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
+      previous = active;
       ptr.valid <= 1'b1;
-      ptr.step  <= step_t'(s);
-      ptr.word  <= word;
-      ptr.mask  <= mask;
-      ptr.last  <= (s == final_step);
+      ptr.step  <= step_t'(step);
+      ptr.word  <= row[PES*PTR_W-1:0];
+      ptr.mask  <= active.mask[PES-1:0];
+      ptr.last  <= (step == last);
       @(posedge clk);
+      if ($urandom_range(0, 15) == 0) begin
+        ptr.valid <= 1'b0;
+        @(posedge clk);
+      end
     end
     ptr.valid <= 1'b0;
+    code_pack_end(pack);
     wait (info_done || tb_overflow);
-    if (tb_overflow) begin
-      failures++;
-      $error("%s: store overflow", mode_name[mode]);
-    end
-    bits = longint'(info_end_lane) * LANE_W;
     @(posedge clk);
+
+    // store contents against the reference, bit for bit
+    end_lane = code_end_lane(pack);
+    mismatches = 0;
+    checks++;
+    if (tb_overflow) begin
+      mismatches++;
+      $error("%s band %0d: store overflow", mode_name[mode], width);
+    end else if (int'(info_end_lane) != end_lane || int'(info_blocks) != pack.index.size() ||
+                 longint'(info_first_step) != first) begin
+      mismatches++;
+      $error("%s band %0d: end lane %0d blocks %0d first step %0d, expected %0d %0d %0d",
+             mode_name[mode], width, info_end_lane, info_blocks, info_first_step, end_lane,
+             pack.index.size(), first);
+    end else begin
+      for (int address = 0; address * STORE_LANES < end_lane; address++) begin
+        logic [WORD_W-1:0] data;
+        read_word(address, data);
+        for (int lane = 0; lane < STORE_LANES; lane++) begin
+          int index;
+          index = address * STORE_LANES + lane;
+          if (index < end_lane && data[lane*LANE_W+:LANE_W] != code_lane(pack, index)) begin
+            mismatches++;
+            if (mismatches <= 5)
+              $error("%s band %0d: lane %0d holds %h, expected %h", mode_name[mode], width, index,
+                     data[lane*LANE_W+:LANE_W], code_lane(pack, index));
+          end
+        end
+      end
+      foreach (pack.index[block]) begin
+        index_entry_t entry;
+        read_index(block, entry);
+        if (32'(entry) != code_index_word(pack.index[block])) begin
+          mismatches++;
+          if (mismatches <= 5)
+            $error("%s band %0d: index %0d holds %h, expected %h", mode_name[mode], width, block,
+                   entry, code_index_word(pack.index[block]));
+        end
+      end
+    end
+    if (mismatches > 0) failures++;
+    bits = longint'(end_lane) * LANE_W;
+    $display("tbcode pair %s band %0d PEs %0d: %0d records short, %0d full, %0d raw", mode_name[mode],
+             width, PES, pack.short_records, pack.full_records, pack.raw_records);
   endtask
 
   initial begin
-    longint bits;
-    longint cells;
-    longint total_bits;
-    longint total_cells;
+    string mode_list;
     start = 1'b0;
     abort = 1'b0;
     ctx = '0;
+    index_req_valid = 1'b0;
+    index_req_addr = '0;
+    word_req_valid = 1'b0;
+    word_req_addr = '0;
     ptr.valid = 1'b0;
     ptr.last = 1'b0;
     ptr.step = '0;
     ptr.word = '0;
     ptr.mask = '0;
+    mode_list = "012";
     void'($value$plusargs("query=%d", query_len));
     void'($value$plusargs("flank=%d", flank));
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("modes=%s", mode_list));
+    void'($value$plusargs("name=%s", name));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    for (int mode = 0; mode < 3; mode++) begin
+    for (int n = 0; n < mode_list.len(); n++) begin
+      int mode;
+      longint bits;
+      longint cells;
+      longint total_bits;
+      longint total_cells;
+      mode = mode_list[n] - "0";
       total_bits  = 0;
       total_cells = 0;
-      for (int n = 0; n < pairs; n++) begin
+      for (int pair = 0; pair < pairs; pair++) begin
         measure(mode, bits, cells);
         total_bits += bits;
         total_cells += cells;
       end
-      $display("tbcode %s: %0d bits for %0d cells, %.1f%% of raw pointer bits", mode_name[mode],
-               total_bits, total_cells, 100.0 * total_bits / (4.0 * total_cells));
+      $display("tbcode %s band %0d PEs %0d: %0d store bits, %0d raw bits, %.1f%%", mode_name[mode],
+               width, PES, total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
+      checks++;
       if (2 * total_bits > 4 * total_cells) begin
         failures++;
-        $error("%s mode store above half the raw pointer bits", mode_name[mode]);
+        $error("%s band %0d PEs %0d: store above half the raw pointer bits", mode_name[mode], width,
+               PES);
       end
     end
 
-    if (failures == 0) $display("TEST tbcode PASS");
-    else $display("TEST tbcode FAIL %0d of 3 modes above 50%%", failures);
+    if (failures == 0) $display("TEST %s PASS", name);
+    else $display("TEST %s FAIL %0d of %0d checks", name, failures, checks);
     $finish;
   end
 

@@ -5,8 +5,13 @@ rtl/common/msw_ecc_enc.sv
 rtl/common/msw_ecc_dec.sv
 dv/models/fakeram7_2048x39.sv
 rtl/tb_walk/msw_trace_pkg.sv
+rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
+rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
 rtl/tb_store/msw_tb_store.sv
+dv/checkers/msw_tb_store_chk.sv
 dv/ref/msw_ref_pkg.sv
+dv/ref/msw_ref_code_pkg.sv
 dv/tbcode/tb_tbcode.sv
+dv/tbcode/tb_tbcode_pes.sv

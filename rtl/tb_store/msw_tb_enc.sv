@@ -2,315 +2,395 @@ module msw_tb_enc
   import msw_pkg::*;
   import msw_trace_pkg::*;
 #(
-    parameter int PES = 64
+    parameter  int PES     = 64,
+    localparam int PE_W    = $clog2(PES),
+    localparam int COUNT_W = $clog2(PES + 1)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    clear,
-    input  logic                                    in_valid,
-    input  logic [                   PES*PTR_W-1:0] in_word,
-    input  logic [                         PES-1:0] in_mask,
-    input  logic                                    in_last,
-    output logic                                    out_valid,
-    output logic [      (HEADER_NIBBLES+PES)*4-1:0] out_record,
-    output logic [$clog2(HEADER_NIBBLES+PES+1)-1:0] out_nibbles,
-    output logic                                    out_last
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       in_valid,
+    input  logic [      PES*PTR_W-1:0] in_word,
+    input  logic [        COUNT_W-1:0] in_count,
+    input  logic [           PE_W-1:0] in_first_pe,
+    input  logic                       in_row_step,
+    input  logic                       in_last,
+    output logic                       out_valid,
+    output record_kind_e               out_kind,
+    output logic                       out_empty,
+    output logic [      PES*PTR_W-1:0] out_cells,
+    output logic [            PES-1:0] out_live,
+    output logic [        COUNT_W-1:0] out_count,
+    output logic [            PES-1:0] out_low_side,
+    output logic [        COUNT_W-1:0] out_split,
+    output logic [ PALETTE_PAIR_W-1:0] out_palettes,
+    output logic                       out_last
 );
 
+  localparam int SPLITS = PES + 1;
   localparam int GROUP = 8;
   localparam int GROUPS = PES / GROUP;
-  localparam int COST_W = $clog2(5 * PES + 1);
-  localparam int LOCAL_W = $clog2(5 * GROUP + 1);
-  localparam int SPLIT_W = $clog2(PES + 1);
-  localparam int COUNT_W = $clog2(PES + 1);
-  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
-  localparam int RECORD_W = RECORD_NIBBLES * 4;
-  localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
-  localparam int STAGES = 8;
+  localparam int LOCAL_W = $clog2(COST_LITERAL * GROUP + 1);
+  localparam int COST_W = $clog2(COST_LITERAL * PES + 1);
+  localparam int TRAILER_W = split_width(PES) + PALETTE_PAIR_W;
+  localparam int CHUNK = 8;
+  localparam int CHUNKS = (SPLITS + CHUNK - 1) / CHUNK;
+  localparam int CANDIDATES = 5;
 
-  typedef logic [PES-1:0][PTR_W-1:0] word_t;
+  typedef logic [PES-1:0][PTR_W-1:0] cells_t;
+  typedef logic [PALETTE_W-1:0] palette_t;
 
-  // pipeline valid, last and data
-  logic  [STAGES-1:0] valid_q;
-  logic  [STAGES-2:0] last_q;
-  word_t              word_q  [STAGES];
-  logic  [   PES-1:0] mask_q  [STAGES];
+  typedef struct packed {
+    logic             valid;
+    logic             last;
+    logic             segment_start;
+    logic             row_step;
+    logic [COUNT_W-1:0] count;
+    logic [PES-1:0]   live;
+    cells_t           cells;
+  } step_t_;
+
+  // segment starts from the step's place in its block
+  logic [BLOCK_STEP_W-1:0] slot;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[STAGES-2:0], in_valid};
-    end
+    if (!rst_n || clear) slot <= '0;
+    else if (in_valid) slot <= slot + 1'b1;
   end
 
+  // stage a: cells in row order
+  step_t_ a_q;
+
   always_ff @(posedge clk) begin
-    last_q    <= {last_q[STAGES-3:0], in_last};
-    word_q[0] <= in_word;
-    mask_q[0] <= in_mask;
-    for (int stage = 1; stage < STAGES; stage++) begin
-      word_q[stage] <= word_q[stage-1];
-      mask_q[stage] <= mask_q[stage-1];
-    end
+    a_q.valid <= in_valid && rst_n && !clear;
+    a_q.cells <= cells_t'((in_word >> (PTR_W * in_first_pe)) |
+                          (in_word << (PTR_W * (PES - int'(in_first_pe)))));
+    for (int t = 0; t < PES; t++) a_q.live[t] <= COUNT_W'(t) < in_count;
+    a_q.count <= in_count;
+    a_q.row_step <= in_row_step;
+    a_q.last <= in_last;
+    a_q.segment_start <= (slot == '0) || (slot == BLOCK_STEP_W'(SEG1_FIRST)) ||
+        (slot == BLOCK_STEP_W'(SEG2_FIRST));
   end
 
-  // stage 1: cell costs and prefix sums inside groups of eight
-  logic [PALETTES-1:0][PES-1:0][LOCAL_W-1:0] local_sum;
-  logic [PALETTES-1:0][GROUPS-1:0][LOCAL_W-1:0] group_sum;
+  // t classes under every palette
+  function automatic logic is_secondary(input logic [PTR_W-1:0] value, input palette_t palette);
+    return value != PALETTE_PRIMARY[palette] && value == PALETTE_SECONDARY[palette];
+  endfunction
+
+  function automatic logic is_literal(input logic [PTR_W-1:0] value, input palette_t palette);
+    return value != PALETTE_PRIMARY[palette] && value != PALETTE_SECONDARY[palette];
+  endfunction
+
+  // stage b: t costs, sums inside groups of eight
+  step_t_ b_q;
+  logic [PALETTES-1:0][PES-1:0][LOCAL_W-1:0] b_local;
+  logic [PALETTES-1:0][GROUPS-1:0][LOCAL_W-1:0] b_group;
 
   always_ff @(posedge clk) begin
+    b_q <= a_q;
+    if (!rst_n || clear) b_q.valid <= 1'b0;
     for (int pal = 0; pal < PALETTES; pal++) begin
       for (int group = 0; group < GROUPS; group++) begin
         logic [LOCAL_W-1:0] running;
         running = '0;
         for (int lane = 0; lane < GROUP; lane++) begin
-          int pe;
-          pe = group * GROUP + lane;
-          local_sum[pal][pe] <= running;
-          if (in_mask[pe] && in_word[pe*PTR_W+:PTR_W] != PALETTE_PRIMARY[pal]) begin
-            running += (in_word[pe*PTR_W+:PTR_W] == PALETTE_SECONDARY[pal]) ? LOCAL_W'(1) : LOCAL_W'(5);
-          end
+          int t;
+          t = group * GROUP + lane;
+          b_local[pal][t] <= running;
+          if (a_q.live[t] && is_secondary(a_q.cells[t], palette_t'(pal)))
+            running += LOCAL_W'(COST_SECONDARY);
+          if (a_q.live[t] && is_literal(a_q.cells[t], palette_t'(pal)))
+            running += LOCAL_W'(COST_LITERAL);
         end
-        group_sum[pal][group] <= running;
+        b_group[pal][group] <= running;
       end
     end
   end
 
-  // stage 2: cost of the PEs below each split
-  logic [PALETTES-1:0][PES:0][COST_W-1:0] below;
-  logic [PALETTES-1:0][COST_W-1:0] total;
+  // stage c: cost of the cells below every split
+  step_t_ c_q;
+  logic [PALETTES-1:0][SPLITS-1:0][COST_W-1:0] c_below;
 
   always_ff @(posedge clk) begin
+    c_q <= b_q;
+    if (!rst_n || clear) c_q.valid <= 1'b0;
     for (int pal = 0; pal < PALETTES; pal++) begin
       logic [COST_W-1:0] offset;
       offset = '0;
       for (int group = 0; group < GROUPS; group++) begin
         for (int lane = 0; lane < GROUP; lane++) begin
-          below[pal][group*GROUP+lane] <= offset + COST_W'(local_sum[pal][group*GROUP+lane]);
+          c_below[pal][group*GROUP+lane] <= offset + COST_W'(b_local[pal][group*GROUP+lane]);
         end
-        offset += COST_W'(group_sum[pal][group]);
+        offset += COST_W'(b_group[pal][group]);
       end
-      below[pal][PES] <= offset;
-      total[pal] <= offset;
+      c_below[pal][PES] <= offset;
     end
   end
 
-  // stage 3: best palette on each side of every split
-  logic [PES:0][COST_W:0] split_cost;
-  logic [PES:0][PALETTE_W-1:0] split_low;
-  logic [PES:0][PALETTE_W-1:0] split_high;
-
-  always_ff @(posedge clk) begin
-    for (int split = 0; split <= PES; split++) begin
-      logic [COST_W-1:0] low_cost;
-      logic [COST_W-1:0] high_cost;
-      logic [PALETTE_W-1:0] low_pal;
-      logic [PALETTE_W-1:0] high_pal;
-      low_cost  = below[0][split];
-      high_cost = total[0] - below[0][split];
-      low_pal   = '0;
-      high_pal  = '0;
-      for (int pal = 1; pal < PALETTES; pal++) begin
-        if (below[pal][split] < low_cost) begin
-          low_cost = below[pal][split];
-          low_pal  = PALETTE_W'(pal);
-        end
-        if (total[pal] - below[pal][split] < high_cost) begin
-          high_cost = total[pal] - below[pal][split];
-          high_pal  = PALETTE_W'(pal);
-        end
-      end
-      split_cost[split] <= {1'b0, low_cost} + {1'b0, high_cost};
-      split_low[split]  <= low_pal;
-      split_high[split] <= high_pal;
-    end
-  end
-
-  // stage 4: cheapest split as a tree of compares, ties to the lowest, in two halves
-  localparam int SPLITS = PES + 1;
-  localparam int FIRST_KEEP = (SPLITS + 7) / 8;
-
+  // stage d: best palette on each side of every split
   typedef struct packed {
-    logic [COST_W:0] cost;
-    logic [SPLIT_W-1:0] split;
+    logic [COST_W:0]  cost;
+    logic [COUNT_W-1:0] split;
+    palette_t         low;
+    palette_t         high;
   } choice_t;
 
-  function automatic choice_t cheaper(input choice_t low, input choice_t high);
-    return (high.cost < low.cost) ? high : low;
+  step_t_ d_q;
+  choice_t [SPLITS-1:0] d_choice;
+
+  always_ff @(posedge clk) begin
+    d_q <= c_q;
+    if (!rst_n || clear) d_q.valid <= 1'b0;
+    for (int split = 0; split < SPLITS; split++) begin
+      logic [PALETTES-1:0][COST_W-1:0] above;
+      palette_t low;
+      palette_t high;
+      for (int pal = 0; pal < PALETTES; pal++) above[pal] = c_below[pal][PES] - c_below[pal][split];
+      low  = '0;
+      high = '0;
+      for (int pal = 1; pal < PALETTES; pal++) begin
+        if (c_below[pal][split] < c_below[low][split]) low = palette_t'(pal);
+        if (above[pal] < above[high]) high = palette_t'(pal);
+      end
+      d_choice[split] <= '{
+          cost: {1'b0, c_below[low][split]} + {1'b0, above[high]},
+          split: COUNT_W'(split),
+          low: low,
+          high: high
+      };
+    end
+  end
+
+  // stages e and f: cheapest split, ties to the lowest
+  function automatic choice_t cheaper(input choice_t first, input choice_t second);
+    return (second.cost < first.cost) ? second : first;
   endfunction
 
-  choice_t [FIRST_KEEP-1:0] partial;
-  logic [PES:0][PALETTE_W-1:0] split_low_q;
-  logic [PES:0][PALETTE_W-1:0] split_high_q;
+  step_t_ e_q;
+  choice_t [CHUNKS-1:0] e_choice;
 
   always_ff @(posedge clk) begin
-    for (int keep = 0; keep < FIRST_KEEP; keep++) begin
-      choice_t level[8];
-      for (int n = 0; n < 8; n++) begin
-        int split;
-        split = keep * 8 + n;
-        level[n] = (split < SPLITS) ?
-        '{cost: split_cost[split], split: SPLIT_W'(split)}
-        :
-        '{cost: '1, split: '0};
+    e_q <= d_q;
+    if (!rst_n || clear) e_q.valid <= 1'b0;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      choice_t level[CHUNK];
+      for (int n = 0; n < CHUNK; n++) begin
+        level[n] = (chunk * CHUNK + n < SPLITS) ? d_choice[chunk*CHUNK+n] : '{cost: '1, default: '0};
       end
-      for (int width = 4; width >= 1; width = width / 2) begin
+      for (int width = CHUNK / 2; width >= 1; width = width / 2) begin
         for (int n = 0; n < width; n++) level[n] = cheaper(level[2*n], level[2*n+1]);
       end
-      partial[keep] <= level[0];
+      e_choice[chunk] <= level[0];
     end
-    split_low_q  <= split_low;
-    split_high_q <= split_high;
   end
 
-  logic [  SPLIT_W-1:0] split_q;
-  logic [PALETTE_W-1:0] low_pal_q;
-  logic [PALETTE_W-1:0] high_pal_q;
+  step_t_ f_q;
+  choice_t f_full;
 
   always_ff @(posedge clk) begin
-    choice_t best;
-    best = partial[0];
-    for (int keep = 1; keep < FIRST_KEEP; keep++) best = cheaper(best, partial[keep]);
-    split_q <= best.split;
-    for (int split = 0; split <= PES; split++) begin
-      if (best.split == SPLIT_W'(split)) begin
-        low_pal_q  <= split_low_q[split];
-        high_pal_q <= split_high_q[split];
-      end
+    choice_t level[16];
+    f_q <= e_q;
+    if (!rst_n || clear) f_q.valid <= 1'b0;
+    for (int n = 0; n < 16; n++) level[n] = (n < CHUNKS) ? e_choice[n] : '{cost: '1, default: '0};
+    for (int width = 8; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) level[n] = cheaper(level[2*n], level[2*n+1]);
     end
+    f_full <= level[0];
   end
 
-  // stage 5: classes, then their ranks from counts inside groups of eight
-  localparam int GROUP_COUNT_W = $clog2(GROUP + 1);
+  // palette state of the last coded record, kept by stage h
+  logic                state_valid;
+  logic [COUNT_W-1:0]  state_split;
+  logic [    PES-1:0]  state_side;
+  palette_t            state_low;
+  palette_t            state_high;
 
-  logic [PES-1:0] miss_early;
-  logic [PES-1:0] literal_early;
-  logic [PES-1:0][GROUP_COUNT_W-1:0] miss_local;
-  logic [PES-1:0][GROUP_COUNT_W-1:0] literal_local;
-  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] miss_group;
-  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] literal_group;
-  logic [SPLIT_W-1:0] split_e;
-  logic [PALETTE_W-1:0] low_pal_e;
-  logic [PALETTE_W-1:0] high_pal_e;
+  // stage h registers that stage g looks at
+  step_t_              h_q;
+  choice_t             h_full;
+  logic [    PES-1:0]  h_full_side;
+
+  // stage g: short costs for every way the record in stage h can end
+  function automatic logic [PES-1:0] side_moved(input logic [PES-1:0] side, input int offset);
+    logic [PES-1:0] moved;
+    moved = side;
+    if (offset > 0) moved = (side << offset) | PES'((1 << offset) - 1);
+    if (offset < 0) moved = side >> (-offset);
+    return moved;
+  endfunction
+
+  function automatic logic [COST_W-1:0] side_cost(input cells_t cells, input logic [PES-1:0] live,
+                                                  input logic [PES-1:0] side, input palette_t low,
+                                                  input palette_t high);
+    logic [PES-1:0] secondary;
+    logic [PES-1:0] literal;
+    for (int t = 0; t < PES; t++) begin
+      palette_t pal;
+      pal = side[t] ? low : high;
+      secondary[t] = live[t] && is_secondary(cells[t], pal);
+      literal[t] = live[t] && is_literal(cells[t], pal);
+    end
+    return COST_W'($countones(secondary)) + COST_W'(COST_LITERAL * $countones(literal));
+  endfunction
+
+  step_t_ g_q;
+  choice_t g_full;
+  logic [PES-1:0] g_full_side;
+
+  // candidates of the record entering stage h
+  logic                               h_after_record;
+  logic [CANDIDATES-1:0][COST_W-1:0]  h_cost;
+  logic [CANDIDATES-1:0]              h_fits;
+  logic [CANDIDATES-1:0][COUNT_W-1:0] h_split;
+  logic [CANDIDATES-1:0][PES-1:0]     h_side;
 
   always_ff @(posedge clk) begin
-    for (int group = 0; group < GROUPS; group++) begin
-      logic [GROUP_COUNT_W-1:0] misses;
-      logic [GROUP_COUNT_W-1:0] literals_seen;
-      misses = '0;
-      literals_seen = '0;
-      for (int lane = 0; lane < GROUP; lane++) begin
-        int pe;
-        logic [PALETTE_W-1:0] pal;
-        logic [PTR_W-1:0] value;
-        logic miss;
-        logic literal;
-        pe = group * GROUP + lane;
-        pal = (SPLIT_W'(pe) < split_q) ? low_pal_q : high_pal_q;
-        value = word_q[4][pe];
-        miss = mask_q[4][pe] && value != PALETTE_PRIMARY[pal];
-        literal = miss && value != PALETTE_SECONDARY[pal];
-        miss_early[pe] <= miss;
-        literal_early[pe] <= literal;
-        miss_local[pe] <= misses;
-        literal_local[pe] <= literals_seen;
-        misses += GROUP_COUNT_W'(miss);
-        literals_seen += GROUP_COUNT_W'(literal);
-      end
-      miss_group[group] <= misses;
-      literal_group[group] <= literals_seen;
-    end
-    split_e <= split_q;
-    low_pal_e <= low_pal_q;
-    high_pal_e <= high_pal_q;
+    g_q <= f_q;
+    if (!rst_n || clear) g_q.valid <= 1'b0;
+    g_full <= f_full;
+    for (int t = 0; t < PES; t++) g_full_side[t] <= COUNT_W'(t) < f_full.split;
   end
-
-  logic [PES-1:0] miss_q;
-  logic [PES-1:0] literal_q;
-  logic [PES-1:0][COUNT_W-1:0] miss_rank;
-  logic [PES-1:0][COUNT_W-1:0] literal_rank;
-  logic [COUNT_W-1:0] miss_count;
-  logic [COUNT_W-1:0] literal_count;
-  logic [SPLIT_W-1:0] split_r;
-  logic [PALETTE_W-1:0] low_pal_r;
-  logic [PALETTE_W-1:0] high_pal_r;
 
   always_ff @(posedge clk) begin
-    logic [COUNT_W-1:0] miss_offset;
-    logic [COUNT_W-1:0] literal_offset;
-    miss_offset = '0;
-    literal_offset = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      for (int lane = 0; lane < GROUP; lane++) begin
-        miss_rank[group*GROUP+lane] <= miss_offset + COUNT_W'(miss_local[group*GROUP+lane]);
-        literal_rank[group*GROUP+lane] <= literal_offset + COUNT_W'(literal_local[group*GROUP+lane]);
-      end
-      miss_offset += COUNT_W'(miss_group[group]);
-      literal_offset += COUNT_W'(literal_group[group]);
+    logic signed [COUNT_W+2:0] previous_step;
+    previous_step = (h_q.valid && h_q.row_step) ? 1 : 0;
+    h_after_record <= h_q.valid;
+
+    // kept palettes: splits 0, 1 and 2 above the state's split row
+    for (int up = 0; up < 3; up++) begin
+      logic signed [COUNT_W+2:0] split;
+      int offset;
+      offset = up - int'(previous_step) - int'(g_q.row_step);
+      split = $signed({3'b0, state_split}) + (COUNT_W + 3)'(offset);
+      h_side[up] <= side_moved(state_side, offset);
+      h_cost[up] <= side_cost(g_q.cells, g_q.live, side_moved(state_side, offset), state_low,
+                                 state_high);
+      h_fits[up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
+      h_split[up] <= COUNT_W'(split);
     end
-    miss_q <= miss_early;
-    literal_q <= literal_early;
-    miss_count <= miss_offset;
-    literal_count <= literal_offset;
-    split_r <= split_e;
-    low_pal_r <= low_pal_e;
-    high_pal_r <= high_pal_e;
+
+    // palettes of the full record in stage h: splits 0 and 1 above its split row
+    for (int up = 0; up < 2; up++) begin
+      logic signed [COUNT_W+2:0] split;
+      int offset;
+      offset = up - int'(g_q.row_step);
+      split = $signed({3'b0, h_full.split}) + (COUNT_W + 3)'(offset);
+      h_side[3+up] <= side_moved(h_full_side, offset);
+      h_cost[3+up] <= side_cost(g_q.cells, g_q.live, side_moved(h_full_side, offset), h_full.low,
+                                   h_full.high);
+      h_fits[3+up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
+      h_split[3+up] <= COUNT_W'(split);
+    end
   end
 
-  // stage 6: record assembly
-  logic [PES-1:0] second_mask;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PES-1:0][PTR_W-1:0] literals;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NIBBLES_W-1:0] second_nibbles;
-  logic [NIBBLES_W-1:0] coded_nibbles;
-  logic [3*PES-1:0] tail;
-  logic [RECORD_W-1:0] record;
-  logic [NIBBLES_W-1:0] record_nibbles;
+  // stage h: record kind, the loop from record to record
+  typedef enum logic [1:0] {
+    PREVIOUS_NONE,
+    PREVIOUS_SHORT_KEEP,
+    PREVIOUS_SHORT_UP,
+    PREVIOUS_FULL
+  } previous_e;
+
+  previous_e previous;
+
+  always_ff @(posedge clk) begin
+    h_q <= g_q;
+    if (!rst_n || clear) h_q.valid <= 1'b0;
+    h_full <= g_full;
+    h_full_side <= g_full_side;
+  end
+
+  int                          pick_first;
+  logic                        short_allowed;
+  logic [1:0][COST_W-1:0]      short_cost;
+  logic [1:0]                  short_fits;
+  logic                        short_up;
+  logic                        take_short;
+  logic [COST_W:0]             full_cost;
+  logic [COST_W:0]             chosen_cost;
+  logic                        take_raw;
+  logic                        empty;
 
   always_comb begin
-    second_mask = '0;
-    literals = '0;
-    for (int rank = 0; rank < PES; rank++) begin
-      for (int pe = 0; pe < PES; pe++) begin
-        if (miss_q[pe] && miss_rank[pe] == COUNT_W'(rank)) second_mask[rank] = literal_q[pe];
-        if (literal_q[pe] && literal_rank[pe] == COUNT_W'(rank)) literals[rank] = word_q[6][pe];
-      end
-    end
-  end
-
-  assign second_nibbles = NIBBLES_W'((miss_count + COUNT_W'(3)) >> 2);
-  assign coded_nibbles = NIBBLES_W'(HEADER_NIBBLES + PES / 4) + second_nibbles +
-      NIBBLES_W'(literal_count);
-  assign tail = (3 * PES)'(second_mask) | (3 * PES)'(literals << (4 * second_nibbles));
-
-  always_comb begin
-    record = '0;
-    if (miss_count == '0) begin
-      record[7:0] = 8'(split_r) | 8'h80;
-      record[11:8] = {high_pal_r, low_pal_r};
-      record_nibbles = NIBBLES_W'(HEADER_NIBBLES);
-    end else if (coded_nibbles > NIBBLES_W'(RECORD_NIBBLES)) begin
-      record[7:0] = SPLIT_RAW;
-      for (int pe = 0; pe < PES; pe++) begin
-        record[12+pe*4+:4] = mask_q[6][pe] ? word_q[6][pe] : '0;
-      end
-      record_nibbles = NIBBLES_W'(RECORD_NIBBLES);
+    short_allowed = 1'b1;
+    pick_first = 0;
+    if (!h_after_record) begin
+      short_allowed = state_valid;
     end else begin
-      record[7:0] = 8'(split_r);
-      record[11:8] = {high_pal_r, low_pal_r};
-      record[12+:PES] = miss_q;
-      record[12+PES+:3*PES] = tail;
-      record_nibbles = coded_nibbles;
+      case (previous)
+        PREVIOUS_FULL: pick_first = 3;
+        PREVIOUS_SHORT_UP: pick_first = 1;
+        PREVIOUS_SHORT_KEEP: pick_first = 0;
+        default: short_allowed = 1'b0;
+      endcase
+    end
+    if (h_q.segment_start) short_allowed = 1'b0;
+    short_cost[0] = h_cost[pick_first];
+    short_cost[1] = h_cost[pick_first+1];
+    short_fits[0] = short_allowed && h_fits[pick_first];
+    short_fits[1] = short_allowed && h_fits[pick_first+1];
+
+    short_up = !short_fits[0] || (short_fits[1] && short_cost[1] < short_cost[0]);
+    full_cost = h_full.cost + (COST_W + 1)'(TRAILER_W);
+    take_short = (short_fits[0] || short_fits[1]) &&
+        ({1'b0, short_cost[short_up]} <= full_cost);
+    chosen_cost = take_short ? {1'b0, short_cost[short_up]} : full_cost;
+    take_raw = (COST_W + 1)'(3 * h_q.count) < chosen_cost;
+    empty = (h_q.count == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_valid <= 1'b0;
+      previous <= PREVIOUS_NONE;
+    end else if (h_q.valid) begin
+      if (empty || take_raw) begin
+        state_valid <= 1'b0;
+        previous <= PREVIOUS_NONE;
+      end else if (take_short) begin
+        previous <= short_up ? PREVIOUS_SHORT_UP : PREVIOUS_SHORT_KEEP;
+      end else begin
+        state_valid <= 1'b1;
+        previous <= PREVIOUS_FULL;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    out_record  <= record;
-    out_nibbles <= record_nibbles;
-    out_last    <= last_q[6];
+    if (h_q.valid && !empty && !take_raw) begin
+      if (take_short) begin
+        state_split <= h_split[pick_first+int'(short_up)];
+        state_side  <= h_side[pick_first+int'(short_up)];
+      end else begin
+        state_split <= h_full.split;
+        state_side  <= h_full_side;
+        state_low   <= h_full.low;
+        state_high  <= h_full.high;
+      end
+    end
   end
 
-  assign out_valid = valid_q[7];
+  // record fields to the assembly
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) out_valid <= 1'b0;
+    else out_valid <= h_q.valid;
+    out_kind <= take_raw ? KIND_RAW : take_short ? (short_up ? KIND_SHORT_UP : KIND_SHORT_KEEP) :
+        KIND_FULL;
+    out_empty <= empty;
+    out_cells <= h_q.cells;
+    out_live <= h_q.live;
+    out_count <= h_q.count;
+    out_last <= h_q.last;
+    if (take_short) begin
+      out_low_side <= h_side[pick_first+int'(short_up)];
+      out_split <= h_split[pick_first+int'(short_up)];
+      out_palettes <= {state_high, state_low};
+    end else begin
+      out_low_side <= h_full_side;
+      out_split <= h_full.split;
+      out_palettes <= {h_full.high, h_full.low};
+    end
+  end
 
 endmodule

@@ -2,15 +2,17 @@ module msw_tb_pack
   import msw_pkg::*;
   import msw_trace_pkg::*;
 #(
-    parameter int PES = 64,
-    parameter int STORE_LANES = 16
+    parameter  int PES         = 64,
+    parameter  int STORE_LANES = 16,
+    localparam int RECORD_W    = KIND_W + PTR_W * PES,
+    localparam int LENGTH_W    = $clog2(RECORD_W + 1)
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  logic                                            clear,
     input  logic                                            rec_valid,
-    input  logic         [      (HEADER_NIBBLES+PES)*4-1:0] rec_data,
-    input  logic         [$clog2(HEADER_NIBBLES+PES+1)-1:0] rec_nibbles,
+    input  logic         [                    RECORD_W-1:0] rec_data,
+    input  logic         [                    LENGTH_W-1:0] rec_length,
     input  logic                                            rec_last,
     output logic                                            store_write,
     output logic         [                STORE_ADDR_W-1:0] store_addr,
@@ -24,16 +26,14 @@ module msw_tb_pack
     output logic         [               LANE_ADDR_MAX_W:0] end_lane
 );
 
-  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
-  localparam int WORD_NIBBLES = STORE_LANES * LANE_NIBBLES;
   localparam int WORD_W = STORE_LANES * LANE_W;
-  localparam int ACC_NIBBLES = 2 * WORD_NIBBLES + 2 * RECORD_NIBBLES + LANE_NIBBLES;
-  localparam int ACC_W = ACC_NIBBLES * 4;
-  localparam int FILL_W = $clog2(ACC_NIBBLES + 1);
+  localparam int ACC_W = 2 * WORD_W + 2 * RECORD_W + LANE_W;
+  localparam int FILL_W = $clog2(ACC_W + 1);
+  localparam int LANE_BITS_W = $clog2(LANE_W);
   localparam int LANE_SHIFT = $clog2(STORE_LANES);
   localparam int LANE_ADDR_W = STORE_ADDR_W + LANE_SHIFT;
   localparam int TOTAL_LANES = STORE_DEPTH * STORE_LANES;
-  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * RECORD_NIBBLES + LANE_NIBBLES - 1) / LANE_NIBBLES + SEGMENTS;
+  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * RECORD_W + LANE_W - 1) / LANE_W + SEGMENTS;
 
   logic [       ACC_W-1:0] acc;
   logic [      FILL_W-1:0] fill;
@@ -47,7 +47,7 @@ module msw_tb_pack
 
   logic [      FILL_W-1:0] lanes_filled;
 
-  assign lanes_filled = (fill + FILL_W'(LANE_NIBBLES - 1)) >> 3;
+  assign lanes_filled = (fill + FILL_W'(LANE_W - 1)) >> LANE_BITS_W;
 
   // complete words leave first
   logic                  word_full;
@@ -55,9 +55,9 @@ module msw_tb_pack
   logic [    FILL_W-1:0] fill_shifted;
   logic [STORE_ADDR_W:0] word_addr_next;
 
-  assign word_full = fill >= FILL_W'(WORD_NIBBLES);
+  assign word_full = fill >= FILL_W'(WORD_W);
   assign acc_shifted = word_full ? (acc >> WORD_W) : acc;
-  assign fill_shifted = word_full ? fill - FILL_W'(WORD_NIBBLES) : fill;
+  assign fill_shifted = word_full ? fill - FILL_W'(WORD_W) : fill;
   assign word_addr_next = {1'b0, word_addr} + (STORE_ADDR_W + 1)'(word_full);
 
   // record placement, segments start on a lane
@@ -69,12 +69,13 @@ module msw_tb_pack
 
   assign segment_start = (slot == '0) || (slot == BLOCK_STEP_W'(SEG1_FIRST)) ||
       (slot == BLOCK_STEP_W'(SEG2_FIRST));
-  assign base = segment_start ? ((fill_shifted + FILL_W'(LANE_NIBBLES - 1)) & ~FILL_W'(LANE_NIBBLES - 1)) :
+  assign base = segment_start ? ((fill_shifted + FILL_W'(LANE_W - 1)) & ~FILL_W'(LANE_W - 1)) :
       fill_shifted;
-  assign base_lane = (LANE_ADDR_W + 1)'(word_addr_next << LANE_SHIFT) + (LANE_ADDR_W + 1)'(base >> 3);
+  assign base_lane = (LANE_ADDR_W + 1)'(word_addr_next << LANE_SHIFT) +
+      (LANE_ADDR_W + 1)'(base >> LANE_BITS_W);
 
   always_comb begin
-    no_room = (32'(base) + 32'(rec_nibbles) > ACC_NIBBLES);
+    no_room = (32'(base) + 32'(rec_length) > ACC_W);
     if (slot == '0) begin
       if (block == (BLOCK_INDEX_W + 1)'(TB_INDEX_DEPTH)) no_room = 1'b1;
       if (32'(base_lane) + BLOCK_MAX_LANES > TOTAL_LANES) no_room = 1'b1;
@@ -103,8 +104,8 @@ module msw_tb_pack
       word_addr <= word_addr_next[STORE_ADDR_W-1:0];
 
       if (accept) begin
-        acc  <= acc_shifted | (ACC_W'(rec_data) << (4 * base));
-        fill <= base + FILL_W'(rec_nibbles);
+        acc  <= acc_shifted | (ACC_W'(rec_data) << base);
+        fill <= base + FILL_W'(rec_length);
         slot <= slot + 1'b1;
         if (slot == '0) seg0_lane <= base_lane[LANE_ADDR_W-1:0];
         if (slot == BLOCK_STEP_W'(SEG1_FIRST)) seg1_offset <= SEG_OFFSET_W'(base_lane - seg0_lane);

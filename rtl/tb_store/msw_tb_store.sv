@@ -14,9 +14,7 @@ module msw_tb_store
     /* verilator lint_off SYMRSVDWORD */
     input  logic                               abort,
     /* verilator lint_on SYMRSVDWORD */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t                           ctx,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  core_id_t                           core_id,
     output logic                               tb_overflow,
     input  logic                               index_req_valid,
@@ -38,14 +36,17 @@ module msw_tb_store
     output ras_evt_t                           ras
 );
 
-  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
-  localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int PE_W = $clog2(PES);
+  localparam int COUNT_W = $clog2(PES + 1);
+  localparam int RECORD_W = KIND_W + PTR_W * PES;
+  localparam int LENGTH_W = $clog2(RECORD_W + 1);
   localparam int CODE_W = STORE_LANES * ECC_CODE_W;
 
   // job control
-  logic clear;
-  logic enabled;
-  logic first_seen;
+  logic     clear;
+  logic     enabled;
+  logic     first_seen;
+  job_ctx_t job;
 
   assign clear = start || abort;
 
@@ -62,20 +63,73 @@ module msw_tb_store
   end
 
   always_ff @(posedge clk) begin
+    if (start) job <= ctx;
     if (start) info_first_step <= '0;
     else if (ptr.valid && enabled && !first_seen) info_first_step <= ptr.step;
   end
 
-  // encoder and packer
+  // active set of every step, and the pointer words held until it arrives
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               active_valid;
+  step_t              active_step;
+  logic [    PES-1:0] active_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] active_count;
+  logic [   PE_W-1:0] active_first_pe;
+  logic               active_row_step;
+
+  msw_tb_active #(
+      .PES(PES)
+  ) u_active (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx         (job),
+      .step_valid  (ptr.valid && enabled),
+      .step_load   (!first_seen),
+      .step_value  (ptr.step),
+      .out_valid   (active_valid),
+      .out_step    (active_step),
+      .out_mask    (active_mask),
+      .out_count   (active_count),
+      .out_first_pe(active_first_pe),
+      .out_row_step(active_row_step)
+  );
+
+  logic [ACTIVE_LATENCY-1:0]                valid_delay;
+  logic [ACTIVE_LATENCY-1:0]                last_delay;
+  logic [ACTIVE_LATENCY-1:0][PES*PTR_W-1:0] word_delay;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACTIVE_LATENCY-1:0][      PES-1:0] mask_delay;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) valid_delay <= '0;
+    else valid_delay <= {valid_delay[ACTIVE_LATENCY-2:0], ptr.valid && enabled};
+    last_delay <= {last_delay[ACTIVE_LATENCY-2:0], ptr.last};
+    word_delay <= {word_delay[ACTIVE_LATENCY-2:0], ptr.word};
+    mask_delay <= {mask_delay[ACTIVE_LATENCY-2:0], ptr.mask};
+  end
+
+  // encoder, record assembly and packer
   logic                                enc_valid;
-  logic         [RECORD_NIBBLES*4-1:0] enc_record;
-  logic         [       NIBBLES_W-1:0] enc_nibbles;
+  record_kind_e                        enc_kind;
+  logic                                enc_empty;
+  logic         [      PES*PTR_W-1:0]  enc_cells;
+  logic         [            PES-1:0]  enc_live;
+  logic         [        COUNT_W-1:0]  enc_count;
+  logic         [            PES-1:0]  enc_low_side;
+  logic         [        COUNT_W-1:0]  enc_split;
+  logic         [ PALETTE_PAIR_W-1:0]  enc_palettes;
   logic                                enc_last;
+  logic                                rec_valid;
+  logic         [       RECORD_W-1:0]  rec_data;
+  logic         [       LENGTH_W-1:0]  rec_length;
+  logic                                rec_last;
   logic                                store_write;
-  logic         [    STORE_ADDR_W-1:0] store_addr;
-  logic         [          WORD_W-1:0] store_data;
+  logic         [   STORE_ADDR_W-1:0]  store_addr;
+  logic         [         WORD_W-1:0]  store_data;
   logic                                index_write;
-  logic         [   BLOCK_INDEX_W-1:0] index_addr;
+  logic         [  BLOCK_INDEX_W-1:0]  index_addr;
   index_entry_t                        index_data;
   logic                                pack_overflow;
   logic                                pack_done;
@@ -83,17 +137,47 @@ module msw_tb_store
   msw_tb_enc #(
       .PES(PES)
   ) u_enc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .in_valid    (valid_delay[ACTIVE_LATENCY-1]),
+      .in_word     (word_delay[ACTIVE_LATENCY-1]),
+      .in_count    (active_count),
+      .in_first_pe (active_first_pe),
+      .in_row_step (active_row_step),
+      .in_last     (last_delay[ACTIVE_LATENCY-1]),
+      .out_valid   (enc_valid),
+      .out_kind    (enc_kind),
+      .out_empty   (enc_empty),
+      .out_cells   (enc_cells),
+      .out_live    (enc_live),
+      .out_count   (enc_count),
+      .out_low_side(enc_low_side),
+      .out_split   (enc_split),
+      .out_palettes(enc_palettes),
+      .out_last    (enc_last)
+  );
+
+  msw_tb_rec #(
+      .PES(PES)
+  ) u_rec (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
-      .in_valid   (ptr.valid && enabled),
-      .in_word    (ptr.word),
-      .in_mask    (ptr.mask),
-      .in_last    (ptr.last),
-      .out_valid  (enc_valid),
-      .out_record (enc_record),
-      .out_nibbles(enc_nibbles),
-      .out_last   (enc_last)
+      .in_valid   (enc_valid),
+      .in_kind    (enc_kind),
+      .in_empty   (enc_empty),
+      .in_cells   (enc_cells),
+      .in_live    (enc_live),
+      .in_count   (enc_count),
+      .in_low_side(enc_low_side),
+      .in_split   (enc_split),
+      .in_palettes(enc_palettes),
+      .in_last    (enc_last),
+      .out_valid  (rec_valid),
+      .out_record (rec_data),
+      .out_length (rec_length),
+      .out_last   (rec_last)
   );
 
   msw_tb_pack #(
@@ -103,10 +187,10 @@ module msw_tb_store
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
-      .rec_valid  (enc_valid),
-      .rec_data   (enc_record),
-      .rec_nibbles(enc_nibbles),
-      .rec_last   (enc_last),
+      .rec_valid  (rec_valid),
+      .rec_data   (rec_data),
+      .rec_length (rec_length),
+      .rec_last   (rec_last),
       .store_write(store_write),
       .store_addr (store_addr),
       .store_data (store_data),

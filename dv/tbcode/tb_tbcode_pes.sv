@@ -1,0 +1,11 @@
+module tb_tbcode_16;
+  tb_tbcode #(.PES(16)) u_bench ();
+endmodule
+
+module tb_tbcode_32;
+  tb_tbcode #(.PES(32)) u_bench ();
+endmodule
+
+module tb_tbcode_64;
+  tb_tbcode #(.PES(64)) u_bench ();
+endmodule
