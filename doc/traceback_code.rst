@@ -292,11 +292,24 @@ partial last word is written when the stream ends.
 
 When a block would not fit, the index is full or the backlog would overflow,
 the store stops writing, flushes the complete words it holds and raises
-tb_overflow until the next job starts. A score-only job writes nothing. A
-corrected error on a walker read is corrected and reported. An uncorrectable
-error is reported and marks the block that was being fetched. A walk that then
-needs a cell of that block ends with a poisoned error event, while a marked
-block that was only prefetched and never used does not end the walk.
+tb_overflow until the next job starts. A score-only job writes nothing.
+
+Every walker read of the store and the block index is checked by SECDED on
+each 32-bit lane. The response carries the corrected data and one flag per
+lane that was uncorrectable (word_rsp_lane_error), and a walk that needs a
+flagged lane of its own segment ends with a poisoned error event. A lane that
+was corrected is written back with the corrected data two cycles after the
+read, and the read port is not ready in that cycle. A corrected upset is
+therefore reported once however often a walk reads the word, because the only
+read that can see the word before its write-back is the one taken in the cycle
+before, and that read is neither reported nor written back again. A cell that
+fails again after its write-back is reported again, so a hard fault still
+reaches the corrected-error threshold. Uncorrectable lanes are never written
+back, and an uncorrectable word is reported once per job run (the store keeps
+the address of the last one it reported until the next job starts). The block
+index behaves in the same way. A write-back that meets a write of the packer is
+dropped, which does not happen in operation because the store is written only
+while the job is scored, before its walk.
 
 Walker decode
 -------------
