@@ -75,6 +75,7 @@ module tb_tbcode #(
   int flank = 100;
   int width = 256;
   int pairs = 2;
+  int group_log2 = 0;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -103,20 +104,12 @@ module tb_tbcode #(
     data = index_rsp_data;
   endtask
 
-  // one pair through the store, checked against the reference encoder
-  task automatic measure(input int mode, output longint bits, output longint cells);
+  // one pair through the store of every core of its group
+  task automatic measure_pair(input int mode, output longint bits, output longint cells);
     ref_job_t job;
     ref_dp_t dp;
-    code_geom_t geom;
-    code_pack_t pack;
-    code_active_t previous;
     byte unsigned query[$];
     byte unsigned target[$];
-    int period;
-    longint first;
-    longint last;
-    int end_lane;
-    int mismatches;
 
     job.mode = mode;
     job.gap_open = 4;
@@ -132,8 +125,37 @@ module tb_tbcode #(
         -(width / 2);
     ref_fill(job, dp);
 
-    period = (width > 2 * PES + wrap_margin_of(0)) ? width : 2 * PES + wrap_margin_of(0);
-    geom = code_geometry(PES, period, width, job.band_lo, query.size(), target.size(), 0, 0);
+    bits  = 0;
+    cells = 0;
+    for (int core = 0; core < (1 << group_log2); core++) begin
+      longint core_bits;
+      longint core_cells;
+      measure(job, dp, core, core_bits, core_cells);
+      bits += core_bits;
+      cells += core_cells;
+    end
+  endtask
+
+  // one core's share of a pair through the store, checked against the reference encoder
+  task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
+                         output longint bits, output longint cells);
+    int mode;
+    code_geom_t geom;
+    code_pack_t pack;
+    code_active_t previous;
+    int period;
+    int rows;
+    longint first;
+    longint last;
+    int end_lane;
+    int mismatches;
+
+    mode = job.mode;
+    rows = PES << group_log2;
+    period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width :
+        2 * rows + wrap_margin_of(group_log2);
+    geom = code_geometry(PES, period, width, job.band_lo, job.query.size(), job.target.size(),
+                         group_log2, core);
     first = code_first_step(geom);
     last = code_last_step(geom);
 
@@ -145,6 +167,8 @@ module tb_tbcode #(
     ctx.query_len = qlen_t'(geom.query_len);
     ctx.target_len = tlen_t'(geom.target_len);
     ctx.passes = pass_t'(geom.passes);
+    ctx.group_log2 = 3'(group_log2);
+    ctx.group_pos = core_id_t'(core);
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -222,8 +246,8 @@ module tb_tbcode #(
     end
     if (mismatches > 0) failures++;
     bits = longint'(end_lane) * LANE_W;
-    $display("tbcode pair %s band %0d PEs %0d: %0d records short, %0d full, %0d raw", mode_name[mode],
-             width, PES, pack.short_records, pack.full_records, pack.raw_records);
+    $display("tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw", core,
+             mode_name[mode], width, PES, pack.short_records, pack.full_records, pack.raw_records);
   endtask
 
   initial begin
@@ -245,6 +269,7 @@ module tb_tbcode #(
     void'($value$plusargs("flank=%d", flank));
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("group_log2=%d", group_log2));
     void'($value$plusargs("modes=%s", mode_list));
     void'($value$plusargs("name=%s", name));
     repeat (3) @(posedge clk);
@@ -261,12 +286,13 @@ module tb_tbcode #(
       total_bits  = 0;
       total_cells = 0;
       for (int pair = 0; pair < pairs; pair++) begin
-        measure(mode, bits, cells);
+        measure_pair(mode, bits, cells);
         total_bits += bits;
         total_cells += cells;
       end
-      $display("tbcode %s band %0d PEs %0d: %0d store bits, %0d raw bits, %.1f%%", mode_name[mode],
-               width, PES, total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
+      $display("tbcode %s band %0d PEs %0d%s: %0d store bits, %0d raw bits, %.1f%%", mode_name[mode],
+               width, PES, (group_log2 > 0) ? $sformatf(" group %0d", 1 << group_log2) : "",
+               total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
       checks++;
       if (2 * total_bits > 4 * total_cells) begin
         failures++;

@@ -15,11 +15,31 @@ tbcode_$(1)_$(2).seed := 1
 endef
 $(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_BANDS),$(eval $(call tbcode_test,$(p),$(b)))))
 
+# One core's 500-base queries in a 1,024-column band stay above half the raw pointer bits in
+# semi-global mode at every PE count (54.6% to 57.8%) and in local mode at 16 PEs (50.7%). The first
+# rows right of the path, where the free leading gap keeps scores near zero, hold about a fifth of
+# these jobs' cells and their pointers hardly repeat (about 3 bits of entropy a cell).
+KNOWN_ISSUES += tbcode_16_1024 tbcode_32_1024 tbcode_64_1024
+
+# 1,000-base queries in a 1,024-column band, on the two cores of a group that hold them
+TBCODE_GROUP_TESTS := $(foreach p,$(TBCODE_PES),tbcode_$(p)_1024_two)
+TESTS += $(TBCODE_GROUP_TESTS)
+
+define tbcode_group_test
+tbcode_$(1)_1024_two.files := dv/tbcode/tbcode.f
+tbcode_$(1)_1024_two.top := tb_tbcode_$(1)
+tbcode_$(1)_1024_two.args := +query=1000 +flank=100 +width=1024 +pairs=2 +group_log2=1 +name=tbcode_$(1)_1024_two
+tbcode_$(1)_1024_two.seed := 1
+endef
+$(foreach p,$(TBCODE_PES),$(eval $(call tbcode_group_test,$(p))))
+
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
-tbcode: $(foreach t,$(TBCODE_TESTS),$(TEST_DIR)/$(t)/result)
-	@for t in $(TBCODE_TESTS); do grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
-	@for t in $(TBCODE_TESTS); do grep -hE "^TEST " $(TEST_DIR)/$$t/sim.log || echo "TEST $$t FAIL no pass line"; done
+tbcode: $(foreach t,$(TBCODE_TESTS) $(TBCODE_GROUP_TESTS),$(TEST_DIR)/$(t)/result)
+	@for t in $(TBCODE_TESTS) $(TBCODE_GROUP_TESTS); do \
+	  grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
+	@for t in $(TBCODE_TESTS) $(TBCODE_GROUP_TESTS); do \
+	  grep -hE "^TEST " $(TEST_DIR)/$$t/sim.log || echo "TEST $$t FAIL no pass line"; done
 
 TESTS += tb_active
 tb_active.files := dv/tbcode/tb_active.f

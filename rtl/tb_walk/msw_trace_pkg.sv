@@ -45,7 +45,10 @@ package msw_trace_pkg;
 
   // active set of a step
   localparam int ACTIVE_LATENCY = 8;
+  // cycles that msw_tb_active needs a new ctx before its first step, not read by the RTL itself
+  /* verilator lint_off UNUSEDPARAM */
   localparam int ACTIVE_SETUP = 2;
+  /* verilator lint_on UNUSEDPARAM */
 
   // palettes as primary and secondary pointer
   localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_PRIMARY = {4'd1, 4'd0, 4'd11, 4'd6};
