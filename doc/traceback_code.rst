@@ -453,5 +453,79 @@ receiver merges the open run with its first moves.
 Measured compression
 --------------------
 
-The compression of this code is measured again when the new encoder is in
-place.
+``make tbcode`` runs the compression bench. It feeds pointer streams of the
+reference model through the store of one core with a 128 KiB store, checks every
+written lane and index entry against the reference encoder, and compares the
+lanes written, segment padding included, with 4 bits per computed cell. Each
+case uses two pairs of 1,000-base queries with 5% substitutions and 1% indels,
+a 100-base target flank in local and semi-global mode, a band centred on the
+diagonal, match 2, mismatch -4, N -1, gap open 4 and gap extend 2.
+
+A 1,024-column band of 1,000-base queries does not fit one core's store. That
+band is measured twice, with 500-base queries on one core and with 1,000-base
+queries on both cores of a two-core group.
+
+.. list-table:: Store bits against raw pointer bits
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Band, PEs
+     - Local
+     - Global
+     - Semi-global
+   * - 128, 16
+     - 45.0%
+     - 43.8%
+     - 44.3%
+   * - 128, 32
+     - 42.9%
+     - 40.0%
+     - 41.8%
+   * - 128, 64
+     - 42.8%
+     - 40.0%
+     - 40.6%
+   * - 256, 16
+     - 43.9%
+     - 42.6%
+     - 44.2%
+   * - 256, 32
+     - 41.6%
+     - 39.2%
+     - 40.9%
+   * - 256, 64
+     - 41.9%
+     - 36.9%
+     - 39.7%
+   * - 1,024, 16, one core
+     - 50.7%
+     - 42.1%
+     - 57.8%
+   * - 1,024, 32, one core
+     - 46.9%
+     - 38.3%
+     - 54.6%
+   * - 1,024, 64, one core
+     - 46.0%
+     - 37.6%
+     - 55.1%
+   * - 1,024, 16, two cores
+     - 48.3%
+     - 41.5%
+     - 49.3%
+   * - 1,024, 32, two cores
+     - 45.0%
+     - 38.5%
+     - 46.5%
+   * - 1,024, 64, two cores
+     - 43.2%
+     - 36.6%
+     - 44.9%
+
+The 500-base queries on one core miss the specification's limit of half the raw
+pointer bits in semi-global mode at every PE count and in local mode with 16
+PEs. In a 1,024-column band the first rows right of the path hold about a fifth
+of such a job's cells. There the free leading gap of semi-global mode keeps the
+scores near zero, the pointers hardly repeat, and the records fall back to raw
+steps. With 16 PEs a step holds few cells, so its kind bits, the full record at
+each segment start and the padding to a lane weigh more.
