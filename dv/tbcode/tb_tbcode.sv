@@ -76,6 +76,7 @@ module tb_tbcode #(
   int width = 256;
   int pairs = 2;
   int group_log2 = 0;
+  int limit = 1;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -270,6 +271,7 @@ module tb_tbcode #(
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("pairs=%d", pairs));
     void'($value$plusargs("group_log2=%d", group_log2));
+    void'($value$plusargs("limit=%d", limit));
     void'($value$plusargs("modes=%s", mode_list));
     void'($value$plusargs("name=%s", name));
     repeat (3) @(posedge clk);
@@ -294,7 +296,7 @@ module tb_tbcode #(
                width, PES, (group_log2 > 0) ? $sformatf(" group %0d", 1 << group_log2) : "",
                total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
       checks++;
-      if (2 * total_bits > 4 * total_cells) begin
+      if (limit != 0 && 2 * total_bits > 4 * total_cells) begin
         failures++;
         $error("%s band %0d PEs %0d: store above half the raw pointer bits", mode_name[mode], width,
                PES);
