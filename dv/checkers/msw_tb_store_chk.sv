@@ -67,7 +67,10 @@ module msw_tb_store_chk
   active_set_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       coded_valid |-> active_valid && active_mask == coded_mask)
-  else $error("%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask));
+  else
+    $error(
+        "%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask)
+    );
 
 endmodule
 

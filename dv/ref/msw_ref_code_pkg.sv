@@ -67,10 +67,9 @@ package msw_ref_code_pkg;
     return $clog2(pes + 1);
   endfunction
 
-  function automatic code_geom_t code_geometry(input int pes, input int period, input int width,
-                                               input int band_lo, input int query_len,
-                                               input int target_len, input int group_log2,
-                                               input int group_pos);
+  function automatic code_geom_t code_geometry(
+      input int pes, input int period, input int width, input int band_lo, input int query_len,
+      input int target_len, input int group_log2, input int group_pos);
     code_geom_t geom;
     int rows;
     geom.pes = pes;
@@ -157,7 +156,7 @@ package msw_ref_code_pkg;
   // coded body for a split and palettes
   function automatic void code_body(input int cells[$], input int split, input int low,
                                     input int high, ref bit bits[$]);
-    bit misses[$];
+    bit misses  [$];
     int literals[$];
     for (int t = 0; t < cells.size(); t++) begin
       int palette;
@@ -226,7 +225,7 @@ package msw_ref_code_pkg;
         full_high  = high;
       end
     end
-    full_len = 2 + n + full_cost + code_split_width(pes) + 4;
+    full_len  = 2 + n + full_cost + code_split_width(pes) + 4;
 
     // short record: previous palettes, split row kept or one up
     short_len = -1;
@@ -268,8 +267,8 @@ package msw_ref_code_pkg;
         code_push(bits, full_high, 2);
         state.valid = 1;
         state.split = full_split;
-        state.low = full_low;
-        state.high = full_high;
+        state.low   = full_low;
+        state.high  = full_high;
       end
       default: begin
         code_body(cells, short_split, state.low, state.high, bits);
@@ -374,10 +373,9 @@ package msw_ref_code_pkg;
   endfunction
 
   // one segment from its first lane, rows in PE order; returns 0 on a malformed record
-  function automatic bit code_decode_segment(input code_geom_t geom, const ref bit bits[$],
-                                             input int first_lane, input int end_lane,
-                                             input longint first_step, input int steps,
-                                             output code_row_t rows[$]);
+  function automatic bit code_decode_segment(
+      input code_geom_t geom, const ref bit bits[$], input int first_lane, input int end_lane,
+      input longint first_step, input int steps, output code_row_t rows[$]);
     code_state_t state;
     code_active_t previous;
     int position;
@@ -430,23 +428,24 @@ package msw_ref_code_pkg;
             if (literal_bits[literal_bits.size()-1]) literal_count++;
           end
         end
-        for (int v = 0; v < literal_count; v++) values.push_back(int'(code_take(bits, position, 4)));
+        for (int v = 0; v < literal_count; v++)
+        values.push_back(int'(code_take(bits, position, 4)));
         if (kind == CODE_KIND_FULL) begin
           split = int'(code_take(bits, position, code_split_width(geom.pes)));
-          low = int'(code_take(bits, position, 2));
-          high = int'(code_take(bits, position, 2));
+          low   = int'(code_take(bits, position, 2));
+          high  = int'(code_take(bits, position, 2));
           if (split > n) ok = 0;
           state.valid = 1;
         end else begin
           if (!state.valid) ok = 0;
           split = state.split + kind - int'(row_step);
-          low = state.low;
-          high = state.high;
+          low   = state.low;
+          high  = state.high;
           if (split < 0 || split > n) ok = 0;
         end
         state.split = split;
-        state.low = low;
-        state.high = high;
+        state.low   = low;
+        state.high  = high;
 
         // cell t by prefix counts of the masks
         for (int t = 0; t < n; t++) begin

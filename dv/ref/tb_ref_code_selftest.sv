@@ -27,7 +27,8 @@ module tb_ref_code_selftest;
     group_pos = $urandom_range(0, (1 << group_log2) - 1);
     width = $urandom_range(1, 300);
     rows = pes << group_log2;
-    period = (width > 2 * rows + wrap_margin(group_log2)) ? width : 2 * rows + wrap_margin(group_log2);
+    period = (width > 2 * rows + wrap_margin(group_log2)) ? width :
+        2 * rows + wrap_margin(group_log2);
     query_len = $urandom_range(1, 5 * rows);
     target_len = $urandom_range(1, query_len + 200);
     band_lo = $urandom_range(0, width + 100) - width - 50;
@@ -42,18 +43,18 @@ module tb_ref_code_selftest;
     previous = code_active(geom, -1);
     for (longint step = 0; step <= last; step++) begin
       code_active_t active;
-      code_mask_t expected;
-      active = code_active(geom, step);
+      code_mask_t   expected;
+      active   = code_active(geom, step);
       expected = '0;
       for (int t = 0; t < active.count; t++) expected[(active.first_pe+t)%geom.pes] = 1'b1;
       checks++;
       if (expected != active.mask)
-        fail($sformatf("step %0d: active PEs not consecutive rows from PE %0d", step,
-                       active.first_pe));
+        fail($sformatf(
+             "step %0d: active PEs not consecutive rows from PE %0d", step, active.first_pe));
       if (active.count > 0 && previous.count > 0 &&
           (active.first_row < previous.first_row || active.first_row > previous.first_row + 1))
-        fail($sformatf("step %0d: first row %0d after %0d", step, active.first_row,
-                       previous.first_row));
+        fail($sformatf(
+             "step %0d: first row %0d after %0d", step, active.first_row, previous.first_row));
       previous = active;
     end
   endtask
@@ -78,7 +79,7 @@ module tb_ref_code_selftest;
     end
     code_pack_end(pack);
     end_lane = code_end_lane(pack);
-    blocks = pack.index.size();
+    blocks   = pack.index.size();
 
     for (int block = 0; block < blocks; block++) begin
       for (int seg = 0; seg < 3; seg++) begin
@@ -99,20 +100,26 @@ module tb_ref_code_selftest;
         else if (block + 1 < blocks) next_lane = pack.index[block+1].seg0_lane;
         else next_lane = end_lane;
         checks++;
-        if (!code_decode_segment(geom, pack.stream, lane, next_lane, first_step + first, steps,
-                                 decoded))
+        if (!code_decode_segment(
+                geom, pack.stream, lane, next_lane, first_step + first, steps, decoded
+            ))
           fail($sformatf("%s: block %0d segment %0d malformed", name, block, seg));
         for (int n = 0; n < steps; n++) begin
           code_active_t active;
           code_row_t expected;
-          active = code_active(geom, first_step + first + n);
+          active   = code_active(geom, first_step + first + n);
           expected = '0;
           for (int pe = 0; pe < geom.pes; pe++)
-            if (active.mask[pe]) expected[4*pe+:4] = rows[first+n][4*pe+:4];
+          if (active.mask[pe]) expected[4*pe+:4] = rows[first+n][4*pe+:4];
           checks++;
           if (decoded[n] != expected)
-            fail($sformatf("%s: step %0d decoded %h, expected %h", name, first_step + first + n,
-                           decoded[n], expected));
+            fail($sformatf(
+                 "%s: step %0d decoded %h, expected %h",
+                 name,
+                 first_step + first + n,
+                 decoded[n],
+                 expected
+                 ));
         end
       end
     end
@@ -123,7 +130,7 @@ module tb_ref_code_selftest;
     code_row_t row;
     int split;
     split = $urandom_range(0, pes);
-    row = '0;
+    row   = '0;
     for (int pe = 0; pe < pes; pe++) begin
       int draw;
       int palette;
@@ -171,7 +178,7 @@ module tb_ref_code_selftest;
       job.gap_open = 4;
       job.gap_extend = 2;
       for (int q = 0; q < 5; q++)
-        for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
+      for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
       ref_random_pair(300, (mode == 1) ? 300 : 340, 50, 10, query, target);
       job.query = query;
       job.target = target;
@@ -181,13 +188,13 @@ module tb_ref_code_selftest;
       ref_fill(job, dp);
 
       period = (width > 2 * pes + wrap_margin(0)) ? width : 2 * pes + wrap_margin(0);
-      geom = code_geometry(pes, period, width, job.band_lo, query.size(), target.size(), 0, 0);
+      geom   = code_geometry(pes, period, width, job.band_lo, query.size(), target.size(), 0, 0);
       check_active(geom);
       first_step = code_first_step(geom);
       last = code_last_step(geom);
       rows.delete();
       for (longint step = first_step; step <= last; step++)
-        rows.push_back(code_dp_row(geom, step, dp.ptr, width));
+      rows.push_back(code_dp_row(geom, step, dp.ptr, width));
       round_trip($sformatf("dp mode %0d %0d PEs", mode, pes), geom, first_step, rows);
     end
   endtask

@@ -19,9 +19,9 @@ module tb_tb_active #(
   step_t                  step_value;
   logic                   out_valid;
   step_t                  out_step;
-  logic   [    PES-1:0]   out_mask;
-  logic   [COUNT_W-1:0]   out_count;
-  logic   [   PE_W-1:0]   out_first_pe;
+  logic     [    PES-1:0] out_mask;
+  logic     [COUNT_W-1:0] out_count;
+  logic     [   PE_W-1:0] out_first_pe;
   logic                   out_row_step;
 
   msw_tb_active #(
@@ -71,9 +71,20 @@ module tb_tb_active #(
           out_first_pe != PE_W'(active.first_pe) || out_row_step != row_step) begin
         errors++;
         if (errors < 10)
-          $error("step %0d (load %0b, latency %0d): mask %h count %0d first %0d row step %0b, expected %h %0d %0d %0b",
-                 step, load, latency, out_mask, out_count, out_first_pe, out_row_step,
-                 active.mask[PES-1:0], active.count, active.first_pe, row_step);
+          $error(
+              "step %0d (load %0b, latency %0d): mask %h count %0d first %0d row step %0b, expected %h %0d %0d %0b",
+              step,
+              load,
+              latency,
+              out_mask,
+              out_count,
+              out_first_pe,
+              out_row_step,
+              active.mask[PES-1:0],
+              active.count,
+              active.first_pe,
+              row_step
+          );
       end
     end
   end
@@ -92,10 +103,23 @@ module tb_tb_active #(
     group_log2 = (trial % 3 == 0) ? $urandom_range(1, 4) : 0;
     width = (trial % 4 == 0) ? $urandom_range(1, 2048) : $urandom_range(1, 300);
     rows = PES << group_log2;
-    period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width : 2 * rows + wrap_margin_of(group_log2);
-    geom = code_geometry(PES, period, width, $urandom_range(0, width + 100) - width - 50,
-                         $urandom_range(1, 4 * rows), 0, group_log2,
-                         $urandom_range(0, (1 << group_log2) - 1));
+    period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width :
+        2 * rows + wrap_margin_of(group_log2);
+    geom = code_geometry(
+        PES,
+        period,
+        width,
+        $urandom_range(
+            0, width + 100
+        ) - width - 50,
+        $urandom_range(
+            1, 4 * rows
+        ),
+        0,
+        group_log2,
+        $urandom_range(
+            0, (1 << group_log2) - 1)
+    );
     geom.target_len = $urandom_range(1, geom.query_len + 300);
     ctx = '0;
     ctx.period = period_t'(geom.period);
@@ -113,7 +137,7 @@ module tb_tb_active #(
     step = 0;
     for (int run = 0; run < 12; run++) begin
       int length;
-      step = (run == 0) ? 0 : $urandom_range(0, int'(last));
+      step   = (run == 0) ? 0 : $urandom_range(0, int'(last));
       length = (run == 0) ? int'(last) + 1 : $urandom_range(1, 400);
       for (int n = 0; n < length; n++) begin
         bit load;

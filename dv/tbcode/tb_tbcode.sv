@@ -15,27 +15,27 @@ module tb_tbcode #(
 
   always #5 clk = !clk;
 
-  logic                                   start;
-  logic                                   abort;
-  job_ctx_t                               ctx;
-  logic                                   tb_overflow;
-  logic                                   info_done;
-  step_t                                  info_first_step;
-  logic         [      BLOCK_INDEX_W:0]   info_blocks;
-  logic         [    LANE_ADDR_MAX_W:0]   info_end_lane;
-  ras_evt_t                               ras;
-  logic                                   index_req_valid;
-  logic         [    BLOCK_INDEX_W-1:0]   index_req_addr;
-  logic                                   index_req_ready;
-  logic                                   index_rsp_valid;
-  index_entry_t                           index_rsp_data;
-  logic                                   index_rsp_error;
-  logic                                   word_req_valid;
-  logic         [     STORE_ADDR_W-1:0]   word_req_addr;
-  logic                                   word_req_ready;
-  logic                                   word_rsp_valid;
-  logic         [           WORD_W-1:0]   word_rsp_data;
-  logic                                   word_rsp_error;
+  logic                             start;
+  logic                             abort;
+  job_ctx_t                         ctx;
+  logic                             tb_overflow;
+  logic                             info_done;
+  step_t                            info_first_step;
+  logic         [  BLOCK_INDEX_W:0] info_blocks;
+  logic         [LANE_ADDR_MAX_W:0] info_end_lane;
+  ras_evt_t                         ras;
+  logic                             index_req_valid;
+  logic         [BLOCK_INDEX_W-1:0] index_req_addr;
+  logic                             index_req_ready;
+  logic                             index_rsp_valid;
+  index_entry_t                     index_rsp_data;
+  logic                             index_rsp_error;
+  logic                             word_req_valid;
+  logic         [ STORE_ADDR_W-1:0] word_req_addr;
+  logic                             word_req_ready;
+  logic                             word_rsp_valid;
+  logic         [       WORD_W-1:0] word_rsp_data;
+  logic                             word_rsp_error;
 
   msw_ptr_if #(.PES(PES)) ptr ();
 
@@ -207,7 +207,7 @@ module tb_tbcode #(
     @(posedge clk);
 
     // store contents against the reference, bit for bit
-    end_lane = code_end_lane(pack);
+    end_lane   = code_end_lane(pack);
     mismatches = 0;
     checks++;
     if (tb_overflow) begin
@@ -229,8 +229,16 @@ module tb_tbcode #(
           if (index < end_lane && data[lane*LANE_W+:LANE_W] != code_lane(pack, index)) begin
             mismatches++;
             if (mismatches <= 5)
-              $error("%s band %0d: lane %0d holds %h, expected %h", mode_name[mode], width, index,
-                     data[lane*LANE_W+:LANE_W], code_lane(pack, index));
+              $error(
+                  "%s band %0d: lane %0d holds %h, expected %h",
+                  mode_name[mode],
+                  width,
+                  index,
+                  data[lane*LANE_W+:LANE_W],
+                  code_lane(
+                      pack, index
+                  )
+              );
           end
         end
       end
@@ -240,8 +248,16 @@ module tb_tbcode #(
         if (32'(entry) != code_index_word(pack.index[block])) begin
           mismatches++;
           if (mismatches <= 5)
-            $error("%s band %0d: index %0d holds %h, expected %h", mode_name[mode], width, block,
-                   entry, code_index_word(pack.index[block]));
+            $error(
+                "%s band %0d: index %0d holds %h, expected %h",
+                mode_name[mode],
+                width,
+                block,
+                entry,
+                code_index_word(
+                    pack.index[block]
+                )
+            );
         end
       end
     end
@@ -285,21 +301,22 @@ module tb_tbcode #(
       longint total_bits;
       longint total_cells;
       mode = mode_list[n] - "0";
-      total_bits  = 0;
+      total_bits = 0;
       total_cells = 0;
       for (int pair = 0; pair < pairs; pair++) begin
         measure_pair(mode, bits, cells);
         total_bits += bits;
         total_cells += cells;
       end
-      $display("tbcode %s band %0d PEs %0d%s: %0d store bits, %0d raw bits, %.1f%%", mode_name[mode],
-               width, PES, (group_log2 > 0) ? $sformatf(" group %0d", 1 << group_log2) : "",
+      $display("tbcode %s band %0d PEs %0d%s: %0d store bits, %0d raw bits, %.1f%%",
+               mode_name[mode], width, PES, (group_log2 > 0) ? $sformatf(" group %0d",
+                                                                         1 << group_log2) : "",
                total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
       checks++;
       if (limit != 0 && 2 * total_bits > 4 * total_cells) begin
         failures++;
-        $error("%s band %0d PEs %0d: store above half the raw pointer bits", mode_name[mode], width,
-               PES);
+        $error("%s band %0d PEs %0d: store above half the raw pointer bits", mode_name[mode],
+               width, PES);
       end
     end
 

@@ -6,20 +6,20 @@ module msw_tb_active
     localparam int PE_W    = $clog2(PES),
     localparam int COUNT_W = $clog2(PES + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                   clk,
+    input  logic                   rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t           ctx,
+    input  job_ctx_t               ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               step_valid,
-    input  logic               step_load,
-    input  step_t              step_value,
-    output logic               out_valid,
-    output step_t              out_step,
-    output logic [    PES-1:0] out_mask,
-    output logic [COUNT_W-1:0] out_count,
-    output logic [   PE_W-1:0] out_first_pe,
-    output logic               out_row_step
+    input  logic                   step_valid,
+    input  logic                   step_load,
+    input  step_t                  step_value,
+    output logic                   out_valid,
+    output step_t                  out_step,
+    output logic     [    PES-1:0] out_mask,
+    output logic     [COUNT_W-1:0] out_count,
+    output logic     [   PE_W-1:0] out_first_pe,
+    output logic                   out_row_step
 );
 
   localparam int QUOT_W = PASS_W + 1;
@@ -33,15 +33,15 @@ module msw_tb_active
   typedef logic signed [BOUND_W-1:0] bound_t;
 
   // job constants, two register stages behind ctx
-  value_t             pass_rows;
-  value_t             period_v;
-  value_t             first_col;
-  value_t             width_v;
-  value_t             query_last;
-  value_t             target_v;
-  logic   [QUOT_W-1:0] passes_v;
-  logic   [       2:0] group_log2;
-  core_id_t            group_pos;
+  value_t                pass_rows;
+  value_t                period_v;
+  value_t                first_col;
+  value_t                width_v;
+  value_t                query_last;
+  value_t                target_v;
+  logic     [QUOT_W-1:0] passes_v;
+  logic     [       2:0] group_log2;
+  core_id_t              group_pos;
 
   always_ff @(posedge clk) begin
     pass_rows  <= value_t'(PES) <<< ctx.group_log2;
@@ -125,7 +125,11 @@ module msw_tb_active
 
     always_comb begin
       next = div_q[stage];
-      for (int bit_n = QUOT_W - 1 - stage * DIV_BITS; bit_n >= QUOT_W - (stage + 1) * DIV_BITS; bit_n--) begin
+      for (
+          int bit_n = QUOT_W - 1 - stage * DIV_BITS;
+          bit_n >= QUOT_W - (stage + 1) * DIV_BITS;
+          bit_n--
+      ) begin
         logic [PERIOD_W:0] window;
         window = next.remainder[bit_n+:PERIOD_W+1];
         if (window >= {1'b0, period}) begin
@@ -150,24 +154,24 @@ module msw_tb_active
   assign div_out = div_q[DIV_STAGES];
 
   // step state, loaded or moved on by one step
-  logic                state_valid;
-  logic                state_load;
-  step_t               state_step;
-  logic                beyond;
-  logic [  QUOT_W-1:0] pass_now;
-  logic [PERIOD_W-1:0] offset;
-  value_t              col_new;
-  value_t              col_old;
-  value_t              target_new;
-  value_t              target_old;
-  value_t              row_new;
-  value_t              row_old;
-  value_t              band_new;
-  value_t              band_old;
+  logic                  state_valid;
+  logic                  state_load;
+  step_t                 state_step;
+  logic                  beyond;
+  logic   [  QUOT_W-1:0] pass_now;
+  logic   [PERIOD_W-1:0] offset;
+  value_t                col_new;
+  value_t                col_old;
+  value_t                target_new;
+  value_t                target_old;
+  value_t                row_new;
+  value_t                row_old;
+  value_t                band_new;
+  value_t                band_old;
 
-  value_t              load_row;
-  value_t              load_col;
-  logic                wrap;
+  value_t                load_row;
+  value_t                load_col;
+  logic                  wrap;
 
   assign load_row = value_t'({group_pos, PE_W'(0)}) |
       (value_t'(div_out.quotient) <<< (32'(group_log2) + PE_W));
@@ -241,7 +245,7 @@ module msw_tb_active
   bound_t              old_high;
   logic                new_pass;
   logic                old_pass;
-  logic [QUOT_W-1:0]   bound_pass;
+  logic   [QUOT_W-1:0] bound_pass;
 
   always_ff @(posedge clk) begin
     bound_t started;
@@ -263,11 +267,11 @@ module msw_tb_active
   end
 
   // active mask, count and first cell
-  logic               new_any;
-  logic               old_any;
-  logic [  ROW_W-1:0] first_row;
-  logic [  ROW_W-1:0] next_row;
-  logic               last_any;
+  logic             new_any;
+  logic             old_any;
+  logic [ROW_W-1:0] first_row;
+  logic [ROW_W-1:0] next_row;
+  logic             last_any;
 
   assign new_any = new_pass && (new_high >= new_low);
   assign old_any = old_pass && (old_high >= old_low);

@@ -6,25 +6,25 @@ module msw_tb_enc
     localparam int PE_W    = $clog2(PES),
     localparam int COUNT_W = $clog2(PES + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       clear,
-    input  logic                       in_valid,
-    input  logic [      PES*PTR_W-1:0] in_word,
-    input  logic [        COUNT_W-1:0] in_count,
-    input  logic [           PE_W-1:0] in_first_pe,
-    input  logic                       in_row_step,
-    input  logic                       in_last,
-    output logic                       out_valid,
-    output record_kind_e               out_kind,
-    output logic                       out_empty,
-    output logic [      PES*PTR_W-1:0] out_cells,
-    output logic [            PES-1:0] out_live,
-    output logic [        COUNT_W-1:0] out_count,
-    output logic [            PES-1:0] out_low_side,
-    output logic [        COUNT_W-1:0] out_split,
-    output logic [ PALETTE_PAIR_W-1:0] out_palettes,
-    output logic                       out_last
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic                              in_valid,
+    input  logic         [     PES*PTR_W-1:0] in_word,
+    input  logic         [       COUNT_W-1:0] in_count,
+    input  logic         [          PE_W-1:0] in_first_pe,
+    input  logic                              in_row_step,
+    input  logic                              in_last,
+    output logic                              out_valid,
+    output record_kind_e                      out_kind,
+    output logic                              out_empty,
+    output logic         [     PES*PTR_W-1:0] out_cells,
+    output logic         [           PES-1:0] out_live,
+    output logic         [       COUNT_W-1:0] out_count,
+    output logic         [           PES-1:0] out_low_side,
+    output logic         [       COUNT_W-1:0] out_split,
+    output logic         [PALETTE_PAIR_W-1:0] out_palettes,
+    output logic                              out_last
 );
 
   localparam int SPLITS = PES + 1;
@@ -41,13 +41,13 @@ module msw_tb_enc
   typedef logic [PALETTE_W-1:0] palette_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             last;
-    logic             segment_start;
-    logic             row_step;
+    logic               valid;
+    logic               last;
+    logic               segment_start;
+    logic               row_step;
     logic [COUNT_W-1:0] count;
-    logic [PES-1:0]   live;
-    cells_t           cells;
+    logic [PES-1:0]     live;
+    cells_t             cells;
   } step_t_;
 
   // segment starts from the step's place in its block
@@ -130,10 +130,10 @@ module msw_tb_enc
 
   // stage d: best palette on each side of every split
   typedef struct packed {
-    logic [COST_W:0]  cost;
+    logic [COST_W:0]    cost;
     logic [COUNT_W-1:0] split;
-    palette_t         low;
-    palette_t         high;
+    palette_t           low;
+    palette_t           high;
   } choice_t;
 
   step_t_ d_q;
@@ -176,7 +176,10 @@ module msw_tb_enc
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin
       choice_t level[CHUNK];
       for (int n = 0; n < CHUNK; n++) begin
-        level[n] = (chunk * CHUNK + n < SPLITS) ? d_choice[chunk*CHUNK+n] : '{cost: '1, default: '0};
+        level[n] = (chunk * CHUNK + n < SPLITS) ? d_choice[chunk*CHUNK+n] : '{
+            cost: '1,
+            default: '0
+        };
       end
       for (int width = CHUNK / 2; width >= 1; width = width / 2) begin
         for (int n = 0; n < width; n++) level[n] = cheaper(level[2*n], level[2*n+1]);
@@ -185,7 +188,7 @@ module msw_tb_enc
     end
   end
 
-  step_t_ f_q;
+  step_t_  f_q;
   choice_t f_full;
 
   always_ff @(posedge clk) begin
@@ -200,16 +203,16 @@ module msw_tb_enc
   end
 
   // palette state of the last coded record, kept by stage h
-  logic                state_valid;
-  logic [COUNT_W-1:0]  state_split;
-  logic [    PES-1:0]  state_side;
-  palette_t            state_low;
-  palette_t            state_high;
+  logic                   state_valid;
+  logic     [COUNT_W-1:0] state_split;
+  logic     [    PES-1:0] state_side;
+  palette_t               state_low;
+  palette_t               state_high;
 
   // stage h registers that stage g looks at
-  step_t_              h_q;
-  choice_t             h_full;
-  logic [    PES-1:0]  h_full_side;
+  step_t_                 h_q;
+  choice_t                h_full;
+  logic     [    PES-1:0] h_full_side;
 
   // stage g: short costs for every way the record in stage h can end
   function automatic logic [PES-1:0] side_moved(input logic [PES-1:0] side, input int offset);
@@ -234,16 +237,16 @@ module msw_tb_enc
     return COST_W'($countones(secondary)) + COST_W'(COST_LITERAL * $countones(literal));
   endfunction
 
-  step_t_ g_q;
-  choice_t g_full;
-  logic [PES-1:0] g_full_side;
+  step_t_                                g_q;
+  choice_t                               g_full;
+  logic    [       PES-1:0]              g_full_side;
 
   // candidates of the record entering stage h
-  logic                               h_after_record;
-  logic [CANDIDATES-1:0][COST_W-1:0]  h_cost;
-  logic [CANDIDATES-1:0]              h_fits;
-  logic [CANDIDATES-1:0][COUNT_W-1:0] h_split;
-  logic [CANDIDATES-1:0][PES-1:0]     h_side;
+  logic                                  h_after_record;
+  logic    [CANDIDATES-1:0][ COST_W-1:0] h_cost;
+  logic    [CANDIDATES-1:0]              h_fits;
+  logic    [CANDIDATES-1:0][COUNT_W-1:0] h_split;
+  logic    [CANDIDATES-1:0][    PES-1:0] h_side;
 
   always_ff @(posedge clk) begin
     g_q <= f_q;
@@ -262,10 +265,11 @@ module msw_tb_enc
       logic signed [COUNT_W+2:0] split;
       int offset;
       offset = up - int'(previous_step) - int'(g_q.row_step);
-      split = $signed({3'b0, state_split}) + (COUNT_W + 3)'(offset);
+      split  = $signed({3'b0, state_split}) + (COUNT_W + 3)'(offset);
       h_side[up] <= side_moved(state_side, offset);
-      h_cost[up] <= side_cost(g_q.cells, g_q.live, side_moved(state_side, offset), state_low,
-                                 state_high);
+      h_cost[up] <= side_cost(
+          g_q.cells, g_q.live, side_moved(state_side, offset), state_low, state_high
+      );
       h_fits[up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
       h_split[up] <= COUNT_W'(split);
     end
@@ -275,10 +279,11 @@ module msw_tb_enc
       logic signed [COUNT_W+2:0] split;
       int offset;
       offset = up - int'(g_q.row_step);
-      split = $signed({3'b0, h_full.split}) + (COUNT_W + 3)'(offset);
+      split  = $signed({3'b0, h_full.split}) + (COUNT_W + 3)'(offset);
       h_side[3+up] <= side_moved(h_full_side, offset);
-      h_cost[3+up] <= side_cost(g_q.cells, g_q.live, side_moved(h_full_side, offset), h_full.low,
-                                   h_full.high);
+      h_cost[3+up] <= side_cost(
+          g_q.cells, g_q.live, side_moved(h_full_side, offset), h_full.low, h_full.high
+      );
       h_fits[3+up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
       h_split[3+up] <= COUNT_W'(split);
     end
@@ -301,16 +306,18 @@ module msw_tb_enc
     h_full_side <= g_full_side;
   end
 
-  int                          pick_first;
-  logic                        short_allowed;
-  logic [1:0][COST_W-1:0]      short_cost;
-  logic [1:0]                  short_fits;
-  logic                        short_up;
-  logic                        take_short;
-  logic [COST_W:0]             full_cost;
-  logic [COST_W:0]             chosen_cost;
-  logic                        take_raw;
-  logic                        empty;
+  int                             pick_first;
+  logic                           short_allowed;
+  logic [        1:0][COST_W-1:0] short_cost;
+  logic [        1:0]             short_fits;
+  logic                           short_up;
+  logic                           take_short;
+  logic [   COST_W:0]             full_cost;
+  logic [   COST_W:0]             chosen_cost;
+  logic                           take_raw;
+  logic                           empty;
+  logic [COUNT_W-1:0]             short_split;
+  logic [    PES-1:0]             short_side;
 
   always_comb begin
     short_allowed = 1'b1;
@@ -333,11 +340,19 @@ module msw_tb_enc
 
     short_up = !short_fits[0] || (short_fits[1] && short_cost[1] < short_cost[0]);
     full_cost = h_full.cost + (COST_W + 1)'(TRAILER_W);
-    take_short = (short_fits[0] || short_fits[1]) &&
-        ({1'b0, short_cost[short_up]} <= full_cost);
+    take_short = (short_fits[0] || short_fits[1]) && ({1'b0, short_cost[short_up]} <= full_cost);
     chosen_cost = take_short ? {1'b0, short_cost[short_up]} : full_cost;
     take_raw = (COST_W + 1)'(3 * h_q.count) < chosen_cost;
     empty = (h_q.count == '0);
+
+    short_split = h_split[0];
+    short_side = h_side[0];
+    for (int n = 1; n < CANDIDATES; n++) begin
+      if (n == pick_first + int'(short_up)) begin
+        short_split = h_split[n];
+        short_side  = h_side[n];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -360,8 +375,8 @@ module msw_tb_enc
   always_ff @(posedge clk) begin
     if (h_q.valid && !empty && !take_raw) begin
       if (take_short) begin
-        state_split <= h_split[pick_first+int'(short_up)];
-        state_side  <= h_side[pick_first+int'(short_up)];
+        state_split <= short_split;
+        state_side  <= short_side;
       end else begin
         state_split <= h_full.split;
         state_side  <= h_full_side;
@@ -383,8 +398,8 @@ module msw_tb_enc
     out_count <= h_q.count;
     out_last <= h_q.last;
     if (take_short) begin
-      out_low_side <= h_side[pick_first+int'(short_up)];
-      out_split <= h_split[pick_first+int'(short_up)];
+      out_low_side <= short_side;
+      out_split <= short_split;
       out_palettes <= {state_high, state_low};
     end else begin
       out_low_side <= h_full_side;

@@ -7,23 +7,23 @@ module msw_tb_pack
     localparam int RECORD_W    = KIND_W + PTR_W * PES,
     localparam int LENGTH_W    = $clog2(RECORD_W + 1)
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            clear,
-    input  logic                                            rec_valid,
-    input  logic         [                    RECORD_W-1:0] rec_data,
-    input  logic         [                    LENGTH_W-1:0] rec_length,
-    input  logic                                            rec_last,
-    output logic                                            store_write,
-    output logic         [                STORE_ADDR_W-1:0] store_addr,
-    output logic         [          STORE_LANES*LANE_W-1:0] store_data,
-    output logic                                            index_write,
-    output logic         [               BLOCK_INDEX_W-1:0] index_addr,
-    output index_entry_t                                    index_data,
-    output logic                                            overflow,
-    output logic                                            done,
-    output logic         [                 BLOCK_INDEX_W:0] blocks,
-    output logic         [               LANE_ADDR_MAX_W:0] end_lane
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  logic                                  rec_valid,
+    input  logic         [          RECORD_W-1:0] rec_data,
+    input  logic         [          LENGTH_W-1:0] rec_length,
+    input  logic                                  rec_last,
+    output logic                                  store_write,
+    output logic         [      STORE_ADDR_W-1:0] store_addr,
+    output logic         [STORE_LANES*LANE_W-1:0] store_data,
+    output logic                                  index_write,
+    output logic         [     BLOCK_INDEX_W-1:0] index_addr,
+    output index_entry_t                          index_data,
+    output logic                                  overflow,
+    output logic                                  done,
+    output logic         [       BLOCK_INDEX_W:0] blocks,
+    output logic         [     LANE_ADDR_MAX_W:0] end_lane
 );
 
   localparam int WORD_W = STORE_LANES * LANE_W;

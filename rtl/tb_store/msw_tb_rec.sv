@@ -7,23 +7,23 @@ module msw_tb_rec
     localparam int RECORD_W = KIND_W + PTR_W * PES,
     localparam int LENGTH_W = $clog2(RECORD_W + 1)
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      clear,
-    input  logic                      in_valid,
-    input  record_kind_e              in_kind,
-    input  logic                      in_empty,
-    input  logic [     PES*PTR_W-1:0] in_cells,
-    input  logic [           PES-1:0] in_live,
-    input  logic [       COUNT_W-1:0] in_count,
-    input  logic [           PES-1:0] in_low_side,
-    input  logic [       COUNT_W-1:0] in_split,
-    input  logic [PALETTE_PAIR_W-1:0] in_palettes,
-    input  logic                      in_last,
-    output logic                      out_valid,
-    output logic [      RECORD_W-1:0] out_record,
-    output logic [      LENGTH_W-1:0] out_length,
-    output logic                      out_last
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic                              in_valid,
+    input  record_kind_e                      in_kind,
+    input  logic                              in_empty,
+    input  logic         [     PES*PTR_W-1:0] in_cells,
+    input  logic         [           PES-1:0] in_live,
+    input  logic         [       COUNT_W-1:0] in_count,
+    input  logic         [           PES-1:0] in_low_side,
+    input  logic         [       COUNT_W-1:0] in_split,
+    input  logic         [PALETTE_PAIR_W-1:0] in_palettes,
+    input  logic                              in_last,
+    output logic                              out_valid,
+    output logic         [      RECORD_W-1:0] out_record,
+    output logic         [      LENGTH_W-1:0] out_length,
+    output logic                              out_last
 );
 
   localparam int PE_W = $clog2(PES);
@@ -51,8 +51,8 @@ module msw_tb_rec
 
   // stage i: misses and literals, counts inside groups of eight
   record_t                                 i_q;
-  logic    [  PES-1:0][GROUP_COUNT_W-1:0] i_miss_local;
-  logic    [  PES-1:0][GROUP_COUNT_W-1:0] i_literal_local;
+  logic    [   PES-1:0][GROUP_COUNT_W-1:0] i_miss_local;
+  logic    [   PES-1:0][GROUP_COUNT_W-1:0] i_literal_local;
   logic    [GROUPS-1:0][GROUP_COUNT_W-1:0] i_miss_group;
   logic    [GROUPS-1:0][GROUP_COUNT_W-1:0] i_literal_group;
 
@@ -95,12 +95,12 @@ module msw_tb_rec
   end
 
   // stage j: distances that the compress networks move each kept t
-  record_t                      j_q;
-  logic    [PES-1:0][PE_W-1:0]  j_miss_gap;
-  logic    [PES-1:0][PE_W-1:0]  j_literal_gap;
-  logic    [PES-1:0]            j_miss_literal;
-  logic    [    COUNT_W-1:0]    j_misses;
-  logic    [    COUNT_W-1:0]    j_literals;
+  record_t                         j_q;
+  logic    [    PES-1:0][PE_W-1:0] j_miss_gap;
+  logic    [    PES-1:0][PE_W-1:0] j_literal_gap;
+  logic    [    PES-1:0]           j_miss_literal;
+  logic    [COUNT_W-1:0]           j_misses;
+  logic    [COUNT_W-1:0]           j_literals;
 
   always_ff @(posedge clk) begin
     logic [COUNT_W-1:0] miss_offset;
@@ -127,15 +127,15 @@ module msw_tb_rec
   // stage k: compress the literal bits of the misses and the literal cells
   function automatic cells_t compress(input cells_t data, input logic [PES-1:0] keep,
                                       input logic [PES-1:0][PE_W-1:0] gap);
-    cells_t                   value;
-    logic   [PES-1:0]         held;
+    cells_t                     value;
+    logic   [PES-1:0]           held;
     logic   [PES-1:0][PE_W-1:0] distance;
     value = data;
     held = keep;
     distance = gap;
     for (int level = 0; level < PE_W; level++) begin
-      cells_t                   next_value;
-      logic   [PES-1:0]         next_held;
+      cells_t                     next_value;
+      logic   [PES-1:0]           next_held;
       logic   [PES-1:0][PE_W-1:0] next_distance;
       for (int slot = 0; slot < PES; slot++) begin
         logic from_above;
@@ -155,26 +155,26 @@ module msw_tb_rec
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  record_t                 k_q;
+  record_t                k_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [PES-1:0]       k_literal_mask;
-  cells_t                  k_literal_cells;
-  logic    [LENGTH_W-1:0]  k_literal_mask_at;
-  logic    [LENGTH_W-1:0]  k_literal_cells_at;
-  logic    [LENGTH_W-1:0]  k_trailer_at;
+  logic    [     PES-1:0] k_literal_mask;
+  cells_t                 k_literal_cells;
+  logic    [LENGTH_W-1:0] k_literal_mask_at;
+  logic    [LENGTH_W-1:0] k_literal_cells_at;
+  logic    [LENGTH_W-1:0] k_trailer_at;
 
   always_ff @(posedge clk) begin
-    cells_t                   spread;
-    cells_t                   packed_bits;
-    logic   [LENGTH_W-1:0]    mask_at;
-    logic   [LENGTH_W-1:0]    cells_at;
+    cells_t                spread;
+    cells_t                packed_bits;
+    logic   [LENGTH_W-1:0] mask_at;
+    logic   [LENGTH_W-1:0] cells_at;
     k_q <= j_q;
     if (!rst_n || clear) k_q.valid <= 1'b0;
     for (int t = 0; t < PES; t++) spread[t] = PTR_W'(j_miss_literal[t]);
     packed_bits = compress(spread, j_q.miss, j_miss_gap);
     for (int slot = 0; slot < PES; slot++) k_literal_mask[slot] <= packed_bits[slot][0];
     k_literal_cells <= compress(j_q.cells, j_q.literal, j_literal_gap);
-    mask_at = LENGTH_W'(KIND_W) + LENGTH_W'(j_q.count);
+    mask_at  = LENGTH_W'(KIND_W) + LENGTH_W'(j_q.count);
     cells_at = mask_at + LENGTH_W'(j_misses);
     k_literal_mask_at <= mask_at;
     k_literal_cells_at <= cells_at;
@@ -183,9 +183,9 @@ module msw_tb_rec
 
   // stage l: the record, its bits past the length zero
   always_ff @(posedge clk) begin
-    logic [RECORD_W-1:0] record;
-    logic [LENGTH_W-1:0] length;
-    cells_t              live_cells;
+    logic   [RECORD_W-1:0] record;
+    logic   [LENGTH_W-1:0] length;
+    cells_t                live_cells;
     for (int t = 0; t < PES; t++) live_cells[t] = k_q.live[t] ? k_q.cells[t] : '0;
     record = RECORD_W'(k_q.kind);
     if (k_q.kind == KIND_RAW) begin
@@ -206,10 +206,10 @@ module msw_tb_rec
       length = '0;
     end
 
-    out_valid <= k_q.valid && rst_n && !clear;
+    out_valid  <= k_q.valid && rst_n && !clear;
     out_record <= record;
     out_length <= length;
-    out_last <= k_q.last;
+    out_last   <= k_q.last;
   end
 
 endmodule

@@ -70,13 +70,13 @@ module msw_tb_store
 
   // active set of every step, and the pointer words held until it arrives
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               active_valid;
-  step_t              active_step;
-  logic [    PES-1:0] active_mask;
+  logic                active_valid;
+  step_t               active_step;
+  logic  [    PES-1:0] active_mask;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] active_count;
-  logic [   PE_W-1:0] active_first_pe;
-  logic               active_row_step;
+  logic  [COUNT_W-1:0] active_count;
+  logic  [   PE_W-1:0] active_first_pe;
+  logic                active_row_step;
 
   msw_tb_active #(
       .PES(PES)
@@ -111,28 +111,28 @@ module msw_tb_store
   end
 
   // encoder, record assembly and packer
-  logic                                enc_valid;
-  record_kind_e                        enc_kind;
-  logic                                enc_empty;
-  logic         [      PES*PTR_W-1:0]  enc_cells;
-  logic         [            PES-1:0]  enc_live;
-  logic         [        COUNT_W-1:0]  enc_count;
-  logic         [            PES-1:0]  enc_low_side;
-  logic         [        COUNT_W-1:0]  enc_split;
-  logic         [ PALETTE_PAIR_W-1:0]  enc_palettes;
-  logic                                enc_last;
-  logic                                rec_valid;
-  logic         [       RECORD_W-1:0]  rec_data;
-  logic         [       LENGTH_W-1:0]  rec_length;
-  logic                                rec_last;
-  logic                                store_write;
-  logic         [   STORE_ADDR_W-1:0]  store_addr;
-  logic         [         WORD_W-1:0]  store_data;
-  logic                                index_write;
-  logic         [  BLOCK_INDEX_W-1:0]  index_addr;
-  index_entry_t                        index_data;
-  logic                                pack_overflow;
-  logic                                pack_done;
+  logic                              enc_valid;
+  record_kind_e                      enc_kind;
+  logic                              enc_empty;
+  logic         [     PES*PTR_W-1:0] enc_cells;
+  logic         [           PES-1:0] enc_live;
+  logic         [       COUNT_W-1:0] enc_count;
+  logic         [           PES-1:0] enc_low_side;
+  logic         [       COUNT_W-1:0] enc_split;
+  logic         [PALETTE_PAIR_W-1:0] enc_palettes;
+  logic                              enc_last;
+  logic                              rec_valid;
+  logic         [      RECORD_W-1:0] rec_data;
+  logic         [      LENGTH_W-1:0] rec_length;
+  logic                              rec_last;
+  logic                              store_write;
+  logic         [  STORE_ADDR_W-1:0] store_addr;
+  logic         [        WORD_W-1:0] store_data;
+  logic                              index_write;
+  logic         [ BLOCK_INDEX_W-1:0] index_addr;
+  index_entry_t                      index_data;
+  logic                              pack_overflow;
+  logic                              pack_done;
 
   msw_tb_enc #(
       .PES(PES)
