@@ -73,7 +73,7 @@ module msw_tb_enc
         (slot == BLOCK_STEP_W'(SEG2_FIRST));
   end
 
-  // t classes under every palette
+  // cell classes under every palette
   function automatic logic is_secondary(input logic [PTR_W-1:0] value, input palette_t palette);
     return value != PALETTE_PRIMARY[palette] && value == PALETTE_SECONDARY[palette];
   endfunction
@@ -82,7 +82,7 @@ module msw_tb_enc
     return value != PALETTE_PRIMARY[palette] && value != PALETTE_SECONDARY[palette];
   endfunction
 
-  // stage b: t costs, sums inside groups of eight
+  // stage b: cell costs, sums inside groups of eight
   step_t_ b_q;
   logic [PALETTES-1:0][PES-1:0][LOCAL_W-1:0] b_local;
   logic [PALETTES-1:0][GROUPS-1:0][LOCAL_W-1:0] b_group;
@@ -215,6 +215,8 @@ module msw_tb_enc
   logic     [    PES-1:0] h_full_side;
 
   // stage g: short costs for every way the record in stage h can end
+  // The record in stage h decides the palette state that a short record in stage g refers to, so
+  // stage g costs the short record for each outcome of that decision and stage h only selects.
   function automatic logic [PES-1:0] side_moved(input logic [PES-1:0] side, input int offset);
     logic [PES-1:0] moved;
     moved = side;

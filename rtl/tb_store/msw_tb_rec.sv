@@ -94,7 +94,7 @@ module msw_tb_rec
     end
   end
 
-  // stage j: distances that the compress networks move each kept t
+  // stage j: distances that the compress networks move each kept cell
   record_t                         j_q;
   logic    [    PES-1:0][PE_W-1:0] j_miss_gap;
   logic    [    PES-1:0][PE_W-1:0] j_literal_gap;
