@@ -77,6 +77,7 @@ module tb_tbcode #(
   int pairs = 2;
   int group_log2 = 0;
   int limit = 1;
+  int abort_after = 0;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -131,7 +132,8 @@ module tb_tbcode #(
     for (int core = 0; core < (1 << group_log2); core++) begin
       longint core_bits;
       longint core_cells;
-      measure(job, dp, core, core_bits, core_cells);
+      if (abort_after > 0) measure(job, dp, core, abort_after, core_bits, core_cells);
+      measure(job, dp, core, 0, core_bits, core_cells);
       bits += core_bits;
       cells += core_cells;
     end
@@ -139,7 +141,7 @@ module tb_tbcode #(
 
   // one core's share of a pair through the store, checked against the reference encoder
   task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
-                         output longint bits, output longint cells);
+                         input int stop_after, output longint bits, output longint cells);
     int mode;
     code_geom_t geom;
     code_pack_t pack;
@@ -190,6 +192,7 @@ module tb_tbcode #(
       code_cells(geom, active, row, cell_values);
       code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
       previous = active;
+      if (stop_after > 0 && step - first == stop_after) break;
       ptr.valid <= 1'b1;
       ptr.step  <= step_t'(step);
       ptr.word  <= row[PES*PTR_W-1:0];
@@ -202,6 +205,15 @@ module tb_tbcode #(
       end
     end
     ptr.valid <= 1'b0;
+
+    // a job aborted in its stream leaves nothing behind for the next one
+    if (stop_after > 0) begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      bits = 0;
+      return;
+    end
     code_pack_end(pack);
     wait (info_done || tb_overflow);
     @(posedge clk);
@@ -288,6 +300,7 @@ module tb_tbcode #(
     void'($value$plusargs("pairs=%d", pairs));
     void'($value$plusargs("group_log2=%d", group_log2));
     void'($value$plusargs("limit=%d", limit));
+    void'($value$plusargs("abort_after=%d", abort_after));
     void'($value$plusargs("modes=%s", mode_list));
     void'($value$plusargs("name=%s", name));
     repeat (3) @(posedge clk);

@@ -54,7 +54,8 @@ tb_active_16.args := +jobs=40 +name=tb_active_16
 tb_active_16.seed := 2
 
 # a 32 KiB store, whose word is narrower than a 64-PE raw record, checked for its contents only
-# (+limit=0 leaves the compression to the cases above). With 64 PEs it writes 128 bits a cycle,
+# (+limit=0 leaves the compression to the cases above), the 16-PE one after a job aborted 700
+# steps into its stream. With 64 PEs the store writes 128 bits a cycle,
 # 2 bits a cell, so a run of steps that code above half the raw bits outgrows the packer's queue,
 # and the first rows of these 300-base local and semi-global queries overflow the store.
 TESTS += tbcode_64_narrow tbcode_16_narrow
@@ -65,5 +66,5 @@ tbcode_64_narrow.args := +query=300 +flank=100 +width=128 +pairs=1 +limit=0 +nam
 tbcode_64_narrow.seed := 4
 tbcode_16_narrow.files := dv/tbcode/tbcode.f
 tbcode_16_narrow.top := tb_tbcode_16_narrow
-tbcode_16_narrow.args := +query=300 +flank=100 +width=256 +pairs=1 +limit=0 +name=tbcode_16_narrow
+tbcode_16_narrow.args := +query=300 +flank=100 +width=256 +pairs=1 +limit=0 +abort_after=700 +name=tbcode_16_narrow
 tbcode_16_narrow.seed := 5
