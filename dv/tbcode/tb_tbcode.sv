@@ -78,6 +78,7 @@ module tb_tbcode #(
   int group_log2 = 0;
   int limit = 1;
   int abort_after = 0;
+  int random_jobs = 0;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -142,25 +143,85 @@ module tb_tbcode #(
   // one core's share of a pair through the store, checked against the reference encoder
   task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
                          input int stop_after, output longint bits, output longint cells);
-    int mode;
     code_geom_t geom;
-    code_pack_t pack;
-    code_active_t previous;
-    int period;
     int rows;
-    longint first;
-    longint last;
-    int end_lane;
-    int mismatches;
-
-    mode = job.mode;
+    int period;
     rows = PES << group_log2;
     period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width :
         2 * rows + wrap_margin_of(group_log2);
     geom = code_geometry(PES, period, width, job.band_lo, job.query.size(), job.target.size(),
                          group_log2, core);
+    run_core(geom, job.mode, dp, -1, stop_after, bits, cells);
+  endtask
+
+  // rows drawn around the palettes, a literal for noise_permille of the cells
+  function automatic code_row_t random_row(input int noise_permille);
+    code_row_t row;
+    int split;
+    split = $urandom_range(0, PES);
+    row   = '0;
+    for (int pe = 0; pe < PES; pe++) begin
+      int draw;
+      int palette;
+      palette = (pe < split) ? 0 : 1;
+      draw = $urandom_range(0, 999);
+      if (draw < noise_permille) row[4*pe+:4] = 4'($urandom_range(0, 15));
+      else if (draw < 250) row[4*pe+:4] = 4'(CODE_SECONDARY[palette]);
+      else row[4*pe+:4] = 4'(CODE_PRIMARY[palette]);
+    end
+    return row;
+  endfunction
+
+  // random geometry, groups included, with random rows
+  task automatic measure_random(input int trial);
+    code_geom_t geom;
+    ref_dp_t dp;
+    longint bits;
+    longint cells;
+    int group;
+    int band;
+    int rows;
+    int period;
+    int query_rows;
+    group = $urandom_range(0, 2);
+    band = (trial % 3 == 0) ? $urandom_range(100, 700) : $urandom_range(1, 200);
+    rows = PES << group;
+    period = (band > 2 * rows + wrap_margin_of(group)) ? band : 2 * rows + wrap_margin_of(group);
+    query_rows = $urandom_range(1, 6 * rows);
+    geom = code_geometry(
+        PES,
+        period,
+        band,
+        $urandom_range(
+            0, band + 100
+        ) - band - 50,
+        query_rows,
+        $urandom_range(
+            1, query_rows + 300
+        ),
+        group,
+        $urandom_range(
+            0, (1 << group) - 1)
+    );
+    run_core(geom, 0, dp, (trial % 4 == 3) ? 1000 : $urandom_range(0, 300), 0, bits, cells);
+  endtask
+
+  // a core's stream through the store, rows from the DP matrix or random when noise is set
+  task automatic run_core(input code_geom_t geom, input int mode, const ref ref_dp_t dp,
+                          input int noise, input int stop_after, output longint bits,
+                          output longint cells);
+    code_pack_t pack;
+    code_active_t previous;
+    longint first;
+    longint last;
+    int end_lane;
+    int mismatches;
+
     first = code_first_step(geom);
-    last = code_last_step(geom);
+    last  = code_last_step(geom);
+    bits  = 0;
+    cells = 0;
+    if (first > last) return;
 
     ctx = '0;
     ctx.mode = mode_e'(mode);
@@ -170,8 +231,8 @@ module tb_tbcode #(
     ctx.query_len = qlen_t'(geom.query_len);
     ctx.target_len = tlen_t'(geom.target_len);
     ctx.passes = pass_t'(geom.passes);
-    ctx.group_log2 = 3'(group_log2);
-    ctx.group_pos = core_id_t'(core);
+    ctx.group_log2 = 3'(geom.group_log2);
+    ctx.group_pos = core_id_t'(geom.group_pos);
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -187,7 +248,7 @@ module tb_tbcode #(
       code_row_t row;
       int cell_values[$];
       active = code_active(geom, step);
-      row = code_dp_row(geom, step, dp.ptr, width);
+      row = (noise >= 0) ? random_row(noise) : code_dp_row(geom, step, dp.ptr, geom.width);
       cells += active.count;
       code_cells(geom, active, row, cell_values);
       code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
@@ -224,12 +285,12 @@ module tb_tbcode #(
     checks++;
     if (tb_overflow) begin
       mismatches++;
-      $error("%s band %0d: store overflow", mode_name[mode], width);
+      $error("%s band %0d: store overflow", mode_name[mode], geom.width);
     end else if (int'(info_end_lane) != end_lane || int'(info_blocks) != pack.index.size() ||
                  longint'(info_first_step) != first) begin
       mismatches++;
       $error("%s band %0d: end lane %0d blocks %0d first step %0d, expected %0d %0d %0d",
-             mode_name[mode], width, info_end_lane, info_blocks, info_first_step, end_lane,
+             mode_name[mode], geom.width, info_end_lane, info_blocks, info_first_step, end_lane,
              pack.index.size(), first);
     end else begin
       for (int address = 0; address * STORE_LANES < end_lane; address++) begin
@@ -275,8 +336,9 @@ module tb_tbcode #(
     end
     if (mismatches > 0) failures++;
     bits = longint'(end_lane) * LANE_W;
-    $display("tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw", core,
-             mode_name[mode], width, PES, pack.short_records, pack.full_records, pack.raw_records);
+    $display("tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw",
+             geom.group_pos, mode_name[mode], geom.width, PES, pack.short_records,
+             pack.full_records, pack.raw_records);
   endtask
 
   initial begin
@@ -303,9 +365,14 @@ module tb_tbcode #(
     void'($value$plusargs("abort_after=%d", abort_after));
     void'($value$plusargs("modes=%s", mode_list));
     void'($value$plusargs("name=%s", name));
+    void'($value$plusargs("random=%d", random_jobs));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+
+    // random geometries and rows instead of the measured pairs
+    if (random_jobs > 0) mode_list = "";
+    for (int trial = 0; trial < random_jobs; trial++) measure_random(trial);
 
     for (int n = 0; n < mode_list.len(); n++) begin
       int mode;

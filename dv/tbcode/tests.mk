@@ -68,3 +68,11 @@ tbcode_16_narrow.files := dv/tbcode/tbcode.f
 tbcode_16_narrow.top := tb_tbcode_16_narrow
 tbcode_16_narrow.args := +query=300 +flank=100 +width=256 +pairs=1 +limit=0 +abort_after=700 +name=tbcode_16_narrow
 tbcode_16_narrow.seed := 5
+
+# random geometries, groups of up to four cores included, with random pointer rows
+TESTS += tbcode_random_16 tbcode_random_32 tbcode_random_64
+$(foreach p,16 32 64, \
+  $(eval tbcode_random_$(p).files := dv/tbcode/tbcode.f) \
+  $(eval tbcode_random_$(p).top := tb_tbcode_$(p)) \
+  $(eval tbcode_random_$(p).args := +random=60 +name=tbcode_random_$(p)) \
+  $(eval tbcode_random_$(p).seed := $(p)))
