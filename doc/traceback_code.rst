@@ -287,8 +287,10 @@ partial last word is written when the stream ends.
        2 + 4 PES_PER_CORE bits plus three lanes of padding
    * - Rate
      - One record a cycle. A store narrower than a raw record (32 KiB with 64
-       PEs) can fall behind on a run of raw steps, and the backlog is bounded
-       by an accumulator of two store words and two records
+       PEs) writes fewer bits a cycle than a run of poorly coded steps brings,
+       and the backlog is bounded by an accumulator of two store words, two
+       records and a lane. The store does not hold the lane array back, so
+       such a run overflows the store
 
 When a block would not fit, the index is full or the backlog would overflow,
 the store stops writing, flushes the complete words it holds and raises
