@@ -55,9 +55,9 @@ tb_active_16.seed := 2
 
 # a 32 KiB store, whose word is narrower than a 64-PE raw record, checked for its contents only
 # (+limit=0 leaves the compression to the cases above), the 16-PE one after a job aborted 700
-# steps into its stream. With 64 PEs the store writes 128 bits a cycle,
-# 2 bits a cell, so a run of steps that code above half the raw bits outgrows the packer's queue,
-# and the first rows of these 300-base local and semi-global queries overflow the store.
+# steps into its stream. With 64 PEs the store writes 128 bits a cycle, 2 bits a cell, so a run
+# of steps that code above half the raw bits outgrows the packer's queue, and the first rows of
+# these 300-base local and semi-global queries overflow the store.
 TESTS += tbcode_64_narrow tbcode_16_narrow
 KNOWN_ISSUES += tbcode_64_narrow
 tbcode_64_narrow.files := dv/tbcode/tbcode.f
