@@ -1,11 +1,14 @@
 module msw_tb_store_chk
   import msw_pkg::*;
 #(
-    parameter int PES = 64
+    parameter int PES = 64,
+    parameter int ENABLE_LATENCY = 2,
+    parameter int RECORD_LATENCY = 13
 ) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             start,
+    input logic                             clear,
     input logic                             ptr_valid,
     input step_t                            ptr_step,
     input logic                             enabled,
@@ -20,7 +23,10 @@ module msw_tb_store_chk
     input logic                             coded_valid,
     input logic  [                 PES-1:0] coded_mask,
     input logic                             active_valid,
-    input logic  [                 PES-1:0] active_mask
+    input logic  [                 PES-1:0] active_mask,
+    input logic                             ptr_space,
+    input logic                             rec_valid,
+    input logic                             queue_ready
 );
 
   // last step taken in this job
@@ -72,14 +78,35 @@ module msw_tb_store_chk
         "%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask)
     );
 
+  // steps come only as granted, and no record finds the queue full unless a job start or
+  // abort drops it
+  steps_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (ptr_valid && enabled) |-> $past(
+      ptr_space, ENABLE_LATENCY
+  ))
+  else $error("%m: pointer step %0d without space", ptr_step);
+
+  record_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> $past(
+      coded_valid, RECORD_LATENCY
+  ))
+  else $error("%m: record without a coded step %0d cycles before", RECORD_LATENCY);
+
+  record_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && !clear) |-> queue_ready)
+  else $error("%m: record lost, queue full");
+
 endmodule
 
 bind msw_tb_store msw_tb_store_chk #(
-    .PES(PES)
+    .PES           (PES),
+    .ENABLE_LATENCY(ENABLE_LATENCY),
+    .RECORD_LATENCY(ENC_LATENCY + REC_LATENCY)
 ) u_tb_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .start          (start),
+    .clear          (clear),
     .ptr_valid      (ptr.valid),
     .ptr_step       (ptr.step),
     .enabled        (enabled),
@@ -94,5 +121,8 @@ bind msw_tb_store msw_tb_store_chk #(
     .coded_valid    (valid_delay[ACTIVE_LATENCY-1]),
     .coded_mask     (mask_delay[ACTIVE_LATENCY-1]),
     .active_valid   (active_valid),
-    .active_mask    (active_mask)
+    .active_mask    (active_mask),
+    .ptr_space      (ptr_space),
+    .rec_valid      (rec_valid),
+    .queue_ready    (queue_ready)
 );

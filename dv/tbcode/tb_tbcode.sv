@@ -9,6 +9,8 @@ module tb_tbcode #(
 
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
+  localparam int TOTAL_LANES = STORE_DEPTH * STORE_LANES;
+  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * (KIND_W + PTR_W * PES) + LANE_W - 1) / LANE_W + 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,6 +21,7 @@ module tb_tbcode #(
   logic                             abort;
   job_ctx_t                         ctx;
   logic                             tb_overflow;
+  logic                             ptr_space;
   logic                             info_done;
   step_t                            info_first_step;
   logic         [  BLOCK_INDEX_W:0] info_blocks;
@@ -51,6 +54,7 @@ module tb_tbcode #(
       .ctx                (ctx),
       .core_id            ('0),
       .tb_overflow        (tb_overflow),
+      .ptr_space          (ptr_space),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
       .index_req_addr     (index_req_addr),
@@ -79,6 +83,8 @@ module tb_tbcode #(
   int limit = 1;
   int abort_after = 0;
   int random_jobs = 0;
+  int behind_jobs = 0;
+  int behind_fitting = 0;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -88,6 +94,23 @@ module tb_tbcode #(
   function automatic int wrap_margin_of(input int group_log2);
     return 8 * (1 << group_log2) + 40;
   endfunction
+
+  // The steps leave as the pass controller sends them. A step is enabled in a cycle
+  // with ptr_space high and reaches the store two cycles later, and a step drawn with
+  // a gap after it holds the next one back for a cycle.
+  typedef struct {
+    step_t                step;
+    logic [PES*PTR_W-1:0] word;
+    logic [PES-1:0]       mask;
+    logic                 last;
+    logic                 gap;
+  } step_entry_t;
+
+  step_entry_t pending          [$];
+  step_entry_t advancing;
+  logic        advance = 1'b0;
+  logic        hold = 1'b0;
+  longint      space_stalls = 0;
 
   task automatic read_word(input int address, output logic [WORD_W-1:0] data);
     word_req_valid <= 1'b1;
@@ -206,6 +229,37 @@ module tb_tbcode #(
     run_core(geom, 0, dp, (trial % 4 == 3) ? 1000 : $urandom_range(0, 300), 0, bits, cells);
   endtask
 
+  // Random rows over bands wide enough for records above the store word, on queries
+  // short enough that most jobs fit the store.
+  task automatic measure_behind(input int trial);
+    code_geom_t geom;
+    ref_dp_t dp;
+    longint bits;
+    longint cells;
+    int group;
+    int band;
+    int rows;
+    int period;
+    int query_rows;
+    group = $urandom_range(0, 1);
+    band = $urandom_range(130, 300);
+    rows = PES << group;
+    period = (band > 2 * rows + wrap_margin_of(group)) ? band : 2 * rows + wrap_margin_of(group);
+    query_rows = $urandom_range(rows, 6 * rows);
+    geom = code_geometry(
+        PES,
+        period,
+        band,
+        -(band / 2),
+        query_rows,
+        query_rows + 100,
+        group,
+        $urandom_range(
+            0, (1 << group) - 1)
+    );
+    run_core(geom, 0, dp, (trial % 2 == 0) ? 1000 : 400, 0, bits, cells);
+  endtask
+
   // a core's stream through the store, rows from the DP matrix or random when noise is set
   task automatic run_core(input code_geom_t geom, input int mode, const ref ref_dp_t dp,
                           input int noise, input int stop_after, output longint bits,
@@ -216,6 +270,8 @@ module tb_tbcode #(
     longint last;
     int end_lane;
     int mismatches;
+    bit fits;
+    longint stalls_before;
 
     first = code_first_step(geom);
     last  = code_last_step(geom);
@@ -239,33 +295,39 @@ module tb_tbcode #(
     start <= 1'b0;
     repeat (ACTIVE_SETUP + 2) @(posedge clk);
 
-    // the stream, and the reference encoder alongside
+    // the stream, and the reference encoder alongside. The store must stop at the
+    // first block that finds the index full or too few lanes left for 32 raw records.
     code_pack_start(pack, first);
     previous = code_active(geom, first - 1);
     cells = 0;
+    fits = 1;
+    stalls_before = space_stalls;
     for (longint step = first; step <= last; step++) begin
       code_active_t active;
       code_row_t row;
       int cell_values[$];
+      step_entry_t entry;
       active = code_active(geom, step);
       row = (noise >= 0) ? random_row(noise) : code_dp_row(geom, step, dp.ptr, geom.width);
       cells += active.count;
+      if ((step - first) % BLOCK_STEPS == 0) begin
+        int lane;
+        lane = code_end_lane(pack);
+        if (pack.index.size() == TB_INDEX_DEPTH || lane + BLOCK_MAX_LANES > TOTAL_LANES) fits = 0;
+      end
       code_cells(geom, active, row, cell_values);
       code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
       previous = active;
       if (stop_after > 0 && step - first == stop_after) break;
-      ptr.valid <= 1'b1;
-      ptr.step  <= step_t'(step);
-      ptr.word  <= row[PES*PTR_W-1:0];
-      ptr.mask  <= active.mask[PES-1:0];
-      ptr.last  <= (step == last);
-      @(posedge clk);
-      if ($urandom_range(0, 15) == 0) begin
-        ptr.valid <= 1'b0;
-        @(posedge clk);
-      end
+      entry.step = step_t'(step);
+      entry.word = row[PES*PTR_W-1:0];
+      entry.mask = active.mask[PES-1:0];
+      entry.last = (step == last);
+      entry.gap  = ($urandom_range(0, 15) == 0);
+      pending.push_back(entry);
     end
-    ptr.valid <= 1'b0;
+    wait (pending.size() == 0);
+    repeat (3) @(posedge clk);
 
     // a job aborted in its stream leaves nothing behind for the next one
     if (stop_after > 0) begin
@@ -283,9 +345,12 @@ module tb_tbcode #(
     end_lane   = code_end_lane(pack);
     mismatches = 0;
     checks++;
-    if (tb_overflow) begin
+    if (tb_overflow != !fits) begin
       mismatches++;
-      $error("%s band %0d: store overflow", mode_name[mode], geom.width);
+      $error("%s band %0d: overflow %0d, the store %s the job", mode_name[mode], geom.width,
+             tb_overflow, fits ? "holds" : "cannot hold");
+    end else if (!fits) begin
+      end_lane = 0;
     end else if (int'(info_end_lane) != end_lane || int'(info_blocks) != pack.index.size() ||
                  longint'(info_first_step) != first) begin
       mismatches++;
@@ -336,9 +401,11 @@ module tb_tbcode #(
     end
     if (mismatches > 0) failures++;
     bits = longint'(end_lane) * LANE_W;
-    $display("tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw",
-             geom.group_pos, mode_name[mode], geom.width, PES, pack.short_records,
-             pack.full_records, pack.raw_records);
+    if (fits && space_stalls > stalls_before) behind_fitting++;
+    $display(
+        "tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw, %0d steps, %0d cycles without space%s",
+        geom.group_pos, mode_name[mode], geom.width, PES, pack.short_records, pack.full_records,
+        pack.raw_records, pack.steps, space_stalls - stalls_before, fits ? "" : ", store full");
   endtask
 
   initial begin
@@ -366,13 +433,26 @@ module tb_tbcode #(
     void'($value$plusargs("modes=%s", mode_list));
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("random=%d", random_jobs));
+    void'($value$plusargs("behind=%d", behind_jobs));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
     // random geometries and rows instead of the measured pairs
-    if (random_jobs > 0) mode_list = "";
+    if (random_jobs > 0 || behind_jobs > 0) mode_list = "";
     for (int trial = 0; trial < random_jobs; trial++) measure_random(trial);
+    for (int trial = 0; trial < behind_jobs; trial++) measure_behind(trial);
+
+    // most of these jobs must fit and fall behind the store's word rate
+    if (behind_jobs > 0) begin
+      checks++;
+      $display("tbcode behind: %0d of %0d jobs fit the store and waited for space", behind_fitting,
+               behind_jobs);
+      if (2 * behind_fitting < behind_jobs) begin
+        failures++;
+        $error("only %0d of %0d jobs fit the store and fell behind", behind_fitting, behind_jobs);
+      end
+    end
 
     for (int n = 0; n < mode_list.len(); n++) begin
       int mode;
@@ -403,6 +483,22 @@ module tb_tbcode #(
     if (failures == 0) $display("TEST %s PASS", name);
     else $display("TEST %s FAIL %0d of %0d checks", name, failures, checks);
     $finish;
+  end
+
+  // The pass controller's step enable follows the initial block, because the random seed
+  // of that block, and with it every measured pair, depends on the processes ahead of it.
+  always @(posedge clk) begin
+    logic enable;
+    enable = rst_n && !abort && pending.size() > 0 && !hold && ptr_space;
+    if (rst_n && pending.size() > 0 && !hold && !ptr_space) space_stalls++;
+    hold <= enable && pending[0].gap;
+    advance <= enable;
+    if (enable) advancing <= pending.pop_front();
+    ptr.valid <= advance;
+    ptr.step  <= advancing.step;
+    ptr.word  <= advancing.word;
+    ptr.mask  <= advancing.mask;
+    ptr.last  <= advancing.last;
   end
 
 endmodule

@@ -1,9 +1,11 @@
 rtl/pkg/msw_pkg.sv
 rtl/if/msw_ptr_if.sv
 rtl/common/msw_ram_sp.sv
+rtl/common/msw_ram_1r1w.sv
+rtl/common/msw_fifo.sv
 rtl/common/msw_ecc_enc.sv
 rtl/common/msw_ecc_dec.sv
-dv/models/fakeram7_2048x39.sv
+-f dv/models/models.f
 rtl/tb_walk/msw_trace_pkg.sv
 rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
@@ -11,6 +13,9 @@ rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
 rtl/tb_store/msw_tb_store.sv
 dv/checkers/msw_tb_store_chk.sv
+dv/checkers/msw_fifo_chk.sv
+dv/common/msw_common_bind.sv
+dv/checkers/msw_ram_1r1w_chk.sv
 dv/ref/msw_ref_pkg.sv
 dv/ref/msw_ref_code_pkg.sv
 dv/tbcode/tb_tbcode.sv

@@ -53,13 +53,11 @@ tb_active_16.top := tb_tb_active_16
 tb_active_16.args := +jobs=40 +name=tb_active_16
 tb_active_16.seed := 2
 
-# a 32 KiB store, whose word is narrower than a 64-PE raw record, checked for its contents only
+# A 32 KiB store, whose word is narrower than a 64-PE raw record, checked for its contents only
 # (+limit=0 leaves the compression to the cases above), the 16-PE one after a job aborted 700
-# steps into its stream. With 64 PEs the store writes 128 bits a cycle, 2 bits a cell, so a run
-# of steps that code above half the raw bits outgrows the packer's queue, and the first rows of
-# these 300-base local and semi-global queries overflow the store.
+# steps into its stream. With 64 PEs the store writes 128 bits a cycle, 2 bits a cell, so the
+# first rows of these 300-base local and semi-global queries hold the lane array back.
 TESTS += tbcode_64_narrow tbcode_16_narrow
-KNOWN_ISSUES += tbcode_64_narrow
 tbcode_64_narrow.files := dv/tbcode/tbcode.f
 tbcode_64_narrow.top := tb_tbcode_64_narrow
 tbcode_64_narrow.args := +query=300 +flank=100 +width=128 +pairs=1 +limit=0 +name=tbcode_64_narrow
@@ -76,3 +74,10 @@ $(foreach p,16 32 64, \
   $(eval tbcode_random_$(p).top := tb_tbcode_$(p)) \
   $(eval tbcode_random_$(p).args := +random=60 +name=tbcode_random_$(p)) \
   $(eval tbcode_random_$(p).seed := $(p)))
+
+# random rows that outrun a 32 KiB store's word rate at 64 PEs, on jobs that mostly fit it
+TESTS += tbcode_64_behind
+tbcode_64_behind.files := dv/tbcode/tbcode.f
+tbcode_64_behind.top := tb_tbcode_64_narrow
+tbcode_64_behind.args := +behind=24 +name=tbcode_64_behind
+tbcode_64_behind.seed := 6

@@ -11,6 +11,7 @@ module msw_tb_pack
     input  logic                                  rst_n,
     input  logic                                  clear,
     input  logic                                  rec_valid,
+    output logic                                  rec_ready,
     input  logic         [          RECORD_W-1:0] rec_data,
     input  logic         [          LENGTH_W-1:0] rec_length,
     input  logic                                  rec_last,
@@ -64,7 +65,8 @@ module msw_tb_pack
   logic                 segment_start;
   logic [   FILL_W-1:0] base;
   logic [LANE_ADDR_W:0] base_lane;
-  logic                 no_room;
+  logic                 fits;
+  logic                 full;
   logic                 accept;
 
   assign segment_start = (slot == '0) || (slot == BLOCK_STEP_W'(SEG1_FIRST)) ||
@@ -74,15 +76,18 @@ module msw_tb_pack
   assign base_lane = (LANE_ADDR_W + 1)'(word_addr_next << LANE_SHIFT) +
       (LANE_ADDR_W + 1)'(base >> LANE_BITS_W);
 
+  // a record waits while the accumulator drains, a full store or index ends the stream
   always_comb begin
-    no_room = (32'(base) + 32'(rec_length) > ACC_W);
+    fits = (32'(base) + 32'(rec_length) <= ACC_W);
+    full = 1'b0;
     if (slot == '0) begin
-      if (block == (BLOCK_INDEX_W + 1)'(TB_INDEX_DEPTH)) no_room = 1'b1;
-      if (32'(base_lane) + BLOCK_MAX_LANES > TOTAL_LANES) no_room = 1'b1;
+      if (block == (BLOCK_INDEX_W + 1)'(TB_INDEX_DEPTH)) full = 1'b1;
+      if (32'(base_lane) + BLOCK_MAX_LANES > TOTAL_LANES) full = 1'b1;
     end
   end
 
-  assign accept = rec_valid && !stopped && !no_room;
+  assign rec_ready = stopped || full || fits;
+  assign accept = rec_valid && !stopped && !full && fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -114,7 +119,7 @@ module msw_tb_pack
           stopped  <= 1'b1;
           flushing <= 1'b1;
         end
-      end else if (rec_valid && !stopped) begin
+      end else if (rec_valid && !stopped && full) begin
         stopped  <= 1'b1;
         flushing <= 1'b1;
         overflow <= 1'b1;

@@ -17,6 +17,7 @@ module msw_tb_store
     input  job_ctx_t                           ctx,
     input  core_id_t                           core_id,
     output logic                               tb_overflow,
+    output logic                               ptr_space,
     input  logic                               index_req_valid,
     output logic                               index_req_ready,
     input  logic           [BLOCK_INDEX_W-1:0] index_req_addr,
@@ -41,6 +42,19 @@ module msw_tb_store
   localparam int RECORD_W = KIND_W + PTR_W * PES;
   localparam int LENGTH_W = $clog2(RECORD_W + 1);
   localparam int CODE_W = STORE_LANES * ECC_CODE_W;
+
+  // cycles from the controller's step enable to the record leaving the assembly
+  localparam int ENABLE_LATENCY = 2;
+  localparam int ENC_LATENCY = 9;
+  localparam int REC_LATENCY = 4;
+  localparam int STEP_LATENCY = ENABLE_LATENCY + ACTIVE_LATENCY + ENC_LATENCY + REC_LATENCY;
+
+  // a record queue only where a raw record and its lane padding outgrow a store word
+  localparam bit QUEUED = RECORD_W + LANE_W - 1 > WORD_W;
+  localparam int QUEUE_DEPTH = 32;
+  localparam int QUEUE_W = RECORD_W + LENGTH_W + 1;
+  localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int GRANT_W = $clog2(STEP_LATENCY + 1);
 
   // job control
   logic     clear;
@@ -125,6 +139,14 @@ module msw_tb_store
   logic         [      RECORD_W-1:0] rec_data;
   logic         [      LENGTH_W-1:0] rec_length;
   logic                              rec_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              pack_valid;
+  logic                              pack_ready;
+  logic         [      RECORD_W-1:0] pack_data;
+  logic         [      LENGTH_W-1:0] pack_length;
+  logic                              pack_last;
   logic                              store_write;
   logic         [  STORE_ADDR_W-1:0] store_addr;
   logic         [        WORD_W-1:0] store_data;
@@ -180,6 +202,52 @@ module msw_tb_store
       .out_last   (rec_last)
   );
 
+  if (QUEUED) begin : gen_queue
+    // A step enabled while ptr_space is high reaches the queue STEP_LATENCY cycles later.
+    // Space is granted only while the queue can take every step that may still arrive,
+    // counting each grant of the last STEP_LATENCY cycles as a record on its way.
+    logic [LEVEL_W-1:0] level;
+    logic [STEP_LATENCY-1:0] grants;
+    logic [GRANT_W-1:0] granted;
+    logic space_next;
+
+    msw_fifo #(
+        .WIDTH(QUEUE_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n && !clear),
+        .in_valid (rec_valid),
+        .in_ready (queue_ready),
+        .in_data  ({rec_last, rec_length, rec_data}),
+        .out_valid(pack_valid),
+        .out_ready(pack_ready),
+        .out_data ({pack_last, pack_length, pack_data}),
+        .level    (level)
+    );
+
+    assign space_next = 32'(level) + 32'(rec_valid) + 32'(granted) + 1 <= QUEUE_DEPTH;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ptr_space <= 1'b0;
+        grants <= '0;
+        granted <= '0;
+      end else begin
+        ptr_space <= space_next;
+        grants <= {grants[STEP_LATENCY-2:0], space_next};
+        granted <= granted + GRANT_W'(space_next) - GRANT_W'(grants[STEP_LATENCY-1]);
+      end
+    end
+  end else begin : gen_direct
+    assign ptr_space   = 1'b1;
+    assign queue_ready = pack_ready;
+    assign pack_valid  = rec_valid;
+    assign pack_data   = rec_data;
+    assign pack_length = rec_length;
+    assign pack_last   = rec_last;
+  end
+
   msw_tb_pack #(
       .PES        (PES),
       .STORE_LANES(STORE_LANES)
@@ -187,10 +255,11 @@ module msw_tb_store
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
-      .rec_valid  (rec_valid),
-      .rec_data   (rec_data),
-      .rec_length (rec_length),
-      .rec_last   (rec_last),
+      .rec_valid  (pack_valid),
+      .rec_ready  (pack_ready),
+      .rec_data   (pack_data),
+      .rec_length (pack_length),
+      .rec_last   (pack_last),
       .store_write(store_write),
       .store_addr (store_addr),
       .store_data (store_data),

@@ -1,6 +1,8 @@
 rtl/pkg/msw_pkg.sv
 rtl/if/msw_ptr_if.sv
 rtl/common/msw_ram_sp.sv
+rtl/common/msw_ram_1r1w.sv
+rtl/common/msw_fifo.sv
 rtl/common/msw_ecc_enc.sv
 rtl/common/msw_ecc_dec.sv
 rtl/tb_walk/msw_trace_pkg.sv
