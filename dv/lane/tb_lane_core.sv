@@ -74,6 +74,7 @@ module tb_lane_core
         .cw_rx           (cw_rx[c]),
         .ptr             (ptr[c]),
         .tb_overflow     (overflow),
+        .ptr_space       (1'b1),
         .walk_start_valid(walk_valid[c]),
         .walk_start      (walk_start[c]),
         .perf_cells      (perf_cells[c]),

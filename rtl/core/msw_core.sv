@@ -45,6 +45,7 @@ module msw_core
   logic                             walk_evt_valid;
   core_evt_t                        walk_evt;
   logic                             tb_overflow;
+  logic                             ptr_space;
   logic                             walk_start_valid;
   walk_start_t                      walk_start;
   logic                             writes_in_flight;
@@ -94,6 +95,7 @@ module msw_core
       .cw_rx(cw_rx),
       .ptr(ptr),
       .tb_overflow(tb_overflow),
+      .ptr_space(ptr_space),
       .walk_start_valid(walk_start_valid),
       .walk_start(walk_start),
       .perf_cells(perf_cells),
@@ -113,6 +115,7 @@ module msw_core
       .ctx(job.ctx),
       .core_id(CORE_ID),
       .tb_overflow(tb_overflow),
+      .ptr_space(ptr_space),
       .index_req_valid(index_req_valid),
       .index_req_ready(index_req_ready),
       .index_req_addr(index_req_addr),

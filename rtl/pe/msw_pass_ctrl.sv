@@ -25,6 +25,7 @@ module msw_pass_ctrl
            msw_flit_stream_if.sink                         cw_rx,
            msw_ptr_if.source                               ptr,
     input  logic                                           tb_overflow,
+    input  logic                                           ptr_space,
     output logic                                           walk_start_valid,
     output walk_start_t                                    walk_start,
     output logic                     [PERF_PE_COUNT_W-1:0] perf_cells,
@@ -208,7 +209,7 @@ module msw_pass_ctrl
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready && rows_ready;
+      element_ready && sink_ready && rows_ready && ptr_space;
 
   // the first pass loads one row a cycle while the core already runs. PE k reads its row
   // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
