@@ -232,7 +232,7 @@ is the primary value, 1 when it is the secondary value and 5 otherwise.
   one. A raw record replaces it when the raw record is shorter.
 
 A raw record bounds the length of every record to 2 + 4 PES_PER_CORE bits. The
-encoder takes one record a cycle and never stalls the lane array.
+encoder takes one record a cycle.
 
 Blocks and the block index
 --------------------------
@@ -271,8 +271,49 @@ The store is TB_STORE_KIB built from 2048-word macros side by side, one per
 32-bit lane with SECDED on each lane, so its word is TB_STORE_KIB / 8 lanes wide
 (512 data bits at 128 KiB). The block index is one 2048-entry macro with SECDED.
 Records are packed in lane-address order, lane L holding bits 32L to 32L + 31
-of the stream, and a store word is written whenever it is complete. The
-partial last word is written when the stream ends.
+of the stream, and a store word is written whenever it is complete, at most one
+a cycle. The partial last word is written when the stream ends.
+
+Where a raw record with the padding of a segment start (2 + 4 PES_PER_CORE + 31
+bits) is wider than a store word, a run of poorly coded steps brings more bits
+than the store can write. This is the case with 64 PEs and a 32 or 64 KiB store,
+and with 32 PEs and a 32 KiB store. Such a store keeps a queue of 32 records
+ahead of the packer in a register-file macro and holds the lane array back with
+ptr_space. A step enabled by the pass controller reaches the queue 23 cycles
+later (two cycles to the pointer interface, 8 for the active set, 9 for the
+record choice and 4 for the assembly). ptr_space leaves a flop and is high only
+while the queue can take the records of every step that was granted space in
+the last 23 cycles, one more step and the record arriving in the current cycle,
+so a step that was enabled is never dropped. Records that the packer takes in
+the meantime are not credited. A store whose word holds a raw record with its
+padding has no queue, and its ptr_space is always high.
+
+.. list-table:: Pointer side of msw_tb_store
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ptr
+     - in
+     - Pointer word, mask, step and last flag of one step (msw_ptr_if)
+   * - start, ctx
+     - in
+     - Job start and its context, which the store keeps for the job
+   * - abort
+     - in
+     - Job abort, which drops the records in flight
+   * - ptr_space
+     - out
+     - Registered. A step may be enabled in a cycle with ptr_space high, and
+       it must reach ptr two cycles later
+   * - tb_overflow
+     - out
+     - Store or index full, held until the next job starts
+   * - core_id, ras
+     - in, out
+     - Core number and the error events of walker reads
 
 .. list-table:: Store limits
    :header-rows: 1
@@ -286,15 +327,13 @@ partial last word is written when the stream ends.
      - Checked when a block starts, against a block of 32 raw records of
        2 + 4 PES_PER_CORE bits plus three lanes of padding
    * - Rate
-     - One record a cycle. A store narrower than a raw record (32 KiB with 64
-       PEs) writes fewer bits a cycle than a run of poorly coded steps brings,
-       and the backlog is bounded by an accumulator of two store words, two
-       records and a lane. The store does not hold the lane array back, so
-       such a run overflows the store
+     - One record a cycle while the packer keeps up, otherwise one store word
+       a cycle with the lane array held back
 
-When a block would not fit, the index is full or the backlog would overflow,
-the store stops writing, flushes the complete words it holds and raises
-tb_overflow until the next job starts. A score-only job writes nothing.
+When a block would not fit or the index is full, the store stops writing,
+flushes the complete words it holds and raises tb_overflow until the next job
+starts. It takes and drops the records that follow, so the lane array is not
+held back after an overflow. A score-only job writes nothing.
 
 Every walker read of the store and the block index is checked by SECDED on
 each 32-bit lane. The response carries the corrected data and one flag per
