@@ -51,7 +51,8 @@ module msw_tb_store
 
   // a record queue only where a raw record and its lane padding outgrow a store word
   localparam bit QUEUED = RECORD_W + LANE_W - 1 > WORD_W;
-  localparam int QUEUE_DEPTH = 32;
+  // the register-file macros the queue maps to are 64 words deep
+  localparam int QUEUE_DEPTH = 64;
   localparam int QUEUE_W = RECORD_W + LENGTH_W + 1;
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int GRANT_W = $clog2(STEP_LATENCY + 1);
