@@ -23,3 +23,10 @@ module tb_tbcode_16_narrow;
       .TB_STORE_KIB(32)
   ) u_bench ();
 endmodule
+
+module tb_tbcode_64_store64;
+  tb_tbcode #(
+      .PES(64),
+      .TB_STORE_KIB(64)
+  ) u_bench ();
+endmodule

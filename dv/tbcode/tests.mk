@@ -81,3 +81,11 @@ tbcode_64_behind.files := dv/tbcode/tbcode.f
 tbcode_64_behind.top := tb_tbcode_64_narrow
 tbcode_64_behind.args := +behind=24 +name=tbcode_64_behind
 tbcode_64_behind.seed := 6
+
+# random geometries and rows through the 64 KiB store of 64 PEs, whose 256-bit word is two bits
+# short of a raw record, so its record queue is built
+TESTS += tbcode_random_64_store64
+tbcode_random_64_store64.files := dv/tbcode/tbcode.f
+tbcode_random_64_store64.top := tb_tbcode_64_store64
+tbcode_random_64_store64.args := +random=60 +name=tbcode_random_64_store64
+tbcode_random_64_store64.seed := 7
