@@ -30,3 +30,10 @@ module tb_tbcode_64_store64;
       .TB_STORE_KIB(64)
   ) u_bench ();
 endmodule
+
+module tb_tbcode_32_narrow;
+  tb_tbcode #(
+      .PES(32),
+      .TB_STORE_KIB(32)
+  ) u_bench ();
+endmodule

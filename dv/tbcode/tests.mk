@@ -82,10 +82,14 @@ tbcode_64_behind.top := tb_tbcode_64_narrow
 tbcode_64_behind.args := +behind=24 +name=tbcode_64_behind
 tbcode_64_behind.seed := 6
 
-# random geometries and rows through the 64 KiB store of 64 PEs, whose 256-bit word is two bits
-# short of a raw record, so its record queue is built
-TESTS += tbcode_random_64_store64
+# random geometries and rows through the two other builds with a record queue, the 64 KiB store
+# of 64 PEs and the 32 KiB store of 32 PEs, whose words are a little short of a raw record
+TESTS += tbcode_random_64_store64 tbcode_random_32_narrow
 tbcode_random_64_store64.files := dv/tbcode/tbcode.f
 tbcode_random_64_store64.top := tb_tbcode_64_store64
 tbcode_random_64_store64.args := +random=60 +name=tbcode_random_64_store64
 tbcode_random_64_store64.seed := 7
+tbcode_random_32_narrow.files := dv/tbcode/tbcode.f
+tbcode_random_32_narrow.top := tb_tbcode_32_narrow
+tbcode_random_32_narrow.args := +random=60 +name=tbcode_random_32_narrow
+tbcode_random_32_narrow.seed := 8
