@@ -278,7 +278,7 @@ Where a raw record with the padding of a segment start (2 + 4 PES_PER_CORE + 31
 bits) is wider than a store word, a run of poorly coded steps brings more bits
 than the store can write. This is the case with 64 PEs and a 32 or 64 KiB store,
 and with 32 PEs and a 32 KiB store. Such a store keeps a queue of 64 records
-ahead of the packer in a register-file macro and holds the lane array back with
+ahead of the packer in register-file macros and holds the lane array back with
 ptr_space. A step enabled by the pass controller reaches the queue 23 cycles
 later (two cycles to the pointer interface, 8 for the active set, 9 for the
 record choice and 4 for the assembly). ptr_space leaves a flop and is high only
