@@ -1,9 +1,14 @@
 module msw_tb_store_chk
   import msw_pkg::*;
-(
+#(
+    parameter int PES = 64,
+    parameter int ENABLE_LATENCY = 2,
+    parameter int RECORD_LATENCY = 13
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             start,
+    input logic                             clear,
     input logic                             ptr_valid,
     input step_t                            ptr_step,
     input logic                             enabled,
@@ -14,7 +19,14 @@ module msw_tb_store_chk
     input logic                             index_read,
     input logic                             index_req_ready,
     input logic                             tb_overflow,
-    input logic  [$clog2(TB_INDEX_DEPTH):0] blocks
+    input logic  [$clog2(TB_INDEX_DEPTH):0] blocks,
+    input logic                             coded_valid,
+    input logic  [                 PES-1:0] coded_mask,
+    input logic                             active_valid,
+    input logic  [                 PES-1:0] active_mask,
+    input logic                             ptr_space,
+    input logic                             rec_valid,
+    input logic                             queue_ready
 );
 
   // last step taken in this job
@@ -57,12 +69,44 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(blocks) <= TB_INDEX_DEPTH)
   else $error("%m: %0d blocks indexed", blocks);
 
+  // the records cover exactly the PEs that computed a cell
+  active_set_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coded_valid |-> active_valid && active_mask == coded_mask)
+  else
+    $error(
+        "%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask)
+    );
+
+  // steps come only as granted, and no record finds the queue full unless a job start or
+  // abort drops it
+  steps_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (ptr_valid && enabled) |-> $past(
+      ptr_space, ENABLE_LATENCY
+  ))
+  else $error("%m: pointer step %0d without space", ptr_step);
+
+  record_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> $past(
+      coded_valid, RECORD_LATENCY
+  ))
+  else $error("%m: record without a coded step %0d cycles before", RECORD_LATENCY);
+
+  record_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && !clear) |-> queue_ready)
+  else $error("%m: record lost, queue full");
+
 endmodule
 
-bind msw_tb_store msw_tb_store_chk u_tb_store_chk (
+bind msw_tb_store msw_tb_store_chk #(
+    .PES           (PES),
+    .ENABLE_LATENCY(ENABLE_LATENCY),
+    .RECORD_LATENCY(ENC_LATENCY + REC_LATENCY)
+) u_tb_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .start          (start),
+    .clear          (clear),
     .ptr_valid      (ptr.valid),
     .ptr_step       (ptr.step),
     .enabled        (enabled),
@@ -73,5 +117,12 @@ bind msw_tb_store msw_tb_store_chk u_tb_store_chk (
     .index_read     (index_read),
     .index_req_ready(index_req_ready),
     .tb_overflow    (tb_overflow),
-    .blocks         (info_blocks)
+    .blocks         (info_blocks),
+    .coded_valid    (valid_delay[ACTIVE_LATENCY-1]),
+    .coded_mask     (mask_delay[ACTIVE_LATENCY-1]),
+    .active_valid   (active_valid),
+    .active_mask    (active_mask),
+    .ptr_space      (ptr_space),
+    .rec_valid      (rec_valid),
+    .queue_ready    (queue_ready)
 );

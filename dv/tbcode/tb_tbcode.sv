@@ -1,12 +1,16 @@
-module tb_tbcode;
+module tb_tbcode #(
+    parameter int PES = 64,
+    parameter int TB_STORE_KIB = 128
+);
   import msw_pkg::*;
   import msw_trace_pkg::*;
   import msw_ref_pkg::*;
+  import msw_ref_code_pkg::*;
 
-  localparam int PES = 64;
-  localparam int TB_STORE_KIB = 128;
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
+  localparam int TOTAL_LANES = STORE_DEPTH * STORE_LANES;
+  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * (KIND_W + PTR_W * PES) + LANE_W - 1) / LANE_W + 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -17,15 +21,20 @@ module tb_tbcode;
   logic                             abort;
   job_ctx_t                         ctx;
   logic                             tb_overflow;
+  logic                             ptr_space;
   logic                             info_done;
   step_t                            info_first_step;
   logic         [  BLOCK_INDEX_W:0] info_blocks;
   logic         [LANE_ADDR_MAX_W:0] info_end_lane;
   ras_evt_t                         ras;
+  logic                             index_req_valid;
+  logic         [BLOCK_INDEX_W-1:0] index_req_addr;
+  logic                             index_req_ready;
   logic                             index_rsp_valid;
   index_entry_t                     index_rsp_data;
   logic                             index_rsp_error;
-  logic                             index_req_ready;
+  logic                             word_req_valid;
+  logic         [ STORE_ADDR_W-1:0] word_req_addr;
   logic                             word_req_ready;
   logic                             word_rsp_valid;
   logic         [       WORD_W-1:0] word_rsp_data;
@@ -45,15 +54,16 @@ module tb_tbcode;
       .ctx                (ctx),
       .core_id            ('0),
       .tb_overflow        (tb_overflow),
-      .index_req_valid    (1'b0),
+      .ptr_space          (ptr_space),
+      .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
-      .index_req_addr     ('0),
+      .index_req_addr     (index_req_addr),
       .index_rsp_valid    (index_rsp_valid),
       .index_rsp_data     (index_rsp_data),
       .index_rsp_error    (index_rsp_error),
-      .word_req_valid     (1'b0),
+      .word_req_valid     (word_req_valid),
       .word_req_ready     (word_req_ready),
-      .word_req_addr      ('0),
+      .word_req_addr      (word_req_addr),
       .word_rsp_valid     (word_rsp_valid),
       .word_rsp_data      (word_rsp_data),
       .word_rsp_lane_error(word_rsp_lane_error),
@@ -69,126 +79,426 @@ module tb_tbcode;
   int flank = 100;
   int width = 256;
   int pairs = 2;
+  int group_log2 = 0;
+  int limit = 1;
+  int abort_after = 0;
+  int random_jobs = 0;
+  int behind_jobs = 0;
+  int behind_fitting = 0;
+  int modes[$];
+  string name = "tbcode";
   int failures = 0;
+  int checks = 0;
   string mode_name[3] = '{"local", "global", "semi-global"};
 
-  ref_job_t blank_job;
+  function automatic int wrap_margin_of(input int group_log2);
+    return 8 * (1 << group_log2) + 40;
+  endfunction
 
-  task automatic measure(input int mode, output longint bits, output longint cells);
+  // The steps leave as the pass controller sends them. A step is enabled in a cycle
+  // with ptr_space high and reaches the store two cycles later, and a step drawn with
+  // a gap after it holds the next one back for a cycle.
+  typedef struct {
+    step_t                step;
+    logic [PES*PTR_W-1:0] word;
+    logic [PES-1:0]       mask;
+    logic                 last;
+    logic                 gap;
+  } step_entry_t;
+
+  step_entry_t pending          [$];
+  step_entry_t advancing;
+  logic        advance = 1'b0;
+  logic        hold = 1'b0;
+  longint      space_stalls = 0;
+
+  task automatic read_word(input int address, output logic [WORD_W-1:0] data);
+    word_req_valid <= 1'b1;
+    word_req_addr  <= STORE_ADDR_W'(address);
+    do @(posedge clk); while (!word_req_ready);
+    word_req_valid <= 1'b0;
+    do @(posedge clk); while (!word_rsp_valid);
+    data = word_rsp_data;
+  endtask
+
+  task automatic read_index(input int address, output index_entry_t data);
+    index_req_valid <= 1'b1;
+    index_req_addr  <= BLOCK_INDEX_W'(address);
+    do @(posedge clk); while (!index_req_ready);
+    index_req_valid <= 1'b0;
+    do @(posedge clk); while (!index_rsp_valid);
+    data = index_rsp_data;
+  endtask
+
+  // one pair through the store of every core of its group
+  task automatic measure_pair(input int mode, output longint bits, output longint cells);
     ref_job_t job;
     ref_dp_t dp;
     byte unsigned query[$];
     byte unsigned target[$];
-    int period;
-    int final_step;
-    int first;
 
-    job = blank_job;
     job.mode = mode;
     job.gap_open = 4;
     job.gap_extend = 2;
-    for (int q = 0; q < 5; q++) begin
+    for (int q = 0; q < 5; q++)
       for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
-    end
     ref_random_pair(query_len, query_len + ((mode == REF_MODE_GLOBAL) ? 0 : flank), 50, 10, query,
                     target);
     job.query = query;
     job.target = target;
     job.band_width = width;
-    job.band_lo = (mode == REF_MODE_GLOBAL) ? target.size() - query.size() - width / 2 : -(width / 2);
+    job.band_lo = (mode == REF_MODE_GLOBAL) ? int'(target.size()) - int'(query.size()) - width / 2 :
+        -(width / 2);
     ref_fill(job, dp);
 
-    period = (width > 2 * PES + wrap_margin(0)) ? width : 2 * PES + wrap_margin(0);
-    final_step = ((query.size() + PES - 1) / PES - 1) * period + 2 * (PES - 1) + width - 1;
+    bits  = 0;
     cells = 0;
-    for (int n = 0; n < dp.computed.size(); n++) cells += dp.computed[n];
+    for (int core = 0; core < (1 << group_log2); core++) begin
+      longint core_bits;
+      longint core_cells;
+      if (abort_after > 0) measure(job, dp, core, abort_after, core_bits, core_cells);
+      measure(job, dp, core, 0, core_bits, core_cells);
+      bits += core_bits;
+      cells += core_cells;
+    end
+  endtask
+
+  // one core's share of a pair through the store, checked against the reference encoder
+  task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
+                         input int stop_after, output longint bits, output longint cells);
+    code_geom_t geom;
+    int rows;
+    int period;
+    rows = PES << group_log2;
+    period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width :
+        2 * rows + wrap_margin_of(group_log2);
+    geom = code_geometry(PES, period, width, job.band_lo, job.query.size(), job.target.size(),
+                         group_log2, core);
+    run_core(geom, job.mode, dp, -1, stop_after, bits, cells);
+  endtask
+
+  // rows drawn around the palettes, a literal for noise_permille of the cells
+  function automatic code_row_t random_row(input int noise_permille);
+    code_row_t row;
+    int split;
+    split = $urandom_range(0, PES);
+    row   = '0;
+    for (int pe = 0; pe < PES; pe++) begin
+      int draw;
+      int palette;
+      palette = (pe < split) ? 0 : 1;
+      draw = $urandom_range(0, 999);
+      if (draw < noise_permille) row[4*pe+:4] = 4'($urandom_range(0, 15));
+      else if (draw < 250) row[4*pe+:4] = 4'(CODE_SECONDARY[palette]);
+      else row[4*pe+:4] = 4'(CODE_PRIMARY[palette]);
+    end
+    return row;
+  endfunction
+
+  // random geometry, groups included, with random rows
+  task automatic measure_random(input int trial);
+    code_geom_t geom;
+    ref_dp_t dp;
+    longint bits;
+    longint cells;
+    int group;
+    int band;
+    int rows;
+    int period;
+    int query_rows;
+    group = $urandom_range(0, 2);
+    band = (trial % 3 == 0) ? $urandom_range(100, 700) : $urandom_range(1, 200);
+    rows = PES << group;
+    period = (band > 2 * rows + wrap_margin_of(group)) ? band : 2 * rows + wrap_margin_of(group);
+    query_rows = $urandom_range(1, 6 * rows);
+    geom = code_geometry(
+        PES,
+        period,
+        band,
+        $urandom_range(
+            0, band + 100
+        ) - band - 50,
+        query_rows,
+        $urandom_range(
+            1, query_rows + 300
+        ),
+        group,
+        $urandom_range(
+            0, (1 << group) - 1)
+    );
+    run_core(geom, 0, dp, (trial % 4 == 3) ? 1000 : $urandom_range(0, 300), 0, bits, cells);
+  endtask
+
+  // Random rows over bands wide enough for records above the store word, on queries
+  // short enough that most jobs fit the store.
+  task automatic measure_behind(input int trial);
+    code_geom_t geom;
+    ref_dp_t dp;
+    longint bits;
+    longint cells;
+    int group;
+    int band;
+    int rows;
+    int period;
+    int query_rows;
+    group = $urandom_range(0, 1);
+    band = $urandom_range(130, 300);
+    rows = PES << group;
+    period = (band > 2 * rows + wrap_margin_of(group)) ? band : 2 * rows + wrap_margin_of(group);
+    query_rows = $urandom_range(rows, 6 * rows);
+    geom = code_geometry(
+        PES,
+        period,
+        band,
+        -(band / 2),
+        query_rows,
+        query_rows + 100,
+        group,
+        $urandom_range(
+            0, (1 << group) - 1)
+    );
+    run_core(geom, 0, dp, (trial % 2 == 0) ? 1000 : 400, 0, bits, cells);
+  endtask
+
+  // a core's stream through the store, rows from the DP matrix or random when noise is set
+  task automatic run_core(input code_geom_t geom, input int mode, const ref ref_dp_t dp,
+                          input int noise, input int stop_after, output longint bits,
+                          output longint cells);
+    code_pack_t pack;
+    code_active_t previous;
+    longint first;
+    longint last;
+    int end_lane;
+    int mismatches;
+    bit fits;
+    longint stalls_before;
+
+    first = code_first_step(geom);
+    last  = code_last_step(geom);
+    bits  = 0;
+    cells = 0;
+    if (first > last) return;
 
     ctx = '0;
     ctx.mode = mode_e'(mode);
+    ctx.period = period_t'(geom.period);
+    ctx.band_width = band_width_t'(geom.width);
+    ctx.band_lo = band_lo_t'(geom.band_lo);
+    ctx.query_len = qlen_t'(geom.query_len);
+    ctx.target_len = tlen_t'(geom.target_len);
+    ctx.passes = pass_t'(geom.passes);
+    ctx.group_log2 = 3'(geom.group_log2);
+    ctx.group_pos = core_id_t'(geom.group_pos);
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    repeat (ACTIVE_SETUP + 2) @(posedge clk);
 
-    first = -1;
-    for (int s = 0; s <= final_step; s++) begin
-      logic [PES*PTR_W-1:0] word;
-      logic [PES-1:0] mask;
-      word = '0;
-      mask = '0;
-      for (int k = 0; k < PES; k++) begin
-        int x;
-        int p;
-        int m;
-        int i;
-        x = s - 2 * k;
-        if (x < 0) continue;
-        p = x / period;
-        m = x - p * period;
-        i = p * PES + k;
-        if (m >= width || i >= query.size() || !dp.computed[i*width+m]) continue;
-        mask[k] = 1'b1;
-        word[k*PTR_W+:PTR_W] = PTR_W'(dp.ptr[i*width+m]);
+    // the stream, and the reference encoder alongside. The store must stop at the
+    // first block that finds the index full or too few lanes left for 32 raw records.
+    code_pack_start(pack, first);
+    previous = code_active(geom, first - 1);
+    cells = 0;
+    fits = 1;
+    stalls_before = space_stalls;
+    for (longint step = first; step <= last; step++) begin
+      code_active_t active;
+      code_row_t row;
+      int cell_values[$];
+      step_entry_t entry;
+      active = code_active(geom, step);
+      row = (noise >= 0) ? random_row(noise) : code_dp_row(geom, step, dp.ptr, geom.width);
+      cells += active.count;
+      if ((step - first) % BLOCK_STEPS == 0) begin
+        int lane;
+        lane = code_end_lane(pack);
+        if (pack.index.size() == TB_INDEX_DEPTH || lane + BLOCK_MAX_LANES > TOTAL_LANES) fits = 0;
       end
-      if (first < 0 && mask == '0) continue;
-      if (first < 0) first = s;
-      ptr.valid <= 1'b1;
-      ptr.step  <= step_t'(s);
-      ptr.word  <= word;
-      ptr.mask  <= mask;
-      ptr.last  <= (s == final_step);
+      code_cells(geom, active, row, cell_values);
+      code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
+      previous = active;
+      if (stop_after > 0 && step - first == stop_after) break;
+      entry.step = step_t'(step);
+      entry.word = row[PES*PTR_W-1:0];
+      entry.mask = active.mask[PES-1:0];
+      entry.last = (step == last);
+      entry.gap  = ($urandom_range(0, 15) == 0);
+      pending.push_back(entry);
+    end
+    wait (pending.size() == 0);
+    repeat (3) @(posedge clk);
+
+    // a job aborted in its stream leaves nothing behind for the next one
+    if (stop_after > 0) begin
+      abort <= 1'b1;
       @(posedge clk);
+      abort <= 1'b0;
+      bits = 0;
+      return;
     end
-    ptr.valid <= 1'b0;
+    code_pack_end(pack);
     wait (info_done || tb_overflow);
-    if (tb_overflow) begin
-      failures++;
-      $error("%s: store overflow", mode_name[mode]);
-    end
-    bits = longint'(info_end_lane) * LANE_W;
     @(posedge clk);
+
+    // store contents against the reference, bit for bit
+    end_lane   = code_end_lane(pack);
+    mismatches = 0;
+    checks++;
+    if (tb_overflow != !fits) begin
+      mismatches++;
+      $error("%s band %0d: overflow %0d, the store %s the job", mode_name[mode], geom.width,
+             tb_overflow, fits ? "holds" : "cannot hold");
+    end else if (!fits) begin
+      end_lane = 0;
+    end else if (int'(info_end_lane) != end_lane || int'(info_blocks) != pack.index.size() ||
+                 longint'(info_first_step) != first) begin
+      mismatches++;
+      $error("%s band %0d: end lane %0d blocks %0d first step %0d, expected %0d %0d %0d",
+             mode_name[mode], geom.width, info_end_lane, info_blocks, info_first_step, end_lane,
+             pack.index.size(), first);
+    end else begin
+      for (int address = 0; address * STORE_LANES < end_lane; address++) begin
+        logic [WORD_W-1:0] data;
+        read_word(address, data);
+        for (int lane = 0; lane < STORE_LANES; lane++) begin
+          int index;
+          index = address * STORE_LANES + lane;
+          if (index < end_lane && data[lane*LANE_W+:LANE_W] != code_lane(pack, index)) begin
+            mismatches++;
+            if (mismatches <= 5)
+              $error(
+                  "%s band %0d: lane %0d holds %h, expected %h",
+                  mode_name[mode],
+                  width,
+                  index,
+                  data[lane*LANE_W+:LANE_W],
+                  code_lane(
+                      pack, index
+                  )
+              );
+          end
+        end
+      end
+      foreach (pack.index[block]) begin
+        index_entry_t entry;
+        read_index(block, entry);
+        if (32'(entry) != code_index_word(pack.index[block])) begin
+          mismatches++;
+          if (mismatches <= 5)
+            $error(
+                "%s band %0d: index %0d holds %h, expected %h",
+                mode_name[mode],
+                width,
+                block,
+                entry,
+                code_index_word(
+                    pack.index[block]
+                )
+            );
+        end
+      end
+    end
+    if (mismatches > 0) failures++;
+    bits = longint'(end_lane) * LANE_W;
+    if (fits && space_stalls > stalls_before) behind_fitting++;
+    $display(
+        "tbcode core %0d %s band %0d PEs %0d: %0d records short, %0d full, %0d raw, %0d steps, %0d cycles without space%s",
+        geom.group_pos, mode_name[mode], geom.width, PES, pack.short_records, pack.full_records,
+        pack.raw_records, pack.steps, space_stalls - stalls_before, fits ? "" : ", store full");
   endtask
 
   initial begin
-    longint bits;
-    longint cells;
-    longint total_bits;
-    longint total_cells;
+    string mode_list;
     start = 1'b0;
     abort = 1'b0;
     ctx = '0;
+    index_req_valid = 1'b0;
+    index_req_addr = '0;
+    word_req_valid = 1'b0;
+    word_req_addr = '0;
     ptr.valid = 1'b0;
     ptr.last = 1'b0;
     ptr.step = '0;
     ptr.word = '0;
     ptr.mask = '0;
+    mode_list = "012";
     void'($value$plusargs("query=%d", query_len));
     void'($value$plusargs("flank=%d", flank));
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("group_log2=%d", group_log2));
+    void'($value$plusargs("limit=%d", limit));
+    void'($value$plusargs("abort_after=%d", abort_after));
+    void'($value$plusargs("modes=%s", mode_list));
+    void'($value$plusargs("name=%s", name));
+    void'($value$plusargs("random=%d", random_jobs));
+    void'($value$plusargs("behind=%d", behind_jobs));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    for (int mode = 0; mode < 3; mode++) begin
-      total_bits  = 0;
-      total_cells = 0;
-      for (int n = 0; n < pairs; n++) begin
-        measure(mode, bits, cells);
-        total_bits += bits;
-        total_cells += cells;
-      end
-      $display("tbcode %s: %0d bits for %0d cells, %.1f%% of raw pointer bits", mode_name[mode],
-               total_bits, total_cells, 100.0 * total_bits / (4.0 * total_cells));
-      if (2 * total_bits > 4 * total_cells) begin
+    // random geometries and rows instead of the measured pairs
+    if (random_jobs > 0 || behind_jobs > 0) mode_list = "";
+    for (int trial = 0; trial < random_jobs; trial++) measure_random(trial);
+    for (int trial = 0; trial < behind_jobs; trial++) measure_behind(trial);
+
+    // most of these jobs must fit and fall behind the store's word rate
+    if (behind_jobs > 0) begin
+      checks++;
+      $display("tbcode behind: %0d of %0d jobs fit the store and waited for space", behind_fitting,
+               behind_jobs);
+      if (2 * behind_fitting < behind_jobs) begin
         failures++;
-        $error("%s mode store above half the raw pointer bits", mode_name[mode]);
+        $error("only %0d of %0d jobs fit the store and fell behind", behind_fitting, behind_jobs);
       end
     end
 
-    if (failures == 0) $display("TEST tbcode PASS");
-    else $display("TEST tbcode FAIL %0d of 3 modes above 50%%", failures);
+    for (int n = 0; n < mode_list.len(); n++) begin
+      int mode;
+      longint bits;
+      longint cells;
+      longint total_bits;
+      longint total_cells;
+      mode = mode_list[n] - "0";
+      total_bits = 0;
+      total_cells = 0;
+      for (int pair = 0; pair < pairs; pair++) begin
+        measure_pair(mode, bits, cells);
+        total_bits += bits;
+        total_cells += cells;
+      end
+      $display("tbcode %s band %0d PEs %0d%s: %0d store bits, %0d raw bits, %.1f%%",
+               mode_name[mode], width, PES, (group_log2 > 0) ? $sformatf(" group %0d",
+                                                                         1 << group_log2) : "",
+               total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
+      checks++;
+      if (limit != 0 && 2 * total_bits > 4 * total_cells) begin
+        failures++;
+        $error("%s band %0d PEs %0d: store above half the raw pointer bits", mode_name[mode],
+               width, PES);
+      end
+    end
+
+    if (failures == 0) $display("TEST %s PASS", name);
+    else $display("TEST %s FAIL %0d of %0d checks", name, failures, checks);
     $finish;
+  end
+
+  // The pass controller's step enable follows the initial block, because the random seed
+  // of that block, and with it every measured pair, depends on the processes ahead of it.
+  always @(posedge clk) begin
+    logic enable;
+    enable = rst_n && !abort && pending.size() > 0 && !hold && ptr_space;
+    if (rst_n && pending.size() > 0 && !hold && !ptr_space) space_stalls++;
+    hold <= enable && pending[0].gap;
+    advance <= enable;
+    if (enable) advancing <= pending.pop_front();
+    ptr.valid <= advance;
+    ptr.step  <= advancing.step;
+    ptr.word  <= advancing.word;
+    ptr.mask  <= advancing.mask;
+    ptr.last  <= advancing.last;
   end
 
 endmodule

@@ -14,11 +14,10 @@ module msw_tb_store
     /* verilator lint_off SYMRSVDWORD */
     input  logic                               abort,
     /* verilator lint_on SYMRSVDWORD */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t                           ctx,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  core_id_t                           core_id,
     output logic                               tb_overflow,
+    output logic                               ptr_space,
     input  logic                               index_req_valid,
     output logic                               index_req_ready,
     input  logic           [BLOCK_INDEX_W-1:0] index_req_addr,
@@ -38,14 +37,31 @@ module msw_tb_store
     output ras_evt_t                           ras
 );
 
-  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
-  localparam int NIBBLES_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int PE_W = $clog2(PES);
+  localparam int COUNT_W = $clog2(PES + 1);
+  localparam int RECORD_W = KIND_W + PTR_W * PES;
+  localparam int LENGTH_W = $clog2(RECORD_W + 1);
   localparam int CODE_W = STORE_LANES * ECC_CODE_W;
 
+  // cycles from the controller's step enable to the record leaving the assembly
+  localparam int ENABLE_LATENCY = 2;
+  localparam int ENC_LATENCY = 9;
+  localparam int REC_LATENCY = 4;
+  localparam int STEP_LATENCY = ENABLE_LATENCY + ACTIVE_LATENCY + ENC_LATENCY + REC_LATENCY;
+
+  // a record queue only where a raw record and its lane padding outgrow a store word
+  localparam bit QUEUED = RECORD_W + LANE_W - 1 > WORD_W;
+  // the register-file macros the queue maps to are 64 words deep
+  localparam int QUEUE_DEPTH = 64;
+  localparam int QUEUE_W = RECORD_W + LENGTH_W + 1;
+  localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int GRANT_W = $clog2(STEP_LATENCY + 1);
+
   // job control
-  logic clear;
-  logic enabled;
-  logic first_seen;
+  logic     clear;
+  logic     enabled;
+  logic     first_seen;
+  job_ctx_t job;
 
   assign clear = start || abort;
 
@@ -62,39 +78,176 @@ module msw_tb_store
   end
 
   always_ff @(posedge clk) begin
+    if (start) job <= ctx;
     if (start) info_first_step <= '0;
     else if (ptr.valid && enabled && !first_seen) info_first_step <= ptr.step;
   end
 
-  // encoder and packer
-  logic                                enc_valid;
-  logic         [RECORD_NIBBLES*4-1:0] enc_record;
-  logic         [       NIBBLES_W-1:0] enc_nibbles;
-  logic                                enc_last;
-  logic                                store_write;
-  logic         [    STORE_ADDR_W-1:0] store_addr;
-  logic         [          WORD_W-1:0] store_data;
-  logic                                index_write;
-  logic         [   BLOCK_INDEX_W-1:0] index_addr;
-  index_entry_t                        index_data;
-  logic                                pack_overflow;
-  logic                                pack_done;
+  // active set of every step, and the pointer words held until it arrives
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                active_valid;
+  step_t               active_step;
+  logic  [    PES-1:0] active_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [COUNT_W-1:0] active_count;
+  logic  [   PE_W-1:0] active_first_pe;
+  logic                active_row_step;
+
+  msw_tb_active #(
+      .PES(PES)
+  ) u_active (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx         (job),
+      .step_valid  (ptr.valid && enabled),
+      .step_load   (!first_seen),
+      .step_value  (ptr.step),
+      .out_valid   (active_valid),
+      .out_step    (active_step),
+      .out_mask    (active_mask),
+      .out_count   (active_count),
+      .out_first_pe(active_first_pe),
+      .out_row_step(active_row_step)
+  );
+
+  logic [ACTIVE_LATENCY-1:0]                valid_delay;
+  logic [ACTIVE_LATENCY-1:0]                last_delay;
+  logic [ACTIVE_LATENCY-1:0][PES*PTR_W-1:0] word_delay;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACTIVE_LATENCY-1:0][      PES-1:0] mask_delay;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) valid_delay <= '0;
+    else valid_delay <= {valid_delay[ACTIVE_LATENCY-2:0], ptr.valid && enabled};
+    last_delay <= {last_delay[ACTIVE_LATENCY-2:0], ptr.last};
+    word_delay <= {word_delay[ACTIVE_LATENCY-2:0], ptr.word};
+    mask_delay <= {mask_delay[ACTIVE_LATENCY-2:0], ptr.mask};
+  end
+
+  // encoder, record assembly and packer
+  logic                              enc_valid;
+  record_kind_e                      enc_kind;
+  logic                              enc_empty;
+  logic         [     PES*PTR_W-1:0] enc_cells;
+  logic         [           PES-1:0] enc_live;
+  logic         [       COUNT_W-1:0] enc_count;
+  logic         [           PES-1:0] enc_low_side;
+  logic         [       COUNT_W-1:0] enc_split;
+  logic         [PALETTE_PAIR_W-1:0] enc_palettes;
+  logic                              enc_last;
+  logic                              rec_valid;
+  logic         [      RECORD_W-1:0] rec_data;
+  logic         [      LENGTH_W-1:0] rec_length;
+  logic                              rec_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              pack_valid;
+  logic                              pack_ready;
+  logic         [      RECORD_W-1:0] pack_data;
+  logic         [      LENGTH_W-1:0] pack_length;
+  logic                              pack_last;
+  logic                              store_write;
+  logic         [  STORE_ADDR_W-1:0] store_addr;
+  logic         [        WORD_W-1:0] store_data;
+  logic                              index_write;
+  logic         [ BLOCK_INDEX_W-1:0] index_addr;
+  index_entry_t                      index_data;
+  logic                              pack_overflow;
+  logic                              pack_done;
 
   msw_tb_enc #(
       .PES(PES)
   ) u_enc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .in_valid    (valid_delay[ACTIVE_LATENCY-1]),
+      .in_word     (word_delay[ACTIVE_LATENCY-1]),
+      .in_count    (active_count),
+      .in_first_pe (active_first_pe),
+      .in_row_step (active_row_step),
+      .in_last     (last_delay[ACTIVE_LATENCY-1]),
+      .out_valid   (enc_valid),
+      .out_kind    (enc_kind),
+      .out_empty   (enc_empty),
+      .out_cells   (enc_cells),
+      .out_live    (enc_live),
+      .out_count   (enc_count),
+      .out_low_side(enc_low_side),
+      .out_split   (enc_split),
+      .out_palettes(enc_palettes),
+      .out_last    (enc_last)
+  );
+
+  msw_tb_rec #(
+      .PES(PES)
+  ) u_rec (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
-      .in_valid   (ptr.valid && enabled),
-      .in_word    (ptr.word),
-      .in_mask    (ptr.mask),
-      .in_last    (ptr.last),
-      .out_valid  (enc_valid),
-      .out_record (enc_record),
-      .out_nibbles(enc_nibbles),
-      .out_last   (enc_last)
+      .in_valid   (enc_valid),
+      .in_kind    (enc_kind),
+      .in_empty   (enc_empty),
+      .in_cells   (enc_cells),
+      .in_live    (enc_live),
+      .in_count   (enc_count),
+      .in_low_side(enc_low_side),
+      .in_split   (enc_split),
+      .in_palettes(enc_palettes),
+      .in_last    (enc_last),
+      .out_valid  (rec_valid),
+      .out_record (rec_data),
+      .out_length (rec_length),
+      .out_last   (rec_last)
   );
+
+  if (QUEUED) begin : gen_queue
+    // A step enabled while ptr_space is high reaches the queue STEP_LATENCY cycles later.
+    // Space is granted only while the queue can take every step that may still arrive,
+    // counting each grant of the last STEP_LATENCY cycles as a record on its way.
+    logic [LEVEL_W-1:0] level;
+    logic [STEP_LATENCY-1:0] grants;
+    logic [GRANT_W-1:0] granted;
+    logic space_next;
+
+    msw_fifo #(
+        .WIDTH(QUEUE_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n && !clear),
+        .in_valid (rec_valid),
+        .in_ready (queue_ready),
+        .in_data  ({rec_last, rec_length, rec_data}),
+        .out_valid(pack_valid),
+        .out_ready(pack_ready),
+        .out_data ({pack_last, pack_length, pack_data}),
+        .level    (level)
+    );
+
+    assign space_next = 32'(level) + 32'(rec_valid) + 32'(granted) + 1 <= QUEUE_DEPTH;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ptr_space <= 1'b0;
+        grants <= '0;
+        granted <= '0;
+      end else begin
+        ptr_space <= space_next;
+        grants <= {grants[STEP_LATENCY-2:0], space_next};
+        granted <= granted + GRANT_W'(space_next) - GRANT_W'(grants[STEP_LATENCY-1]);
+      end
+    end
+  end else begin : gen_direct
+    assign ptr_space   = 1'b1;
+    assign queue_ready = pack_ready;
+    assign pack_valid  = rec_valid;
+    assign pack_data   = rec_data;
+    assign pack_length = rec_length;
+    assign pack_last   = rec_last;
+  end
 
   msw_tb_pack #(
       .PES        (PES),
@@ -103,10 +256,11 @@ module msw_tb_store
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
-      .rec_valid  (enc_valid),
-      .rec_data   (enc_record),
-      .rec_nibbles(enc_nibbles),
-      .rec_last   (enc_last),
+      .rec_valid  (pack_valid),
+      .rec_ready  (pack_ready),
+      .rec_data   (pack_data),
+      .rec_length (pack_length),
+      .rec_last   (pack_last),
       .store_write(store_write),
       .store_addr (store_addr),
       .store_data (store_data),
