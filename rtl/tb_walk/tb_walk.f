@@ -9,3 +9,7 @@ rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
 rtl/tb_walk/msw_tb_walk.sv
+rtl/tb_walk/msw_tb_deposit.sv
+rtl/tb_walk/msw_tb_rec_parse.sv
+rtl/tb_walk/msw_tb_rec_expand.sv
+rtl/tb_walk/msw_tb_seg_dec.sv
