@@ -23,7 +23,7 @@ module msw_tb_seg_dec_chk
 
   // segments accepted and not yet done, with their record counts
   logic [1:0] open_count;
-  logic [1:0][3:0] open_steps;
+  logic [2:0][3:0] open_steps;
   logic [3:0] rows_seen;
   logic [7:0] requests_out;
   logic seg_take;
@@ -37,8 +37,8 @@ module msw_tb_seg_dec_chk
       requests_out <= '0;
     end else begin
       open_count <= open_count + 2'(seg_take) - 2'(seg_done);
-      if (seg_done) open_steps[0] <= open_steps[1];
-      if (seg_take) open_steps[1'(open_count-2'(seg_done))] <= seg_steps;
+      if (seg_done) open_steps[1:0] <= open_steps[2:1];
+      if (seg_take) open_steps[open_count-2'(seg_done)] <= seg_steps;
       if (seg_done) rows_seen <= '0;
       else if (row_valid) rows_seen <= rows_seen + 1'b1;
       requests_out <= requests_out + 8'(word_req_valid && word_req_ready) - 8'(word_rsp_valid);
@@ -103,8 +103,8 @@ module msw_tb_seg_dec_chk
   assert property (@(posedge clk) disable iff (!rst_n || clear) seg_done |-> open_count != '0)
   else $error("%m: done without an open segment");
 
-  two_open_at_most :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count <= 2'd2)
+  three_open_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count <= 2'd3 && !(open_count == 2'd3 && seg_take && !seg_done))
   else $error("%m: %0d segments open", open_count);
 
   poison_with_done :

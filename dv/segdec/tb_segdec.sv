@@ -101,7 +101,7 @@ module tb_segdec
   int cycles;
   int busy_cycles;
 
-  always @(posedge clk) cycles++;
+  always @(posedge clk) cycles <= cycles + 1;
 
   function automatic logic [PES-1:0][3:0] random_row();
     logic [PES-1:0][3:0] row;

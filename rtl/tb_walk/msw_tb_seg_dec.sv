@@ -45,70 +45,175 @@ module msw_tb_seg_dec
   localparam int REL_W = STORE_ADDR_W + 1;
   localparam int POS_W = LANE_ADDR_MAX_W + 4;
   localparam int TAG_W = 4 + 1;
+  localparam int REQ_TAG_W = 1 + STORE_LANES;
 
-  // segment state
-  logic                                 busy;
-  logic                                 parsing;
-  logic                                 bad;
-  logic [ STORE_ADDR_W-1:0]             req_addr;
-  logic [        REL_W-1:0]             req_left;
-  logic [        REL_W-1:0]             words;
-  logic [        POS_W-1:0]             end_nibble;
-  logic [   LANE_SHIFT-1:0]             first_low;
-  logic [     LANE_SHIFT:0]             end_low;
-  logic [        REL_W-1:0]             rsp_word;
-  logic [ SLOT_COUNT_W-1:0]             inflight;
-  logic [ SLOT_COUNT_W-1:0]             held;
-  logic [        REL_W-1:0]             window_word;
-  logic [        NIB_W-1:0]             offset;
-  logic [              3:0]             count;
-  logic [              3:0]             steps;
-  logic [        SLOTS-1:0][WORD_W-1:0] slot;
+  typedef enum logic [1:0] {
+    PARSE_IDLE,
+    PARSE_RUN,
+    PARSE_FINISH
+  } parse_state_e;
 
-  logic                                 seg_take;
-  logic                                 req_take;
-  logic                                 rsp_take;
-  logic                                 advance;
-  logic                                 busy_end;
-  logic                                 tail_valid;
-  logic                                 tail_bad;
-  logic                                 last_seen;
-  logic                                 check_bad;
+  typedef struct packed {
+    logic                   parity;
+    logic [STORE_LANES-1:0] own_lanes;
+  } req_tag_t;
+
+  logic                     seg_take;
+  logic                     req_take;
+  logic                     rsp_take;
+  logic                     rsp_current;
+  logic                     advance;
+  logic                     finish_go;
+  logic                     load;
+  logic                     check_bad;
+  logic                     tail_valid;
+  logic                     tail_bad;
+  logic                     last_seen;
+  logic                     accept_parity;
+  logic [              1:0] bad;
 
   // segment geometry
-  logic                                 empty;
-  logic [ STORE_ADDR_W-1:0]             first_word;
-  logic [ STORE_ADDR_W-1:0]             last_word;
-  logic [LANE_ADDR_MAX_W:0]             end_from_first;
-  logic [LANE_ADDR_MAX_W:0]             last_base;
+  logic                     empty;
+  logic [ STORE_ADDR_W-1:0] first_word;
+  logic [ STORE_ADDR_W-1:0] last_word;
+  logic [LANE_ADDR_MAX_W:0] end_from_first;
+  logic [LANE_ADDR_MAX_W:0] last_base;
+  logic [        REL_W-1:0] seg_words;
 
   assign empty = seg_end_lane <= {1'b0, seg_first_lane};
   assign first_word = STORE_ADDR_W'(seg_first_lane >> LANE_SHIFT);
   assign last_word = STORE_ADDR_W'((seg_end_lane - 1'b1) >> LANE_SHIFT);
   assign end_from_first = seg_end_lane - ((LANE_ADDR_MAX_W + 1)'(first_word) << LANE_SHIFT);
   assign last_base = (LANE_ADDR_MAX_W + 1)'(last_word) << LANE_SHIFT;
+  assign seg_words = empty ? '0 : REL_W'(last_word) - REL_W'(first_word) + 1'b1;
 
-  assign seg_ready = rst_n && !busy;
-  assign seg_take = seg_valid && seg_ready;
+  // accepted segment waiting for the parse, while its words are already requested
+  logic                                        next_valid;
+  logic                                        next_parity;
+  logic         [       REL_W-1:0]             next_words;
+  logic         [       POS_W-1:0]             next_end_nibble;
+  logic         [       NIB_W-1:0]             next_offset;
+  logic         [             3:0]             next_steps;
 
-  // word requests, only into room that no held or requested word takes
-  assign word_req_valid = busy && parsing && req_left != '0 && (held + inflight) < SLOT_COUNT_W'(SLOTS);
-  assign word_req_addr = req_addr;
-  assign req_take = word_req_valid && word_req_ready;
-  assign rsp_take = word_rsp_valid && inflight != '0;
+  // request side
+  logic                                        req_busy;
+  logic                                        req_parity;
+  logic                                        req_first;
+  logic         [STORE_ADDR_W-1:0]             req_addr;
+  logic         [       REL_W-1:0]             req_left;
+  logic         [  LANE_SHIFT-1:0]             req_first_low;
+  logic         [    LANE_SHIFT:0]             req_end_low;
 
-  // lanes of the returned word inside the segment
-  logic [STORE_LANES-1:0] own_lanes;
+  // parse side
+  parse_state_e                                parse_state;
+  logic                                        parse_parity;
+  logic         [       REL_W-1:0]             words;
+  logic         [       POS_W-1:0]             end_nibble;
+  logic         [             3:0]             steps;
+  logic         [             3:0]             count;
+  logic         [       NIB_W-1:0]             offset;
+  logic         [       REL_W-1:0]             window_word;
+  logic         [SLOT_COUNT_W-1:0]             held;
+  logic         [SLOT_COUNT_W-1:0]             held_own;
+  logic         [       SLOTS-1:0][WORD_W-1:0] slot;
 
-  always_comb begin
-    for (int lane = 0; lane < STORE_LANES; lane++) begin
-      own_lanes[lane] = 1'b1;
-      if (rsp_word == '0 && lane < 32'(first_low)) own_lanes[lane] = 1'b0;
-      if (rsp_word == words - 1'b1 && lane >= 32'(end_low)) own_lanes[lane] = 1'b0;
+  assign seg_ready = rst_n && !req_busy && !next_valid;
+  assign seg_take  = seg_valid && seg_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_valid    <= 1'b0;
+      accept_parity <= 1'b0;
+    end else begin
+      if (seg_take) begin
+        next_valid    <= 1'b1;
+        accept_parity <= !accept_parity;
+      end else if (load) begin
+        next_valid <= 1'b0;
+      end
     end
   end
 
-  // record window: words of the segment past its last one read as present zeros
+  always_ff @(posedge clk) begin
+    if (seg_take) begin
+      next_parity     <= !accept_parity;
+      next_words      <= seg_words;
+      next_end_nibble <= empty ? '0 : POS_W'({end_from_first, 3'b000});
+      next_offset     <= NIB_W'({seg_first_lane, 3'b000});
+      next_steps      <= seg_steps;
+    end
+  end
+
+  // word requests, only into room that no held or requested word takes
+  req_tag_t                    req_tag;
+  req_tag_t                    rsp_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        tag_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        tag_valid;
+  logic     [SLOT_COUNT_W-1:0] inflight;
+  logic                        req_abort;
+
+  assign word_req_valid = req_busy && (held + inflight) < SLOT_COUNT_W'(SLOTS);
+  assign word_req_addr = req_addr;
+  assign req_take = word_req_valid && word_req_ready;
+
+  // a segment that ends its records early stops its own requests
+  assign req_abort = parse_state == PARSE_FINISH && req_busy && req_parity == parse_parity &&
+      (!word_req_valid || word_req_ready);
+
+  always_comb begin
+    req_tag.parity = req_parity;
+    for (int lane = 0; lane < STORE_LANES; lane++) begin
+      req_tag.own_lanes[lane] = 1'b1;
+      if (req_first && lane < 32'(req_first_low)) req_tag.own_lanes[lane] = 1'b0;
+      if (req_left == REL_W'(1) && lane >= 32'(req_end_low)) req_tag.own_lanes[lane] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      req_busy <= 1'b0;
+    end else begin
+      if (seg_take) req_busy <= !empty;
+      else if (req_abort || (req_take && req_left == REL_W'(1))) req_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_take) begin
+      req_parity    <= !accept_parity;
+      req_first     <= 1'b1;
+      req_addr      <= first_word;
+      req_left      <= seg_words;
+      req_first_low <= LANE_SHIFT'(seg_first_lane);
+      req_end_low   <= (LANE_SHIFT + 1)'(seg_end_lane - last_base);
+    end else if (req_take) begin
+      req_first <= 1'b0;
+      req_addr  <= req_addr + 1'b1;
+      req_left  <= req_left - 1'b1;
+    end
+  end
+
+  msw_fifo #(
+      .WIDTH(REQ_TAG_W),
+      .DEPTH(SLOTS)
+  ) u_req_tags (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (req_take),
+      .in_ready (tag_ready),
+      .in_data  (req_tag),
+      .out_valid(tag_valid),
+      .out_ready(word_rsp_valid),
+      .out_data (rsp_tag),
+      .level    (inflight)
+  );
+
+  assign rsp_take = word_rsp_valid && tag_valid;
+  assign rsp_current = rsp_take && parse_state != PARSE_IDLE && rsp_tag.parity == parse_parity;
+
+  // record window: words past the segment's last one read as present
   logic [       REACH_WORDS-1:0] present;
   logic [       REACH_WORDS-1:0] needed;
   logic                          window_ready;
@@ -117,17 +222,18 @@ module msw_tb_seg_dec
   logic [             LEN_W-1:0] length;
   logic [             SUM_W-1:0] sum;
   logic [           SLIDE_W-1:0] slide;
+  logic [      SLOT_COUNT_W-1:0] shift;
 
   always_comb begin
     for (int x = 0; x < REACH_WORDS; x++) begin
-      present[x] = (x < 32'(held)) || (32'(window_word) + x >= 32'(words));
+      present[x] = (x < 32'(held_own)) || (32'(window_word) + x >= 32'(words));
       needed[x] = x * WORD_NIBBLES < 32'(offset) + RECORD_NIBBLES;
       reach[x*WORD_W+:WORD_W] = slot[x];
     end
   end
 
   assign window_ready = &(present | ~needed);
-  assign advance = busy && parsing && window_ready;
+  assign advance = parse_state == PARSE_RUN && window_ready;
 
   // the parse loop: offset, shifted record, length, next offset
   assign record = RECORD_W'(reach >> {offset, 2'b00});
@@ -142,8 +248,25 @@ module msw_tb_seg_dec
   assign sum   = SUM_W'(offset) + SUM_W'(length);
   assign slide = SLIDE_W'(sum >> NIB_W);
 
-  // window slides by whole words, the response lands above the held words
-  logic [SLOTS-1:0][WORD_W-1:0] merged;
+  // the segment's words leave the window when its records are done, once its last
+  // response is in, so that no later response is taken for the next segment
+  logic drained;
+
+  assign drained = !(req_busy && req_parity == parse_parity) &&
+      !(tag_valid && rsp_tag.parity == parse_parity);
+  assign finish_go = parse_state == PARSE_FINISH && drained && !tail_valid;
+  assign load = next_valid && (parse_state == PARSE_IDLE || finish_go);
+
+  // a record that runs past the segment's words slides only its own ones out
+  always_comb begin
+    shift = '0;
+    if (advance) shift = (32'(slide) > 32'(held_own)) ? held_own : SLOT_COUNT_W'(slide);
+    if (finish_go) shift = held_own;
+  end
+
+  // the response lands above the held words, then the window slides by whole words
+  logic [       SLOTS-1:0][WORD_W-1:0] merged;
+  logic [SLOT_COUNT_W-1:0]             held_next;
 
   always_comb begin
     merged = slot;
@@ -152,77 +275,54 @@ module msw_tb_seg_dec
     end
   end
 
+  assign held_next = held - shift + SLOT_COUNT_W'(rsp_take);
+
   always_ff @(posedge clk) begin
-    if (seg_take) begin
+    if (!rst_n) begin
       slot <= '0;
-    end else if (advance) begin
+    end else begin
       for (int x = 0; x < SLOTS; x++) begin
         slot[x] <= '0;
-        for (int shift = 0; shift <= REACH_WORDS; shift++) begin
-          if (slide == SLIDE_W'(shift) && x + shift < SLOTS) slot[x] <= merged[x+shift];
+        for (int step = 0; step <= SLOTS; step++) begin
+          if (shift == SLOT_COUNT_W'(step) && x + step < SLOTS) slot[x] <= merged[x+step];
         end
       end
-    end else begin
-      slot <= merged;
     end
   end
 
-  // segment control
-  assign busy_end = busy && !parsing && inflight == '0 && !tail_valid;
-
+  // parse control
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      busy <= 1'b0;
-      parsing <= 1'b0;
-      inflight <= '0;
+      parse_state <= PARSE_IDLE;
       held <= '0;
-      bad <= 1'b0;
+      held_own <= '0;
     end else begin
-      inflight <= inflight + SLOT_COUNT_W'(req_take) - SLOT_COUNT_W'(rsp_take);
-      if (seg_take) begin
-        busy <= 1'b1;
-        parsing <= 1'b1;
-        held <= '0;
-        bad <= 1'b0;
-      end else begin
-        if (advance) begin
-          if (32'(slide) >= 32'(held)) held <= SLOT_COUNT_W'(rsp_take);
-          else held <= held - SLOT_COUNT_W'(slide) + SLOT_COUNT_W'(rsp_take);
-          if (count == steps - 1'b1) parsing <= 1'b0;
-        end else begin
-          held <= held + SLOT_COUNT_W'(rsp_take);
-        end
-        if (rsp_take && |(word_rsp_lane_error & own_lanes)) bad <= 1'b1;
-        if (check_bad) bad <= 1'b1;
-        if (busy_end) busy <= 1'b0;
+      held <= held_next;
+      held_own <= held_own - shift + SLOT_COUNT_W'(rsp_current);
+      if (load) begin
+        parse_state <= PARSE_RUN;
+        held_own <= held_next;
+      end else if (finish_go) begin
+        parse_state <= PARSE_IDLE;
+      end else if (advance && count == steps - 1'b1) begin
+        parse_state <= PARSE_FINISH;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seg_take) begin
-      req_addr <= first_word;
-      req_left <= empty ? '0 : REL_W'(last_word) - REL_W'(first_word) + 1'b1;
-      words <= empty ? '0 : REL_W'(last_word) - REL_W'(first_word) + 1'b1;
-      end_nibble <= empty ? '0 : POS_W'({end_from_first, 3'b000});
-      first_low <= LANE_SHIFT'(seg_first_lane);
-      end_low <= (LANE_SHIFT + 1)'(seg_end_lane - last_base);
-      rsp_word <= '0;
+    if (load) begin
+      parse_parity <= next_parity;
+      words <= next_words;
+      end_nibble <= next_end_nibble;
+      steps <= next_steps;
+      offset <= next_offset;
       window_word <= '0;
-      offset <= NIB_W'({seg_first_lane, 3'b000});
       count <= '0;
-      steps <= seg_steps;
-    end else begin
-      if (req_take) begin
-        req_addr <= req_addr + 1'b1;
-        req_left <= req_left - 1'b1;
-      end
-      if (rsp_take) rsp_word <= rsp_word + 1'b1;
-      if (advance) begin
-        window_word <= window_word + REL_W'(slide);
-        offset <= NIB_W'(sum);
-        count <= count + 1'b1;
-      end
+    end else if (advance) begin
+      window_word <= window_word + REL_W'(slide);
+      offset <= NIB_W'(sum);
+      count <= count + 1'b1;
     end
   end
 
@@ -233,6 +333,7 @@ module msw_tb_seg_dec
   logic [   POS_W-1:0] parsed_start;
   logic [         3:0] parsed_index;
   logic                parsed_last;
+  logic                parsed_parity;
   logic [   POS_W-1:0] parsed_end;
 
   always_ff @(posedge clk) begin
@@ -243,12 +344,26 @@ module msw_tb_seg_dec
     parsed_start  <= (POS_W'(window_word) << NIB_W) | POS_W'(offset);
     parsed_index  <= count;
     parsed_last   <= count == steps - 1'b1;
+    parsed_parity <= parse_parity;
   end
 
   // a record past the segment's end, or a last record that leaves whole lanes unused
   assign parsed_end = parsed_start + POS_W'(parsed_length);
   assign check_bad = parsed_valid && (parsed_end > end_nibble ||
       (parsed_last && parsed_end + POS_W'(LANE_NIBBLES) <= end_nibble));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bad <= '0;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        if (seg_take && !accept_parity == 1'(parity)) bad[parity] <= 1'b0;
+        if (rsp_take && rsp_tag.parity == 1'(parity) && |(word_rsp_lane_error & rsp_tag.own_lanes))
+          bad[parity] <= 1'b1;
+        if (check_bad && parsed_parity == 1'(parity)) bad[parity] <= 1'b1;
+      end
+    end
+  end
 
   // expansion into rows
   logic             expand_valid;
@@ -274,6 +389,7 @@ module msw_tb_seg_dec
   assign row_last = expand_valid && expand_tag[0];
 
   // a segment is done once its last row is out and its last word has returned
+
   assign seg_done = tail_valid && (row_last || last_seen);
   assign seg_poisoned = seg_done && tail_bad;
 
@@ -282,9 +398,9 @@ module msw_tb_seg_dec
       tail_valid <= 1'b0;
       last_seen  <= 1'b0;
     end else begin
-      if (busy_end) begin
+      if (finish_go) begin
         tail_valid <= 1'b1;
-        tail_bad   <= bad || check_bad;
+        tail_bad   <= bad[parse_parity] || (check_bad && parsed_parity == parse_parity);
       end
       if (seg_done) begin
         tail_valid <= 1'b0;
