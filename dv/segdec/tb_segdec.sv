@@ -151,7 +151,7 @@ module tb_segdec
       end
       while (stream.size() % LANE_NIBBLES != 0) stream.push_back(4'h0);
       segments[seg].end_lane = stream.size() / LANE_NIBBLES;
-      // a segment that claims more or fewer records than its lanes hold
+      // a segment asked for more or fewer records than its lanes hold
       if ($urandom_range(99) < wrong_percent) begin
         segments[seg].wrong = 1'b1;
         if (steps > 1 && $urandom_range(1)) segments[seg].steps = steps - 1;
@@ -160,7 +160,7 @@ module tb_segdec
       end
     end
     for (int n = 0; n < 4 * WORD_NIBBLES; n++) stream.push_back(4'($urandom));
-    // a wrong count shows only where the last record ends outside the segment's last lane
+    // a count above the records held shows only where the last record ends past the segment
     for (int seg = 0; seg < segment_count; seg++) begin
       if (segments[seg].wrong) begin
         logic [PES-1:0][3:0] row;
@@ -168,8 +168,7 @@ module tb_segdec
         position = segments[seg].first_nibble;
         for (int s = 0; s < segments[seg].steps; s++)
         position += decode_record(stream, position, row);
-        segments[seg].poisoned = position > segments[seg].end_lane * LANE_NIBBLES ||
-            position <= (segments[seg].end_lane - 1) * LANE_NIBBLES;
+        segments[seg].poisoned = position > segments[seg].end_lane * LANE_NIBBLES;
       end
     end
     while (stream.size() % WORD_NIBBLES != 0) stream.push_back(4'h0);
@@ -262,7 +261,7 @@ module tb_segdec
             $error("segment %0d row index %0d, expected %0d", seg, row_index, next_row);
             errors++;
           end
-          if (!segments[seg].wrong && !segments[seg].poisoned && next_row < segments[seg].steps) begin
+          if (!segments[seg].poisoned && next_row < segments[seg].coded_steps) begin
             logic [PES-1:0][3:0] expected;
             int position;
             position = segments[seg].first_nibble;

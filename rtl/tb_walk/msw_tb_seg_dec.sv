@@ -347,10 +347,9 @@ module msw_tb_seg_dec
     parsed_parity <= parse_parity;
   end
 
-  // a record past the segment's end, or a last record that leaves whole lanes unused
+  // a record past the segment's end
   assign parsed_end = parsed_start + POS_W'(parsed_length);
-  assign check_bad = parsed_valid && (parsed_end > end_nibble ||
-      (parsed_last && parsed_end + POS_W'(LANE_NIBBLES) <= end_nibble));
+  assign check_bad = parsed_valid && parsed_end > end_nibble;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
