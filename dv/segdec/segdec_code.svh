@@ -1,101 +1,150 @@
-// record coding of the bench, after the specification's step record table
+// bit code of the bench, after the specification's step record tables
 
-typedef logic [3:0] nibble_q[$];
+localparam int SPLIT_BITS = $clog2(PES + 1);
+localparam int PRIMARY[4] = '{6, 11, 0, 1};
+localparam int SECONDARY[4] = '{5, 9, 1, 5};
 
-localparam int PALETTE_PRIMARY_BENCH[4] = '{6, 11, 0, 1};
-localparam int PALETTE_SECONDARY_BENCH[4] = '{5, 9, 1, 5};
+typedef struct {
+  bit valid;
+  int split;
+  int low;
+  int high;
+} palette_state_t;
 
-function automatic void push_bits(inout nibble_q stream, input logic [PES-1:0] bits,
-                                  input int count);
-  for (int n = 0; n < (count + 3) / 4; n++) stream.push_back(bits[4*n+:4]);
+function automatic void push_value(inout bit stream[$], input int value, input int width);
+  for (int b = 0; b < width; b++) stream.push_back(value[b]);
 endfunction
 
-// kind 0 picks the shortest, 1 forces raw
-function automatic void encode_record(input logic [PES-1:0][3:0] row, input int kind,
-                                      input int split, input int low, input int high,
-                                      inout nibble_q stream);
-  logic [PES-1:0] miss;
-  logic [PES-1:0] literal_packed;
-  int misses, literals, coded;
-  nibble_q literal_nibbles;
-  miss = '0;
-  literal_packed = '0;
-  misses = 0;
-  literals = 0;
-  for (int pe = 0; pe < PES; pe++) begin
-    int palette;
-    palette = (pe < split) ? low : high;
-    if (row[pe] != 4'(PALETTE_PRIMARY_BENCH[palette])) begin
-      miss[pe] = 1'b1;
-      if (row[pe] != 4'(PALETTE_SECONDARY_BENCH[palette])) begin
-        literal_packed[misses] = 1'b1;
-        literal_nibbles.push_back(row[pe]);
-        literals++;
-      end
-      misses++;
-    end
-  end
-  coded = 3 + PES / 4 + (misses + 3) / 4 + literals;
-  if (kind == 1 || coded > 3 + PES) begin
-    stream.push_back(4'hF);
-    stream.push_back(4'hF);
-    stream.push_back(4'h0);
-    for (int pe = 0; pe < PES; pe++) stream.push_back(row[pe]);
-  end else if (misses == 0) begin
-    logic [7:0] header;
-    header = 8'h80 + 8'(split);
-    stream.push_back(header[3:0]);
-    stream.push_back(header[7:4]);
-    stream.push_back(4'(low) | 4'(high << 2));
-  end else begin
-    logic [7:0] header;
-    header = 8'(split);
-    stream.push_back(header[3:0]);
-    stream.push_back(header[7:4]);
-    stream.push_back(4'(low) | 4'(high << 2));
-    push_bits(stream, miss, PES);
-    push_bits(stream, literal_packed, misses);
-    foreach (literal_nibbles[n]) stream.push_back(literal_nibbles[n]);
-  end
+function automatic int read_value(const ref bit stream[$], input int at, input int width);
+  int value;
+  value = 0;
+  for (int b = 0; b < width; b++) value |= int'(stream[at+b]) << b;
+  return value;
 endfunction
 
-// independent decoder of one record, by a serial walk over the PEs
-function automatic int decode_record(const ref logic [3:0] stream[$], input int start,
-                                     output logic [PES-1:0][3:0] row);
-  logic [7:0] header;
-  int low, high, split, misses, literal_at, mask_at, cursor;
-  header = {stream[start+1], stream[start]};
-  low = stream[start+2][1:0];
-  high = stream[start+2][3:2];
-  split = header[6:0];
-  if (header == 8'hFF) begin
-    for (int pe = 0; pe < PES; pe++) row[pe] = stream[start+3+pe];
-    return 3 + PES;
+// cells in cell order; kind 3 raw, 2 full, 0 or 1 short (taken when the split fits)
+function automatic void encode_record(input int cells[], input int kind, input int split,
+                                      input int low, input int high, input bit row_step,
+                                      inout palette_state_t state, inout bit stream[$]);
+  int n, misses, literals;
+  bit miss_mask[$], literal_mask[$];
+  int literal_values[$];
+  n = cells.size();
+  if (n == 0) begin
+    state.valid = 1'b0;
+    return;
   end
-  if (header[7]) begin
-    for (int pe = 0; pe < PES; pe++) row[pe] = 4'(PALETTE_PRIMARY_BENCH[(pe<split)?low : high]);
-    return 3;
-  end
-  misses = 0;
-  for (int pe = 0; pe < PES; pe++) misses += stream[start+3+pe/4][pe%4];
-  mask_at = start + 3 + PES / 4;
-  literal_at = mask_at + (misses + 3) / 4;
-  cursor = 0;
-  misses = 0;
-  for (int pe = 0; pe < PES; pe++) begin
-    int palette;
-    palette = (pe < split) ? low : high;
-    if (!stream[start+3+pe/4][pe%4]) begin
-      row[pe] = 4'(PALETTE_PRIMARY_BENCH[palette]);
+  if (kind <= 1) begin
+    int short_split;
+    short_split = state.split + kind - int'(row_step);
+    if (!state.valid || short_split < 0 || short_split > n) begin
+      kind = 2;
     end else begin
-      if (stream[mask_at+misses/4][misses%4]) begin
-        row[pe] = stream[literal_at+cursor];
-        cursor++;
-      end else begin
-        row[pe] = 4'(PALETTE_SECONDARY_BENCH[palette]);
-      end
-      misses++;
+      split = short_split;
+      low   = state.low;
+      high  = state.high;
     end
   end
-  return literal_at + cursor - start;
+  // a coded record is never longer than the raw one
+  if (kind != 3) begin
+    int coded;
+    coded = 2 + n;
+    foreach (cells[t]) begin
+      int palette;
+      palette = (t < split) ? low : high;
+      if (cells[t] != PRIMARY[palette]) coded += (cells[t] != SECONDARY[palette]) ? 5 : 1;
+    end
+    if (kind == 2) coded += SPLIT_BITS + 4;
+    if (coded > 2 + 4 * n) kind = 3;
+  end
+  if (kind == 3) begin
+    push_value(stream, 3, 2);
+    foreach (cells[t]) push_value(stream, cells[t], 4);
+    state.valid = 1'b0;
+    return;
+  end
+  foreach (cells[t]) begin
+    int palette;
+    palette = (t < split) ? low : high;
+    miss_mask.push_back(cells[t] != PRIMARY[palette]);
+    if (cells[t] != PRIMARY[palette]) begin
+      literal_mask.push_back(cells[t] != SECONDARY[palette]);
+      if (cells[t] != SECONDARY[palette]) literal_values.push_back(cells[t]);
+    end
+  end
+  push_value(stream, kind, 2);
+  foreach (miss_mask[t]) stream.push_back(miss_mask[t]);
+  foreach (literal_mask[u]) stream.push_back(literal_mask[u]);
+  foreach (literal_values[v]) push_value(stream, literal_values[v], 4);
+  if (kind == 2) begin
+    push_value(stream, split, SPLIT_BITS);
+    push_value(stream, low, 2);
+    push_value(stream, high, 2);
+  end
+  state.valid = 1'b1;
+  state.split = split;
+  state.low   = low;
+  state.high  = high;
+endfunction
+
+// independent decoder of one record by a serial walk over its cells, the row in PE order
+function automatic int decode_record(const ref bit stream[$], input int start,
+                                     input active_set_t set, input bit row_step,
+                                     inout palette_state_t state, output logic [PES-1:0][3:0] row);
+  int n, kind, at, misses, literals, mask_at, literal_at, split, low, high, miss_rank, literal_rank;
+  int cells[];
+  n   = set.count;
+  row = '0;
+  if (n == 0) begin
+    state.valid = 1'b0;
+    return 0;
+  end
+  cells = new[n];
+  kind  = read_value(stream, start, 2);
+  if (kind == 3) begin
+    for (int t = 0; t < n; t++) cells[t] = read_value(stream, start + 2 + 4 * t, 4);
+    for (int t = 0; t < n; t++) row[(set.first_pe+t)%PES] = 4'(cells[t]);
+    state.valid = 1'b0;
+    return 2 + 4 * n;
+  end
+  misses = 0;
+  for (int t = 0; t < n; t++) misses += int'(stream[start+2+t]);
+  mask_at  = start + 2 + n;
+  literals = 0;
+  for (int u = 0; u < misses; u++) literals += int'(stream[mask_at+u]);
+  literal_at = mask_at + misses;
+  at = literal_at + 4 * literals;
+  if (kind == 2) begin
+    split = read_value(stream, at, SPLIT_BITS);
+    low   = read_value(stream, at + SPLIT_BITS, 2);
+    high  = read_value(stream, at + SPLIT_BITS + 2, 2);
+    at += SPLIT_BITS + 4;
+  end else begin
+    split = state.split + kind - int'(row_step);
+    low   = state.low;
+    high  = state.high;
+  end
+  miss_rank = 0;
+  literal_rank = 0;
+  for (int t = 0; t < n; t++) begin
+    int palette;
+    palette = (t < split) ? low : high;
+    if (!stream[start+2+t]) begin
+      cells[t] = PRIMARY[palette];
+    end else begin
+      if (stream[mask_at+miss_rank]) begin
+        cells[t] = read_value(stream, literal_at + 4 * literal_rank, 4);
+        literal_rank++;
+      end else begin
+        cells[t] = SECONDARY[palette];
+      end
+      miss_rank++;
+    end
+  end
+  for (int t = 0; t < n; t++) row[(set.first_pe+t)%PES] = 4'(cells[t]);
+  state.valid = 1'b1;
+  state.split = split;
+  state.low   = low;
+  state.high  = high;
+  return at - start;
 endfunction

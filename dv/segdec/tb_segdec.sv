@@ -8,9 +8,9 @@ module tb_segdec
 
   localparam int WORD_W = STORE_LANES * LANE_W;
   localparam int ROW_W = PES * PTR_W;
-  localparam int WORD_NIBBLES = STORE_LANES * LANE_NIBBLES;
   localparam int MAX_SEGMENTS = 400;
 
+  `include "segdec_active.svh"
   `include "segdec_code.svh"
 
   logic                           clk;
@@ -77,20 +77,27 @@ module tb_segdec
   int    error_outside;
   int    clear_percent;
   int    wrong_percent;
+  bit    dense;
+  bit    span4;
+  int    four_word_records;
+  int    first_accept;
+  int    last_done;
 
   // store image, lane errors and the segments laid into it
   logic [WORD_W-1:0] store_data[STORE_DEPTH];
   logic [STORE_LANES-1:0] store_error[STORE_DEPTH];
-  logic [3:0] stream[$];
+  bit stream[$];
 
   typedef struct {
     int first_lane;
     int end_lane;
     int steps;
     int coded_steps;
-    int first_nibble;
+    int first_bit;
+    longint first_step;
     bit poisoned;
     bit wrong;
+    int parse_end;
   } segment_t;
 
   segment_t segments[MAX_SEGMENTS];
@@ -99,58 +106,133 @@ module tb_segdec
   int rows_checked;
   int segments_done;
   int cycles;
+  longint job_steps;
   int busy_cycles;
 
   always @(posedge clk) cycles <= cycles + 1;
 
-  function automatic logic [PES-1:0][3:0] random_row();
-    logic [PES-1:0][3:0] row;
-    int split, low, high, hit, second;
-    split = $urandom_range(PES);
-    low = $urandom_range(3);
-    high = $urandom_range(3);
-    hit = $urandom_range(100);
-    second = $urandom_range(100);
-    for (int pe = 0; pe < PES; pe++) begin
-      int palette;
-      palette = (pe < split) ? low : high;
-      if ($urandom_range(99) < hit) row[pe] = 4'(PALETTE_PRIMARY_BENCH[palette]);
-      else if ($urandom_range(99) < second) row[pe] = 4'(PALETTE_SECONDARY_BENCH[palette]);
-      else row[pe] = 4'($urandom);
+  // job geometry of the bench, within the specification's limits
+  task automatic random_job();
+    int group_rows, margin;
+    ctx = '0;
+    ctx.group_log2 = 3'($urandom_range(2));
+    ctx.group_pos = core_id_t'($urandom_range((1 << ctx.group_log2) - 1));
+    group_rows = PES << ctx.group_log2;
+    margin = wrap_margin(ctx.group_log2);
+    ctx.band_width =
+        band_width_t'(dense ? $urandom_range(2 * PES + 8, 400) : $urandom_range(8, 300));
+    ctx.period = period_t'((ctx.band_width > 2 * group_rows + margin) ? ctx.band_width :
+                           2 * group_rows + margin);
+    ctx.query_len = qlen_t
+        '(dense ? $urandom_range(group_rows, 3 * group_rows) : $urandom_range(1, 3 * group_rows));
+    ctx.passes = pass_t'((ctx.query_len + group_rows - 1) / group_rows);
+    ctx.band_lo = band_lo_t'($urandom_range(0, ctx.band_width + 40)) - band_lo_t'(ctx.band_width);
+    ctx.target_len = tlen_t'($urandom_range(1, ctx.query_len + 2 * ctx.band_width));
+    if (dense) begin
+      ctx.band_lo = '0;
+      ctx.target_len = tlen_t'(ctx.query_len + ctx.band_width);
     end
-    return row;
+    job_steps = longint'(ctx.passes) * ctx.period + 2 * PES;
+  endtask
+
+  function automatic int pick_pointer(input int palette, input int hit, input int second);
+    if ($urandom_range(99) < hit) return PRIMARY[palette];
+    if ($urandom_range(99) < second) return SECONDARY[palette];
+    return $urandom_range(15);
+  endfunction
+
+  // dense segments start where most PEs are active, and where all are for two steps
+  // when a raw record must follow a coded one
+  function automatic longint pick_first_step();
+    longint first;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      first = longint'($urandom_range(0, int'(job_steps)));
+      if (!dense) return first;
+      if (span4 && active_of(ctx, first).count == PES && active_of(ctx, first + 1).count == PES)
+        return first;
+      if (!span4 && active_of(ctx, first).count >= PES / 2) return first;
+    end
+    return first;
+  endfunction
+
+  // a full record of all PEs whose length puts the next record at the last bit of a word
+  function automatic void fill_span_record(input int position, inout int cells[]);
+    int target, misses, literals;
+    target   = (WORD_W - 1 - (position + 2 + PES + SPLIT_BITS + 4) % WORD_W + WORD_W) % WORD_W;
+    literals = (target > PES) ? (target - PES + 3) / 4 : 0;
+    misses   = target - 4 * literals;
+    foreach (cells[t]) cells[t] = (t < literals) ? 15 : (t < misses) ? SECONDARY[0] : PRIMARY[0];
   endfunction
 
   // segments back to back from a random lane, each padded to a lane
   task automatic build_store();
     int lane;
     lane = $urandom_range(3 * STORE_LANES);
-    for (int n = 0; n < lane * LANE_NIBBLES; n++) stream.push_back(4'($urandom));
+    for (int b = 0; b < lane * LANE_W; b++) stream.push_back(1'($urandom));
     for (int seg = 0; seg < segment_count; seg++) begin
-      int steps, kind, split, low, high;
+      int steps, low, high, split, hit, second;
+      palette_state_t state;
+      longint first;
+      active_set_t previous;
       steps = ($urandom_range(99) < short_percent) ? $urandom_range(1, 11) : 11;
-      segments[seg].first_lane = stream.size() / LANE_NIBBLES;
-      segments[seg].first_nibble = stream.size();
+      first = pick_first_step();
+      segments[seg].first_lane = stream.size() / LANE_W;
+      segments[seg].first_bit = stream.size();
+      segments[seg].first_step = first;
       segments[seg].steps = steps;
       segments[seg].coded_steps = steps;
       segments[seg].wrong = 1'b0;
       segments[seg].poisoned = 1'b0;
+      state.valid = 1'b0;
+      low = $urandom_range(3);
+      high = $urandom_range(3);
+      split = 0;
+      hit = $urandom_range(100);
+      second = $urandom_range(100);
       for (int s = 0; s < steps; s++) begin
+        active_set_t set;
+        int cells[];
+        int kind;
+        bit row_step;
         logic [PES-1:0][3:0] row;
-        row   = random_row();
-        kind  = ($urandom_range(99) < raw_percent) ? 1 : 0;
-        split = $urandom_range(PES);
-        low   = $urandom_range(3);
-        high  = $urandom_range(3);
-        if ($urandom_range(99) < uniform_percent) begin
-          for (int pe = 0; pe < PES; pe++)
-          row[pe] = 4'(PALETTE_PRIMARY_BENCH[(pe<split)?low : high]);
+        set = active_of(ctx, first + s);
+        row_step = s > 0 && previous.count != 0 && set.count != 0 &&
+            set.first_row == previous.first_row + 1;
+        previous = set;
+        if ($urandom_range(99) < 30) split = $urandom_range(set.count);
+        if ($urandom_range(99) < 10) low = $urandom_range(3);
+        if ($urandom_range(99) < 10) high = $urandom_range(3);
+        if (split > set.count) split = set.count;
+        kind = ($urandom_range(99) < raw_percent) ?
+            3 : ($urandom_range(99) < 60) ? $urandom_range(1) : 2;
+        cells = new[set.count];
+        row = '0;
+        foreach (cells[t]) begin
+          int palette;
+          palette = (t < split) ? low : high;
+          cells[t] = ($urandom_range(99) < uniform_percent) ? PRIMARY[palette] :
+              pick_pointer(palette, hit, second);
+          row[(set.first_pe+t)%PES] = 4'(cells[t]);
         end
+        if (span4 && s == 0 && set.count == PES) begin
+          kind  = 2;
+          split = 0;
+          low   = 0;
+          high  = 0;
+          fill_span_record(stream.size(), cells);
+          foreach (cells[t]) row[(set.first_pe+t)%PES] = 4'(cells[t]);
+        end
+        if (span4 && s == 1) kind = 3;
         source_rows[seg][s] = row;
-        encode_record(row, kind, split, low, high, stream);
+        encode_record(cells, kind, split, low, high, row_step, state, stream);
+        if (state.valid) begin
+          split = state.split;
+          low   = state.low;
+          high  = state.high;
+        end
       end
-      while (stream.size() % LANE_NIBBLES != 0) stream.push_back(4'h0);
-      segments[seg].end_lane = stream.size() / LANE_NIBBLES;
+      while (stream.size() % LANE_W != 0) stream.push_back(1'b0);
+      segments[seg].end_lane = stream.size() / LANE_W;
       // a segment asked for more or fewer records than its lanes hold
       if ($urandom_range(99) < wrong_percent) begin
         segments[seg].wrong = 1'b1;
@@ -159,25 +241,38 @@ module tb_segdec
         else segments[seg].steps = steps - 1;
       end
     end
-    for (int n = 0; n < 4 * WORD_NIBBLES; n++) stream.push_back(4'($urandom));
-    // a count above the records held shows only where the last record ends past the segment
+    for (int b = 0; b < 4 * WORD_W; b++) stream.push_back(1'($urandom));
+    while (stream.size() % WORD_W != 0) stream.push_back(1'b0);
+    // where the asked records end, by the reference decoder; a count above the records
+    // held shows only where the last record ends past the segment
     for (int seg = 0; seg < segment_count; seg++) begin
-      if (segments[seg].wrong) begin
-        logic [PES-1:0][3:0] row;
-        int position;
-        position = segments[seg].first_nibble;
-        for (int s = 0; s < segments[seg].steps; s++)
-        position += decode_record(stream, position, row);
-        segments[seg].poisoned = position > segments[seg].end_lane * LANE_NIBBLES;
+      logic [PES-1:0][3:0] row;
+      palette_state_t state;
+      active_set_t previous;
+      int position;
+      state.valid = 1'b0;
+      position = segments[seg].first_bit;
+      for (int s = 0; s < segments[seg].steps; s++) begin
+        active_set_t set;
+        bit row_step;
+        set = active_of(ctx, segments[seg].first_step + s);
+        row_step = s > 0 && previous.count != 0 && set.count != 0 &&
+            set.first_row == previous.first_row + 1;
+        previous = set;
+        if (set.count == PES && (position % WORD_W) + 2 + 4 * PES > 3 * WORD_W && read_value(
+                stream, position, 2
+            ) == 3)
+          four_word_records++;
+        position += decode_record(stream, position, set, row_step, state, row);
       end
+      segments[seg].parse_end = position;
+      segments[seg].poisoned  = position > segments[seg].end_lane * LANE_W;
     end
-    while (stream.size() % WORD_NIBBLES != 0) stream.push_back(4'h0);
     for (int word = 0; word < STORE_DEPTH; word++) begin
       store_data[word]  = '0;
       store_error[word] = '0;
-      if ((word + 1) * WORD_NIBBLES <= stream.size()) begin
-        for (int n = 0; n < WORD_NIBBLES; n++)
-        store_data[word][4*n+:4] = stream[word*WORD_NIBBLES+n];
+      if ((word + 1) * WORD_W <= stream.size()) begin
+        for (int b = 0; b < WORD_W; b++) store_data[word][b] = stream[word*WORD_W+b];
       end
     end
   endtask
@@ -188,7 +283,7 @@ module tb_segdec
       int first, last, lane;
       first = segments[seg].first_lane;
       last  = segments[seg].end_lane - 1;
-      if ($urandom_range(99) < error_inside) begin
+      if ($urandom_range(99) < error_inside && last >= first) begin
         lane = $urandom_range(first, last);
         store_error[lane/STORE_LANES][lane%STORE_LANES] = 1'b1;
       end
@@ -199,8 +294,11 @@ module tb_segdec
         if (lane >= 0) store_error[lane/STORE_LANES][lane%STORE_LANES] = 1'b1;
       end
     end
+    // only lanes that the asked records cover count
     for (int seg = 0; seg < segment_count; seg++) begin
-      for (int lane = segments[seg].first_lane; lane < segments[seg].end_lane; lane++) begin
+      int covered_end;
+      covered_end = (segments[seg].parse_end + LANE_W - 1) / LANE_W;
+      for (int lane = segments[seg].first_lane; lane < covered_end; lane++) begin
         if (store_error[lane/STORE_LANES][lane%STORE_LANES]) segments[seg].poisoned = 1'b1;
       end
     end
@@ -263,10 +361,20 @@ module tb_segdec
           end
           if (!segments[seg].poisoned && next_row < segments[seg].coded_steps) begin
             logic [PES-1:0][3:0] expected;
+            palette_state_t state;
+            active_set_t previous;
             int position;
-            position = segments[seg].first_nibble;
-            for (int s = 0; s <= next_row; s++)
-            position += decode_record(stream, position, expected);
+            state.valid = 1'b0;
+            position = segments[seg].first_bit;
+            for (int s = 0; s <= next_row; s++) begin
+              active_set_t set;
+              bit row_step;
+              set = active_of(ctx, segments[seg].first_step + s);
+              row_step = s > 0 && previous.count != 0 && set.count != 0 &&
+                  set.first_row == previous.first_row + 1;
+              previous = set;
+              position += decode_record(stream, position, set, row_step, state, expected);
+            end
             if (row_data !== expected || expected !== source_rows[seg][next_row]) begin
               $error("segment %0d row %0d: %h, expected %h (coded %h)", seg, next_row, row_data,
                      expected, source_rows[seg][next_row]);
@@ -291,6 +399,7 @@ module tb_segdec
         end
         next_row = 0;
         segments_done++;
+        last_done = cycles;
       end
     end
   end
@@ -299,10 +408,11 @@ module tb_segdec
     seg_valid <= 1'b1;
     seg_first_lane <= LANE_ADDR_MAX_W'(segments[seg].first_lane);
     seg_end_lane <= (LANE_ADDR_MAX_W + 1)'(segments[seg].end_lane);
-    seg_first_step <= step_t'(seg * 11);
+    seg_first_step <= step_t'(segments[seg].first_step);
     seg_steps <= 4'(segments[seg].steps);
     do @(posedge clk); while (!seg_ready);
     active_seg.push_back(seg);
+    if (seg == 0) first_accept = cycles;
     seg_valid <= 1'b0;
     seg_first_lane <= 'x;
     seg_end_lane <= 'x;
@@ -322,24 +432,34 @@ module tb_segdec
     clear_percent = 0;
     wrong_percent = 0;
     case (test_name)
-      "raw": raw_percent = 100;
+      "raw": begin
+        raw_percent = 100;
+        dense = 1'b1;
+      end
       "uniform": uniform_percent = 100;
-      "short": short_percent = 100;
+      "short":   short_percent = 100;
       "errors": begin
-        error_inside  = 25;
+        dense = 1'b1;
+        error_inside = 25;
         error_outside = 50;
       end
-      "clear": clear_percent = 20;
-      "wrong": wrong_percent = 30;
-      "rate": begin
-        ready_percent = 100;
-        latency_max   = 2;
+      "clear":   clear_percent = 20;
+      "wrong":   wrong_percent = 30;
+      "span4": begin
+        dense = 1'b1;
+        span4 = 1'b1;
         short_percent = 0;
       end
-      default: ;
+      "rate": begin
+        dense = 1'b1;
+        ready_percent = 100;
+        latency_max = 2;
+        short_percent = 0;
+      end
+      default:   ;
     endcase
 
-    ctx = '0;
+    random_job();
     clear = 1'b0;
     seg_valid = 1'b0;
     rst_n = 1'b0;
@@ -375,6 +495,18 @@ module tb_segdec
     end
     $display("segdec %s PES=%0d word=%0d: %0d segments, %0d rows checked, %0d cycles", test_name,
              PES, WORD_W, segments_done, rows_checked, cycles);
+    $display("job: band %0d, period %0d, query %0d, target %0d, lo %0d, group %0d of %0d",
+             ctx.band_width, ctx.period, ctx.query_len, ctx.target_len, ctx.band_lo, ctx.group_pos,
+             1 << ctx.group_log2);
+    $display("rows a cycle from the first segment to the last done: %0.2f",
+             real'(rows_checked) / real'(last_done - first_accept + 1));
+    if (span4) begin
+      $display("raw records across four words: %0d", four_word_records);
+      if (four_word_records == 0) begin
+        $error("no raw record across four words");
+        errors++;
+      end
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

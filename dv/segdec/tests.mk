@@ -123,3 +123,9 @@ segdec_rate_16_128.files := dv/segdec/segdec.f
 segdec_rate_16_128.top := tb_segdec_16
 segdec_rate_16_128.args := +test=rate -G STORE_LANES=16
 segdec_rate_16_128.seed := 21
+
+TESTS += segdec_span4_64_32
+segdec_span4_64_32.files := dv/segdec/segdec.f
+segdec_span4_64_32.top := tb_segdec_64
+segdec_span4_64_32.args := +test=span4 -G STORE_LANES=4
+segdec_span4_64_32.seed := 22

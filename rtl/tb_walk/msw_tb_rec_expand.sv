@@ -4,114 +4,202 @@ module msw_tb_rec_expand
 #(
     parameter int PES = 64,
     parameter int TAG_W = 5,
-    localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES,
+    localparam int RECORD_W = KIND_W + PTR_W * PES,
+    localparam int COUNT_W = $clog2(PES + 1),
+    localparam int PE_W = $clog2(PES),
     localparam int ROW_W = PES * PTR_W
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  logic [           TAG_W-1:0] in_tag,
-    input  logic [RECORD_NIBBLES*4-1:0] record,
-    output logic                        out_valid,
-    output logic [           TAG_W-1:0] out_tag,
-    output logic [           ROW_W-1:0] row
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                in_valid,
+    input  logic [   TAG_W-1:0] in_tag,
+    input  logic [RECORD_W-1:0] record,
+    input  logic [ COUNT_W-1:0] count,
+    input  logic [    PE_W-1:0] first_pe,
+    input  logic                row_step,
+    input  logic [ COUNT_W-1:0] miss_count,
+    input  logic [ COUNT_W-1:0] literal_count,
+    output logic                out_valid,
+    output logic [   TAG_W-1:0] out_tag,
+    output logic [   ROW_W-1:0] row
 );
 
-  localparam int COUNT_W = $clog2(PES + 1);
-  localparam int SPLIT_W = $clog2(PES + 1);
-  localparam int LIT_OFFSET_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int SPLIT_W = split_width(PES);
+  localparam int FIELD_W = SPLIT_W + PALETTE_PAIR_W;
+  localparam int AT_W = $clog2(RECORD_W + 1);
 
-  function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
-    logic [COUNT_W-1:0] sums[PES];
-    for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
-    for (int width = PES / 2; width >= 1; width = width / 2) begin
-      for (int n = 0; n < width; n++) sums[n] = sums[2*n] + sums[2*n+1];
-    end
-    return sums[0];
+  typedef enum logic [2:0] {
+    CELLS_EMPTY,
+    CELLS_RAW,
+    CELLS_SHORT_KEEP,
+    CELLS_SHORT_UP,
+    CELLS_FULL
+  } cells_e;
+
+  function automatic logic [PES-1:0] low_bits(input logic [COUNT_W-1:0] number);
+    logic [PES-1:0] bits;
+    for (int k = 0; k < PES; k++) bits[k] = k < 32'(number);
+    return bits;
   endfunction
 
-  // fields
-  logic [             7:0] header;
-  logic [         PES-1:0] miss_mask;
-  logic [         PES-1:0] literal_packed;
-  logic [         PES-1:0] literal_spread;
-  logic [LIT_OFFSET_W-1:0] literal_offset;
-  logic [       ROW_W-1:0] literal_nibbles;
+  // stage 1: fields cut from the record at the offsets the counts give
+  logic   [AT_W-1:0] literal_mask_at;
+  logic   [AT_W-1:0] literals_at;
+  logic   [AT_W-1:0] field_at;
+  cells_e            cells_kind;
 
-  assign header = record[7:0];
-  assign miss_mask = record[12+:PES];
-  assign literal_packed = record[12+PES+:PES];
-  assign literal_offset = LIT_OFFSET_W'(HEADER_NIBBLES + PES / 4) + LIT_OFFSET_W'((count_ones(
-      miss_mask
-  ) + COUNT_W'(3)) >> 2);
-  assign literal_nibbles = ROW_W'(record >> {literal_offset, 2'b00});
+  assign literal_mask_at = AT_W'(KIND_W) + AT_W'(count);
+  assign literals_at = literal_mask_at + AT_W'(miss_count);
+  assign field_at = literals_at + (AT_W'(literal_count) << 2);
+
+  always_comb begin
+    case (record_kind_e'(record[KIND_W-1:0]))
+      KIND_RAW:      cells_kind = CELLS_RAW;
+      KIND_FULL:     cells_kind = CELLS_FULL;
+      KIND_SHORT_UP: cells_kind = CELLS_SHORT_UP;
+      default:       cells_kind = CELLS_SHORT_KEEP;
+    endcase
+    if (count == '0) cells_kind = CELLS_EMPTY;
+  end
+
+  logic                 cut_valid;
+  logic   [  TAG_W-1:0] cut_tag;
+  cells_e               cut_kind;
+  logic   [COUNT_W-1:0] cut_count;
+  logic   [   PE_W-1:0] cut_first_pe;
+  logic                 cut_row_step;
+  logic   [    PES-1:0] cut_miss;
+  logic   [    PES-1:0] cut_literal_mask;
+  logic   [  ROW_W-1:0] cut_literals;
+  logic   [  ROW_W-1:0] cut_raw;
+  logic   [FIELD_W-1:0] cut_field;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_valid <= 1'b0;
+    else cut_valid <= in_valid;
+    cut_tag          <= in_tag;
+    cut_kind         <= cells_kind;
+    cut_count        <= count;
+    cut_first_pe     <= first_pe;
+    cut_row_step     <= row_step;
+    cut_miss         <= record[KIND_W+:PES] & low_bits(count);
+    cut_literal_mask <= PES'(record >> literal_mask_at) & low_bits(miss_count);
+    cut_literals     <= ROW_W'(record >> literals_at);
+    cut_raw          <= record[KIND_W+:ROW_W];
+    cut_field        <= FIELD_W'(record >> field_at);
+  end
+
+  // stage 2: the literal mask spread onto the missing cells
+  logic [PES-1:0] literal_spread;
 
   msw_tb_deposit #(
       .ELEMS (PES),
       .ELEM_W(1)
   ) u_literal_mask (
-      .mask   (miss_mask),
-      .compact(literal_packed),
+      .mask   (cut_miss),
+      .compact(cut_literal_mask),
       .spread (literal_spread)
   );
 
-  // stage 1: masks spread onto the PEs
-  logic                 mid_valid;
-  logic [    TAG_W-1:0] mid_tag;
-  logic                 mid_raw;
-  logic                 mid_uniform;
-  logic [  SPLIT_W-1:0] mid_split;
-  logic [PALETTE_W-1:0] mid_low;
-  logic [PALETTE_W-1:0] mid_high;
-  logic [      PES-1:0] mid_miss;
-  logic [      PES-1:0] mid_literal;
-  logic [    ROW_W-1:0] mid_nibbles;
-  logic [    ROW_W-1:0] mid_raw_row;
+  logic                 mask_valid;
+  logic   [  TAG_W-1:0] mask_tag;
+  cells_e               mask_kind;
+  logic   [COUNT_W-1:0] mask_count;
+  logic   [   PE_W-1:0] mask_first_pe;
+  logic                 mask_row_step;
+  logic   [    PES-1:0] mask_miss;
+  logic   [    PES-1:0] mask_literal;
+  logic   [  ROW_W-1:0] mask_literals;
+  logic   [  ROW_W-1:0] mask_raw;
+  logic   [FIELD_W-1:0] mask_field;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) mid_valid <= 1'b0;
-    else mid_valid <= in_valid;
-    mid_tag     <= in_tag;
-    mid_raw     <= header == SPLIT_RAW;
-    mid_uniform <= header[7];
-    mid_split   <= SPLIT_W'(header[6:0]);
-    mid_low     <= record[9:8];
-    mid_high    <= record[11:10];
-    mid_miss    <= miss_mask;
-    mid_literal <= literal_spread;
-    mid_nibbles <= literal_nibbles;
-    mid_raw_row <= record[12+:ROW_W];
+    if (!rst_n) mask_valid <= 1'b0;
+    else mask_valid <= cut_valid;
+    mask_tag      <= cut_tag;
+    mask_kind     <= cut_kind;
+    mask_count    <= cut_count;
+    mask_first_pe <= cut_first_pe;
+    mask_row_step <= cut_row_step;
+    mask_miss     <= cut_miss;
+    mask_literal  <= literal_spread;
+    mask_literals <= cut_literals;
+    mask_raw      <= cut_raw;
+    mask_field    <= cut_field;
   end
 
-  // stage 2: literals deposited onto their PEs, then the row
+  // stage 3: literals onto their cells, the split and palettes, the cells in cell order
   logic [PES-1:0][PTR_W-1:0] literals;
-  logic [PES-1:0][PTR_W-1:0] decoded;
 
   msw_tb_deposit #(
       .ELEMS (PES),
       .ELEM_W(PTR_W)
   ) u_literals (
-      .mask   (mid_literal),
-      .compact(mid_nibbles),
+      .mask   (mask_literal),
+      .compact(mask_literals),
       .spread (literals)
   );
 
+  // a short record keeps the split as a core row and the palettes of the record before
+  logic [  SPLIT_W-1:0] split;
+  logic [PALETTE_W-1:0] low_palette;
+  logic [PALETTE_W-1:0] high_palette;
+  logic [  SPLIT_W-1:0] kept_split;
+  logic [PALETTE_W-1:0] kept_low;
+  logic [PALETTE_W-1:0] kept_high;
+
   always_comb begin
-    for (int pe = 0; pe < PES; pe++) begin
-      logic [PALETTE_W-1:0] palette;
-      palette = (32'(pe) < 32'(mid_split)) ? mid_low : mid_high;
-      if (mid_raw) decoded[pe] = mid_raw_row[pe*PTR_W+:PTR_W];
-      else if (mid_uniform || !mid_miss[pe]) decoded[pe] = PALETTE_PRIMARY[palette];
-      else if (!mid_literal[pe]) decoded[pe] = PALETTE_SECONDARY[palette];
-      else decoded[pe] = literals[pe];
+    split = kept_split + SPLIT_W'(mask_kind == CELLS_SHORT_UP) - SPLIT_W'(mask_row_step);
+    low_palette = kept_low;
+    high_palette = kept_high;
+    if (mask_kind == CELLS_FULL) begin
+      split = mask_field[SPLIT_W-1:0];
+      low_palette = mask_field[SPLIT_W+:PALETTE_W];
+      high_palette = mask_field[SPLIT_W+PALETTE_W+:PALETTE_W];
     end
   end
 
   always_ff @(posedge clk) begin
+    if (mask_valid && mask_kind != CELLS_EMPTY && mask_kind != CELLS_RAW) begin
+      kept_split <= split;
+      kept_low   <= low_palette;
+      kept_high  <= high_palette;
+    end
+  end
+
+  logic [PES-1:0][PTR_W-1:0] cells;
+
+  always_comb begin
+    for (int t = 0; t < PES; t++) begin
+      logic [PALETTE_W-1:0] palette;
+      palette = (32'(t) < 32'(split)) ? low_palette : high_palette;
+      if (32'(t) >= 32'(mask_count) || mask_kind == CELLS_EMPTY) cells[t] = '0;
+      else if (mask_kind == CELLS_RAW) cells[t] = mask_raw[t*PTR_W+:PTR_W];
+      else if (!mask_miss[t]) cells[t] = PALETTE_PRIMARY[palette];
+      else if (!mask_literal[t]) cells[t] = PALETTE_SECONDARY[palette];
+      else cells[t] = literals[t];
+    end
+  end
+
+  logic             cell_valid;
+  logic [TAG_W-1:0] cell_tag;
+  logic [ PE_W-1:0] cell_first_pe;
+  logic [ROW_W-1:0] cell_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cell_valid <= 1'b0;
+    else cell_valid <= mask_valid;
+    cell_tag      <= mask_tag;
+    cell_first_pe <= mask_first_pe;
+    cell_row      <= cells;
+  end
+
+  // stage 4: cell t to PE (f + t) mod PES
+  always_ff @(posedge clk) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= mid_valid;
-    out_tag <= mid_tag;
-    row     <= decoded;
+    else out_valid <= cell_valid;
+    out_tag <= cell_tag;
+    row     <= ROW_W'({cell_row, cell_row} >> (ROW_W - PTR_W * 32'(cell_first_pe)));
   end
 
 endmodule

@@ -3,27 +3,25 @@ module msw_tb_rec_parse
   import msw_trace_pkg::*;
 #(
     parameter int PES = 64,
-    localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES,
-    localparam int LEN_W = $clog2(RECORD_NIBBLES + 1)
+    localparam int RECORD_W = KIND_W + PTR_W * PES,
+    localparam int COUNT_W = $clog2(PES + 1),
+    localparam int LEN_W = $clog2(RECORD_W + 1)
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [RECORD_NIBBLES*4-1:0] record,
+    input  logic [RECORD_W-1:0] record,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [           LEN_W-1:0] length
+    input  logic [     PES-1:0] literal_bits,
+    input  logic [ COUNT_W-1:0] count,
+    input  logic [     PES-1:0] count_mask,
+    output logic [ COUNT_W-1:0] miss_count,
+    output logic [ COUNT_W-1:0] literal_count,
+    output logic [   LEN_W-1:0] length
 );
 
-  localparam int COUNT_W = $clog2(PES + 1);
+  localparam int SPLIT_W = split_width(PES);
+  localparam int SIZE_W = $clog2(5 * PES + 1);
 
-  logic [        7:0] header;
-  logic [    PES-1:0] first_mask;
-  logic [    PES-1:0] second_mask;
-  logic [COUNT_W-1:0] miss_count;
-  logic [COUNT_W-1:0] literal_count;
-
-  assign header = record[7:0];
-  assign first_mask = record[12+:PES];
-  assign second_mask = record[12+PES+:PES];
-
+  // miss count of the first n bits after the kind, by a balanced tree
   function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
     logic [COUNT_W-1:0] sums[PES];
     for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
@@ -33,33 +31,68 @@ module msw_tb_rec_parse
     return sums[0];
   endfunction
 
-  // literal counts for every literal mask length, selected by the miss count
-  logic [PES/4:0][COUNT_W-1:0] literal_upto;
+  assign miss_count = count_ones(record[KIND_W+:PES] & count_mask);
 
-  assign miss_count = count_ones(first_mask);
+  // the literal mask's count for every length it can have, so that the miss count only
+  // selects: log-depth prefix counts, and each with its literals' bits added
+  localparam int LEVELS = $clog2(PES);
 
-  always_comb begin
-    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
-      logic [PES-1:0] kept;
-      kept = '0;
-      for (int bit_index = 0; bit_index < PES; bit_index++) begin
-        if (bit_index < 4 * nibbles) kept[bit_index] = second_mask[bit_index];
+  logic [LEVELS:0][PES-1:0][COUNT_W-1:0] sums;
+  logic [PES:0][COUNT_W-1:0] prefix;
+  logic [PES:0][SIZE_W-1:0] coded_size;
+
+  for (genvar k = 0; k < PES; k++) begin : gen_bit
+    assign sums[0][k] = COUNT_W'(literal_bits[k]);
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : gen_sum
+    for (genvar k = 0; k < PES; k++) begin : gen_pos
+      if (k >= (1 << level)) begin : gen_add
+        assign sums[level+1][k] = sums[level][k] + sums[level][k-(1<<level)];
+      end else begin : gen_keep
+        assign sums[level+1][k] = sums[level][k];
       end
-      literal_upto[nibbles] = count_ones(kept);
     end
   end
+
+  assign prefix[0] = '0;
+  for (genvar u = 1; u <= PES; u++) begin : gen_prefix
+    assign prefix[u] = sums[LEVELS][u-1];
+  end
+
+  for (genvar u = 0; u <= PES; u++) begin : gen_size
+    assign coded_size[u] = SIZE_W'(u) + {prefix[u], 2'b00};
+  end
+
+  logic [SIZE_W-1:0] selected_size;
 
   always_comb begin
+    selected_size = '0;
     literal_count = '0;
-    for (int nibbles = 0; nibbles <= PES / 4; nibbles++) begin
-      if ((miss_count + COUNT_W'(3)) >> 2 == COUNT_W'(nibbles))
-        literal_count = literal_upto[nibbles];
+    for (int u = 0; u <= PES; u++) begin
+      if (miss_count == COUNT_W'(u)) begin
+        selected_size = coded_size[u];
+        literal_count = prefix[u];
+      end
     end
   end
 
-  assign length = (header == SPLIT_RAW) ? LEN_W'(HEADER_NIBBLES + PES) :
-      header[7] ? LEN_W'(HEADER_NIBBLES) :
-      LEN_W'(HEADER_NIBBLES + PES / 4) + LEN_W'((miss_count + COUNT_W'(3)) >> 2) +
-      LEN_W'(literal_count);
+  // lengths that do not wait for the masks
+  logic         [LEN_W-1:0] raw_length;
+  logic         [LEN_W-1:0] short_base;
+  logic         [LEN_W-1:0] full_base;
+  record_kind_e             kind;
+
+  assign kind = record_kind_e'(record[KIND_W-1:0]);
+  assign raw_length = LEN_W'(KIND_W) + (LEN_W'(count) << 2);
+  assign short_base = LEN_W'(KIND_W) + LEN_W'(count);
+  assign full_base = short_base + LEN_W'(SPLIT_W + PALETTE_PAIR_W);
+
+  always_comb begin
+    if (count == '0) length = '0;
+    else if (kind == KIND_RAW) length = raw_length;
+    else if (kind == KIND_FULL) length = full_base + LEN_W'(selected_size);
+    else length = short_base + LEN_W'(selected_size);
+  end
 
 endmodule

@@ -30,33 +30,31 @@ module msw_tb_seg_dec
     output logic                           seg_poisoned
 );
 
-  localparam int WORD_NIBBLES = STORE_LANES * LANE_NIBBLES;
-  localparam int NIB_W = $clog2(WORD_NIBBLES);
+  localparam int RECORD_W = KIND_W + PTR_W * PES;
+  localparam int COUNT_W = $clog2(PES + 1);
+  localparam int PE_W = $clog2(PES);
+  localparam int LEN_W = $clog2(RECORD_W + 1);
+  localparam int OFFSET_W = $clog2(WORD_W);
   localparam int LANE_SHIFT = $clog2(STORE_LANES);
-  localparam int RECORD_NIBBLES = HEADER_NIBBLES + PES;
-  localparam int RECORD_W = RECORD_NIBBLES * 4;
-  localparam int LEN_W = $clog2(RECORD_NIBBLES + 1);
+  localparam int LANE_BITS_W = $clog2(LANE_W);
   // words a record can touch from any offset inside the first one
-  localparam int REACH_WORDS = (WORD_NIBBLES - 1 + RECORD_NIBBLES + WORD_NIBBLES - 1) / WORD_NIBBLES;
+  localparam int REACH_WORDS = (WORD_W - 1 + RECORD_W + WORD_W - 1) / WORD_W;
+  localparam int REACH_LANES = REACH_WORDS * STORE_LANES;
   localparam int SLOTS = (REACH_WORDS + 2 > 4) ? REACH_WORDS + 2 : 4;
   localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int SLIDE_W = $clog2(REACH_WORDS + 1);
-  localparam int SUM_W = $clog2(WORD_NIBBLES + RECORD_NIBBLES);
+  localparam int SUM_W = $clog2(WORD_W + RECORD_W);
+  localparam int MASK_AT_W = $clog2(WORD_W + KIND_W + PES);
+  localparam int MASK_SUM_W = $clog2(WORD_W + RECORD_W + KIND_W + PES);
   localparam int REL_W = STORE_ADDR_W + 1;
-  localparam int POS_W = LANE_ADDR_MAX_W + 4;
+  localparam int POS_W = LANE_ADDR_MAX_W + 1 + LANE_BITS_W;
   localparam int TAG_W = 4 + 1;
-  localparam int REQ_TAG_W = 1 + STORE_LANES;
 
   typedef enum logic [1:0] {
     PARSE_IDLE,
     PARSE_RUN,
     PARSE_FINISH
   } parse_state_e;
-
-  typedef struct packed {
-    logic                   parity;
-    logic [STORE_LANES-1:0] own_lanes;
-  } req_tag_t;
 
   logic                     seg_take;
   logic                     req_take;
@@ -66,58 +64,85 @@ module msw_tb_seg_dec
   logic                     finish_go;
   logic                     load;
   logic                     check_bad;
+  logic                     accept_parity;
+  logic [              1:0] bad;
   logic                     tail_valid;
   logic                     tail_bad;
   logic                     last_seen;
-  logic                     accept_parity;
-  logic [              1:0] bad;
 
   // segment geometry
   logic                     empty;
   logic [ STORE_ADDR_W-1:0] first_word;
   logic [ STORE_ADDR_W-1:0] last_word;
   logic [LANE_ADDR_MAX_W:0] end_from_first;
-  logic [LANE_ADDR_MAX_W:0] last_base;
   logic [        REL_W-1:0] seg_words;
 
   assign empty = seg_end_lane <= {1'b0, seg_first_lane};
   assign first_word = STORE_ADDR_W'(seg_first_lane >> LANE_SHIFT);
   assign last_word = STORE_ADDR_W'((seg_end_lane - 1'b1) >> LANE_SHIFT);
   assign end_from_first = seg_end_lane - ((LANE_ADDR_MAX_W + 1)'(first_word) << LANE_SHIFT);
-  assign last_base = (LANE_ADDR_MAX_W + 1)'(last_word) << LANE_SHIFT;
   assign seg_words = empty ? '0 : REL_W'(last_word) - REL_W'(first_word) + 1'b1;
 
   // accepted segment waiting for the parse, while its words are already requested
-  logic                                        next_valid;
-  logic                                        next_parity;
-  logic         [       REL_W-1:0]             next_words;
-  logic         [       POS_W-1:0]             next_end_nibble;
-  logic         [       NIB_W-1:0]             next_offset;
-  logic         [             3:0]             next_steps;
+  logic                                             next_valid;
+  logic                                             next_parity;
+  logic         [       REL_W-1:0]                  next_words;
+  logic         [       POS_W-1:0]                  next_end;
+  logic         [    OFFSET_W-1:0]                  next_offset;
+  logic         [             3:0]                  next_steps;
 
   // request side
-  logic                                        req_busy;
-  logic                                        req_parity;
-  logic                                        req_first;
-  logic         [STORE_ADDR_W-1:0]             req_addr;
-  logic         [       REL_W-1:0]             req_left;
-  logic         [  LANE_SHIFT-1:0]             req_first_low;
-  logic         [    LANE_SHIFT:0]             req_end_low;
+  logic                                             req_busy;
+  logic                                             req_parity;
+  logic         [STORE_ADDR_W-1:0]                  req_addr;
+  logic         [       REL_W-1:0]                  req_left;
 
   // parse side
-  parse_state_e                                parse_state;
-  logic                                        parse_parity;
-  logic         [       REL_W-1:0]             words;
-  logic         [       POS_W-1:0]             end_nibble;
-  logic         [             3:0]             steps;
-  logic         [             3:0]             count;
-  logic         [       NIB_W-1:0]             offset;
-  logic         [       REL_W-1:0]             window_word;
-  logic         [SLOT_COUNT_W-1:0]             held;
-  logic         [SLOT_COUNT_W-1:0]             held_own;
-  logic         [       SLOTS-1:0][WORD_W-1:0] slot;
+  parse_state_e                                     parse_state;
+  logic                                             parse_parity;
+  logic         [       REL_W-1:0]                  words;
+  logic         [       POS_W-1:0]                  end_bit;
+  logic         [             3:0]                  steps;
+  logic         [             3:0]                  count;
+  logic         [    OFFSET_W-1:0]                  offset;
+  logic         [   MASK_AT_W-1:0]                  mask_at;
+  logic                                             mask_at_ok;
+  logic         [       REL_W-1:0]                  window_word;
+  logic         [SLOT_COUNT_W-1:0]                  held;
+  logic         [SLOT_COUNT_W-1:0]                  held_own;
+  logic         [       SLOTS-1:0][     WORD_W-1:0] slot;
+  logic         [       SLOTS-1:0][STORE_LANES-1:0] slot_error;
 
-  assign seg_ready = rst_n && !req_busy && !next_valid;
+  // active sets of the accepted segments' steps
+  logic                                             active_busy;
+  logic                                             active_valid;
+  logic         [     COUNT_W-1:0]                  active_count;
+  logic         [        PE_W-1:0]                  active_first_pe;
+  logic                                             active_row_step;
+  logic                                             following_valid;
+  logic         [     COUNT_W-1:0]                  following_count;
+
+  msw_tb_seg_active #(
+      .PES(PES)
+  ) u_active (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .ctx          (ctx),
+      .start        (seg_take),
+      .first_step   (seg_first_step),
+      .steps        (seg_steps),
+      .busy         (active_busy),
+      .pop          (advance),
+      .head_valid   (active_valid),
+      .head_count   (active_count),
+      .head_first_pe(active_first_pe),
+      .head_row_step(active_row_step),
+      .second_valid (following_valid),
+      .second_count (following_count)
+  );
+
+  assign seg_ready = rst_n && !req_busy && !next_valid && !active_busy;
   assign seg_take  = seg_valid && seg_ready;
 
   always_ff @(posedge clk) begin
@@ -136,40 +161,31 @@ module msw_tb_seg_dec
 
   always_ff @(posedge clk) begin
     if (seg_take) begin
-      next_parity     <= !accept_parity;
-      next_words      <= seg_words;
-      next_end_nibble <= empty ? '0 : POS_W'({end_from_first, 3'b000});
-      next_offset     <= NIB_W'({seg_first_lane, 3'b000});
-      next_steps      <= seg_steps;
+      next_parity <= !accept_parity;
+      next_words <= seg_words;
+      next_end    <= empty ? POS_W'({LANE_SHIFT'(seg_first_lane), LANE_BITS_W'(0)}) :
+          POS_W'({end_from_first, LANE_BITS_W'(0)});
+      next_offset <= OFFSET_W'({seg_first_lane, LANE_BITS_W'(0)});
+      next_steps <= seg_steps;
     end
   end
 
   // word requests, only into room that no held or requested word takes
-  req_tag_t                    req_tag;
-  req_tag_t                    rsp_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        tag_ready;
+  logic                    tag_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        tag_valid;
-  logic     [SLOT_COUNT_W-1:0] inflight;
-  logic                        req_abort;
+  logic                    tag_valid;
+  logic                    rsp_parity;
+  logic [SLOT_COUNT_W-1:0] inflight;
+  logic                    req_abort;
 
   assign word_req_valid = req_busy && (held + inflight) < SLOT_COUNT_W'(SLOTS);
   assign word_req_addr = req_addr;
   assign req_take = word_req_valid && word_req_ready;
 
-  // a segment that ends its records early stops its own requests
+  // a segment whose records are done stops its own requests
   assign req_abort = parse_state == PARSE_FINISH && req_busy && req_parity == parse_parity &&
       (!word_req_valid || word_req_ready);
-
-  always_comb begin
-    req_tag.parity = req_parity;
-    for (int lane = 0; lane < STORE_LANES; lane++) begin
-      req_tag.own_lanes[lane] = 1'b1;
-      if (req_first && lane < 32'(req_first_low)) req_tag.own_lanes[lane] = 1'b0;
-      if (req_left == REL_W'(1) && lane >= 32'(req_end_low)) req_tag.own_lanes[lane] = 1'b0;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -182,78 +198,99 @@ module msw_tb_seg_dec
 
   always_ff @(posedge clk) begin
     if (seg_take) begin
-      req_parity    <= !accept_parity;
-      req_first     <= 1'b1;
-      req_addr      <= first_word;
-      req_left      <= seg_words;
-      req_first_low <= LANE_SHIFT'(seg_first_lane);
-      req_end_low   <= (LANE_SHIFT + 1)'(seg_end_lane - last_base);
+      req_parity <= !accept_parity;
+      req_addr   <= first_word;
+      req_left   <= seg_words;
     end else if (req_take) begin
-      req_first <= 1'b0;
-      req_addr  <= req_addr + 1'b1;
-      req_left  <= req_left - 1'b1;
+      req_addr <= req_addr + 1'b1;
+      req_left <= req_left - 1'b1;
     end
   end
 
   msw_fifo #(
-      .WIDTH(REQ_TAG_W),
+      .WIDTH(1),
       .DEPTH(SLOTS)
   ) u_req_tags (
       .clk      (clk),
       .rst_n    (rst_n && !clear),
       .in_valid (req_take),
       .in_ready (tag_ready),
-      .in_data  (req_tag),
+      .in_data  (req_parity),
       .out_valid(tag_valid),
       .out_ready(word_rsp_valid),
-      .out_data (rsp_tag),
+      .out_data (rsp_parity),
       .level    (inflight)
   );
 
   assign rsp_take = word_rsp_valid && tag_valid;
-  assign rsp_current = rsp_take && parse_state != PARSE_IDLE && rsp_tag.parity == parse_parity;
+  assign rsp_current = rsp_take && parse_state != PARSE_IDLE && rsp_parity == parse_parity;
 
   // record window: words past the segment's last one read as present
   logic [       REACH_WORDS-1:0] present;
   logic [       REACH_WORDS-1:0] needed;
   logic                          window_ready;
   logic [REACH_WORDS*WORD_W-1:0] reach;
-  logic [          RECORD_W-1:0] record;
-  logic [             LEN_W-1:0] length;
-  logic [             SUM_W-1:0] sum;
-  logic [           SLIDE_W-1:0] slide;
-  logic [      SLOT_COUNT_W-1:0] shift;
+  logic [       REACH_LANES-1:0] reach_error;
 
   always_comb begin
     for (int x = 0; x < REACH_WORDS; x++) begin
       present[x] = (x < 32'(held_own)) || (32'(window_word) + x >= 32'(words));
-      needed[x] = x * WORD_NIBBLES < 32'(offset) + RECORD_NIBBLES;
+      needed[x] = x * WORD_W < 32'(offset) + RECORD_W;
       reach[x*WORD_W+:WORD_W] = slot[x];
+      reach_error[x*STORE_LANES+:STORE_LANES] = slot_error[x];
     end
   end
 
   assign window_ready = &(present | ~needed);
-  assign advance = parse_state == PARSE_RUN && window_ready;
+  assign advance = parse_state == PARSE_RUN && active_valid && mask_at_ok && window_ready;
 
-  // the parse loop: offset, shifted record, length, next offset
-  assign record = RECORD_W'(reach >> {offset, 2'b00});
+  // the parse loop: offsets, the bits at them, record length, next offsets
+  logic [RECORD_W-1:0] record;
+  logic [     PES-1:0] literal_bits;
+  logic [     PES-1:0] count_mask;
+  logic [ COUNT_W-1:0] miss_count;
+  logic [ COUNT_W-1:0] literal_count;
+  logic [   LEN_W-1:0] length;
+
+  assign record = RECORD_W'(reach >> offset);
+  assign literal_bits = PES'(reach >> mask_at);
+
+  always_comb begin
+    for (int pe = 0; pe < PES; pe++) count_mask[pe] = pe < 32'(active_count);
+  end
 
   msw_tb_rec_parse #(
       .PES(PES)
   ) u_parse (
-      .record(record),
-      .length(length)
+      .record       (record),
+      .literal_bits (literal_bits),
+      .count        (active_count),
+      .count_mask   (count_mask),
+      .miss_count   (miss_count),
+      .literal_count(literal_count),
+      .length       (length)
   );
 
-  assign sum   = SUM_W'(offset) + SUM_W'(length);
-  assign slide = SLIDE_W'(sum >> NIB_W);
+  // the next literal mask starts 2 + n after the next record, formed beside its offset
+  logic [     SUM_W-1:0] sum;
+  logic [   SLIDE_W-1:0] slide;
+  logic [MASK_SUM_W-1:0] mask_base;
+  logic [MASK_SUM_W-1:0] mask_sum;
+  logic [ MASK_AT_W-1:0] mask_next;
+
+  assign sum = SUM_W'(offset) + SUM_W'(length);
+  assign slide = SLIDE_W'(sum >> OFFSET_W);
+  assign mask_base = MASK_SUM_W'(offset) + MASK_SUM_W'(KIND_W) + MASK_SUM_W'(following_count);
+  assign mask_sum = mask_base + MASK_SUM_W'(length);
+  assign mask_next = MASK_AT_W'(mask_sum - (MASK_SUM_W'(slide) << OFFSET_W));
 
   // the segment's words leave the window when its records are done, once its last
   // response is in, so that no later response is taken for the next segment
-  logic drained;
+  logic                    drained;
+  logic [SLOT_COUNT_W-1:0] shift;
 
   assign drained = !(req_busy && req_parity == parse_parity) &&
-      !(tag_valid && rsp_tag.parity == parse_parity);
+      !(tag_valid && rsp_parity == parse_parity);
   assign finish_go = parse_state == PARSE_FINISH && drained && !tail_valid;
   assign load = next_valid && (parse_state == PARSE_IDLE || finish_go);
 
@@ -265,13 +302,18 @@ module msw_tb_seg_dec
   end
 
   // the response lands above the held words, then the window slides by whole words
-  logic [       SLOTS-1:0][WORD_W-1:0] merged;
-  logic [SLOT_COUNT_W-1:0]             held_next;
+  logic [       SLOTS-1:0][     WORD_W-1:0] merged;
+  logic [       SLOTS-1:0][STORE_LANES-1:0] merged_error;
+  logic [SLOT_COUNT_W-1:0]                  held_next;
 
   always_comb begin
     merged = slot;
+    merged_error = slot_error;
     for (int x = 0; x < SLOTS; x++) begin
-      if (rsp_take && held == SLOT_COUNT_W'(x)) merged[x] = word_rsp_data;
+      if (rsp_take && held == SLOT_COUNT_W'(x)) begin
+        merged[x] = word_rsp_data;
+        merged_error[x] = word_rsp_lane_error;
+      end
     end
   end
 
@@ -280,11 +322,16 @@ module msw_tb_seg_dec
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot <= '0;
+      slot_error <= '0;
     end else begin
       for (int x = 0; x < SLOTS; x++) begin
         slot[x] <= '0;
+        slot_error[x] <= '0;
         for (int step = 0; step <= SLOTS; step++) begin
-          if (shift == SLOT_COUNT_W'(step) && x + step < SLOTS) slot[x] <= merged[x+step];
+          if (shift == SLOT_COUNT_W'(step) && x + step < SLOTS) begin
+            slot[x] <= merged[x+step];
+            slot_error[x] <= merged_error[x+step];
+          end
         end
       end
     end
@@ -310,46 +357,81 @@ module msw_tb_seg_dec
     end
   end
 
+  // a record whose active set was not there when the one before ended finds its
+  // literal mask in a cycle of its own
   always_ff @(posedge clk) begin
     if (load) begin
       parse_parity <= next_parity;
       words <= next_words;
-      end_nibble <= next_end_nibble;
+      end_bit <= next_end;
       steps <= next_steps;
       offset <= next_offset;
+      mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
+      mask_at_ok <= active_valid;
       window_word <= '0;
       count <= '0;
     end else if (advance) begin
       window_word <= window_word + REL_W'(slide);
-      offset <= NIB_W'(sum);
+      offset <= OFFSET_W'(sum);
+      mask_at <= mask_next;
+      mask_at_ok <= following_valid;
       count <= count + 1'b1;
+    end else if (!mask_at_ok && active_valid) begin
+      mask_at <= MASK_AT_W'(offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
+      mask_at_ok <= 1'b1;
     end
   end
 
-  // parsed record, checked against the segment's lanes
-  logic                parsed_valid;
-  logic [RECORD_W-1:0] parsed_record;
-  logic [   LEN_W-1:0] parsed_length;
-  logic [   POS_W-1:0] parsed_start;
-  logic [         3:0] parsed_index;
-  logic                parsed_last;
-  logic                parsed_parity;
-  logic [   POS_W-1:0] parsed_end;
+  // parsed record
+  logic                   parsed_valid;
+  logic [   RECORD_W-1:0] parsed_record;
+  logic [    COUNT_W-1:0] parsed_count;
+  logic [       PE_W-1:0] parsed_first_pe;
+  logic                   parsed_row_step;
+  logic [    COUNT_W-1:0] parsed_miss_count;
+  logic [    COUNT_W-1:0] parsed_literal_count;
+  logic [      LEN_W-1:0] parsed_length;
+  logic [   OFFSET_W-1:0] parsed_offset;
+  logic [      POS_W-1:0] parsed_start;
+  logic [REACH_LANES-1:0] parsed_error;
+  logic [            3:0] parsed_index;
+  logic                   parsed_last;
+  logic                   parsed_parity;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) parsed_valid <= 1'b0;
     else parsed_valid <= advance;
-    parsed_record <= record;
-    parsed_length <= length;
-    parsed_start  <= (POS_W'(window_word) << NIB_W) | POS_W'(offset);
-    parsed_index  <= count;
-    parsed_last   <= count == steps - 1'b1;
-    parsed_parity <= parse_parity;
+    parsed_record        <= record;
+    parsed_count         <= active_count;
+    parsed_first_pe      <= active_first_pe;
+    parsed_row_step      <= active_row_step;
+    parsed_miss_count    <= miss_count;
+    parsed_literal_count <= literal_count;
+    parsed_length        <= length;
+    parsed_offset        <= offset;
+    parsed_start         <= (POS_W'(window_word) << OFFSET_W) | POS_W'(offset);
+    parsed_error         <= reach_error;
+    parsed_index         <= count;
+    parsed_last          <= count == steps - 1'b1;
+    parsed_parity        <= parse_parity;
   end
 
-  // a record past the segment's end
+  // an uncorrectable lane that the record covers, or a record past the segment's end
+  logic [      POS_W-1:0] parsed_end;
+  logic [REACH_LANES-1:0] covered;
+  logic [      SUM_W-1:0] window_end;
+
   assign parsed_end = parsed_start + POS_W'(parsed_length);
-  assign check_bad = parsed_valid && parsed_end > end_nibble;
+  assign window_end = SUM_W'(parsed_offset) + SUM_W'(parsed_length);
+
+  always_comb begin
+    for (int lane = 0; lane < REACH_LANES; lane++) begin
+      covered[lane] = parsed_length != '0 && lane * LANE_W < 32'(window_end) &&
+          (lane + 1) * LANE_W > 32'(parsed_offset);
+    end
+  end
+
+  assign check_bad = parsed_valid && (parsed_end > end_bit || |(covered & parsed_error));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -357,8 +439,6 @@ module msw_tb_seg_dec
     end else begin
       for (int parity = 0; parity < 2; parity++) begin
         if (seg_take && !accept_parity == 1'(parity)) bad[parity] <= 1'b0;
-        if (rsp_take && rsp_tag.parity == 1'(parity) && |(word_rsp_lane_error & rsp_tag.own_lanes))
-          bad[parity] <= 1'b1;
         if (check_bad && parsed_parity == 1'(parity)) bad[parity] <= 1'b1;
       end
     end
@@ -373,22 +453,26 @@ module msw_tb_seg_dec
       .PES  (PES),
       .TAG_W(TAG_W)
   ) u_expand (
-      .clk      (clk),
-      .rst_n    (rst_n && !clear),
-      .in_valid (parsed_valid),
-      .in_tag   ({parsed_index, parsed_last}),
-      .record   (parsed_record),
-      .out_valid(expand_valid),
-      .out_tag  (expand_tag),
-      .row      (row_data)
+      .clk          (clk),
+      .rst_n        (rst_n && !clear),
+      .in_valid     (parsed_valid),
+      .in_tag       ({parsed_index, parsed_last}),
+      .record       (parsed_record),
+      .count        (parsed_count),
+      .first_pe     (parsed_first_pe),
+      .row_step     (parsed_row_step),
+      .miss_count   (parsed_miss_count),
+      .literal_count(parsed_literal_count),
+      .out_valid    (expand_valid),
+      .out_tag      (expand_tag),
+      .row          (row_data)
   );
 
   assign row_valid = expand_valid;
   assign row_index = expand_tag[TAG_W-1:1];
   assign row_last = expand_valid && expand_tag[0];
 
-  // a segment is done once its last row is out and its last word has returned
-
+  // a segment is done once its last row is out and its words have all returned
   assign seg_done = tail_valid && (row_last || last_seen);
   assign seg_poisoned = seg_done && tail_bad;
 

@@ -9,6 +9,8 @@ rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
 rtl/tb_walk/msw_tb_walk.sv
+rtl/tb_store/msw_tb_active.sv
+rtl/tb_walk/msw_tb_seg_active.sv
 rtl/tb_walk/msw_tb_deposit.sv
 rtl/tb_walk/msw_tb_rec_parse.sv
 rtl/tb_walk/msw_tb_rec_expand.sv
