@@ -2,12 +2,13 @@ rtl/pkg/msw_pkg.sv
 rtl/common/msw_fifo.sv
 rtl/tb_walk/msw_trace_pkg.sv
 +incdir+dv/segdec
-dv/segdec/msw_tb_active.sv
+rtl/tb_store/msw_tb_active.sv
 rtl/tb_walk/msw_tb_deposit.sv
 rtl/tb_walk/msw_tb_rec_parse.sv
 rtl/tb_walk/msw_tb_rec_expand.sv
 rtl/tb_walk/msw_tb_seg_active.sv
 rtl/tb_walk/msw_tb_seg_dec.sv
+dv/ref/msw_ref_code_pkg.sv
 dv/checkers/msw_fifo_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_tb_seg_dec_chk.sv

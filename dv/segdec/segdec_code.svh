@@ -1,15 +1,10 @@
-// bit code of the bench, after the specification's step record tables
+// a second coder of the bench, after the specification's step record tables, for records
+// that the reference encoder would not choose
 
 localparam int SPLIT_BITS = $clog2(PES + 1);
 localparam int PRIMARY[4] = '{6, 11, 0, 1};
 localparam int SECONDARY[4] = '{5, 9, 1, 5};
 
-typedef struct {
-  bit valid;
-  int split;
-  int low;
-  int high;
-} palette_state_t;
 
 function automatic void push_value(inout bit stream[$], input int value, input int width);
   for (int b = 0; b < width; b++) stream.push_back(value[b]);
@@ -25,7 +20,7 @@ endfunction
 // cells in cell order; kind 3 raw, 2 full, 0 or 1 short (taken when the split fits)
 function automatic void encode_record(input int cells[], input int kind, input int split,
                                       input int low, input int high, input bit row_step,
-                                      inout palette_state_t state, inout bit stream[$]);
+                                      inout code_state_t state, inout bit stream[$]);
   int n, misses, literals;
   bit miss_mask[$], literal_mask[$];
   int literal_values[$];
@@ -89,8 +84,8 @@ endfunction
 
 // independent decoder of one record by a serial walk over its cells, the row in PE order
 function automatic int decode_record(const ref bit stream[$], input int start,
-                                     input active_set_t set, input bit row_step,
-                                     inout palette_state_t state, output logic [PES-1:0][3:0] row);
+                                     input code_active_t set, input bit row_step,
+                                     inout code_state_t state, output logic [PES-1:0][3:0] row);
   int n, kind, at, misses, literals, mask_at, literal_at, split, low, high, miss_rank, literal_rank;
   int cells[];
   n   = set.count;

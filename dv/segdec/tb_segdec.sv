@@ -1,6 +1,7 @@
 module tb_segdec
   import msw_pkg::*;
   import msw_trace_pkg::*;
+  import msw_ref_code_pkg::*;
 #(
     parameter int PES = 16,
     parameter int STORE_LANES = 16
@@ -10,7 +11,6 @@ module tb_segdec
   localparam int ROW_W = PES * PTR_W;
   localparam int MAX_SEGMENTS = 400;
 
-  `include "segdec_active.svh"
   `include "segdec_code.svh"
 
   logic                           clk;
@@ -107,6 +107,9 @@ module tb_segdec
   int segments_done;
   int cycles;
   longint job_steps;
+  code_geom_t geom;
+  code_row_t expected_rows[MAX_SEGMENTS][$];
+  bit reference_ok[MAX_SEGMENTS];
   int busy_cycles;
 
   always @(posedge clk) cycles <= cycles + 1;
@@ -133,6 +136,16 @@ module tb_segdec
       ctx.target_len = tlen_t'(ctx.query_len + ctx.band_width);
     end
     job_steps = longint'(ctx.passes) * ctx.period + 2 * PES;
+    geom = code_geometry(
+        PES,
+        ctx.period,
+        ctx.band_width,
+        ctx.band_lo,
+        ctx.query_len,
+        ctx.target_len,
+        ctx.group_log2,
+        ctx.group_pos
+    );
   endtask
 
   function automatic int pick_pointer(input int palette, input int hit, input int second);
@@ -148,9 +161,13 @@ module tb_segdec
     for (int attempt = 0; attempt < 200; attempt++) begin
       first = longint'($urandom_range(0, int'(job_steps)));
       if (!dense) return first;
-      if (span4 && active_of(ctx, first).count == PES && active_of(ctx, first + 1).count == PES)
+      if (span4 && code_active(
+              geom, first
+          ).count == PES && code_active(
+              geom, first + 1
+          ).count == PES)
         return first;
-      if (!span4 && active_of(ctx, first).count >= PES / 2) return first;
+      if (!span4 && code_active(geom, first).count >= PES / 2) return first;
     end
     return first;
   endfunction
@@ -171,9 +188,9 @@ module tb_segdec
     for (int b = 0; b < lane * LANE_W; b++) stream.push_back(1'($urandom));
     for (int seg = 0; seg < segment_count; seg++) begin
       int steps, low, high, split, hit, second;
-      palette_state_t state;
+      code_state_t state;
       longint first;
-      active_set_t previous;
+      code_active_t previous;
       steps = ($urandom_range(99) < short_percent) ? $urandom_range(1, 11) : 11;
       first = pick_first_step();
       segments[seg].first_lane = stream.size() / LANE_W;
@@ -190,12 +207,12 @@ module tb_segdec
       hit = $urandom_range(100);
       second = $urandom_range(100);
       for (int s = 0; s < steps; s++) begin
-        active_set_t set;
+        code_active_t set;
         int cells[];
         int kind;
         bit row_step;
         logic [PES-1:0][3:0] row;
-        set = active_of(ctx, first + s);
+        set = code_active(geom, first + s);
         row_step = s > 0 && previous.count != 0 && set.count != 0 &&
             set.first_row == previous.first_row + 1;
         previous = set;
@@ -223,8 +240,17 @@ module tb_segdec
           foreach (cells[t]) row[(set.first_pe+t)%PES] = 4'(cells[t]);
         end
         if (span4 && s == 1) kind = 3;
+        if (raw_percent == 100) kind = 3;
         source_rows[seg][s] = row;
-        encode_record(cells, kind, split, low, high, row_step, state, stream);
+        // the reference encoder codes every record the bench does not force
+        if (span4 && s < 2 || kind == 3) begin
+          encode_record(cells, kind, split, low, high, row_step, state, stream);
+        end else begin
+          int chosen;
+          int cell_queue[$];
+          cell_queue = cells;
+          code_encode(PES, cell_queue, row_step, state, stream, chosen);
+        end
         if (state.valid) begin
           split = state.split;
           low   = state.low;
@@ -247,15 +273,15 @@ module tb_segdec
     // held shows only where the last record ends past the segment
     for (int seg = 0; seg < segment_count; seg++) begin
       logic [PES-1:0][3:0] row;
-      palette_state_t state;
-      active_set_t previous;
+      code_state_t state;
+      code_active_t previous;
       int position;
       state.valid = 1'b0;
       position = segments[seg].first_bit;
       for (int s = 0; s < segments[seg].steps; s++) begin
-        active_set_t set;
+        code_active_t set;
         bit row_step;
-        set = active_of(ctx, segments[seg].first_step + s);
+        set = code_active(geom, segments[seg].first_step + s);
         row_step = s > 0 && previous.count != 0 && set.count != 0 &&
             set.first_row == previous.first_row + 1;
         previous = set;
@@ -266,7 +292,22 @@ module tb_segdec
         position += decode_record(stream, position, set, row_step, state, row);
       end
       segments[seg].parse_end = position;
-      segments[seg].poisoned  = position > segments[seg].end_lane * LANE_W;
+      reference_ok[seg] = code_decode_segment(
+          geom,
+          stream,
+          segments[seg].first_lane,
+          segments[seg].end_lane,
+          segments[seg].first_step,
+          segments[seg].steps,
+          expected_rows[seg]
+      );
+      // a wrong count can also end in a short record that the reference decoder refuses
+      if (reference_ok[seg] ? segments[seg].poisoned : !segments[seg].wrong) begin
+        $error("segment %0d: the reference decoder finds it %s", seg,
+               reference_ok[seg] ? "sound" : "malformed");
+        errors++;
+      end
+      segments[seg].poisoned = position > segments[seg].end_lane * LANE_W;
     end
     for (int word = 0; word < STORE_DEPTH; word++) begin
       store_data[word]  = '0;
@@ -361,20 +402,7 @@ module tb_segdec
           end
           if (!segments[seg].poisoned && next_row < segments[seg].coded_steps) begin
             logic [PES-1:0][3:0] expected;
-            palette_state_t state;
-            active_set_t previous;
-            int position;
-            state.valid = 1'b0;
-            position = segments[seg].first_bit;
-            for (int s = 0; s <= next_row; s++) begin
-              active_set_t set;
-              bit row_step;
-              set = active_of(ctx, segments[seg].first_step + s);
-              row_step = s > 0 && previous.count != 0 && set.count != 0 &&
-                  set.first_row == previous.first_row + 1;
-              previous = set;
-              position += decode_record(stream, position, set, row_step, state, expected);
-            end
+            expected = ROW_W'(expected_rows[seg][next_row]);
             if (row_data !== expected || expected !== source_rows[seg][next_row]) begin
               $error("segment %0d row %0d: %h, expected %h (coded %h)", seg, next_row, row_data,
                      expected, source_rows[seg][next_row]);
