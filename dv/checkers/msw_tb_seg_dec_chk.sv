@@ -18,7 +18,9 @@ module msw_tb_seg_dec_chk
     input logic                       row_valid,
     input logic [                3:0] row_index,
     input logic                       seg_done,
-    input logic                       seg_poisoned
+    input logic                       seg_poisoned,
+    input logic                       active_expected,
+    input logic                       active_valid
 );
 
   // segments accepted and not yet done, with their record counts
@@ -107,6 +109,11 @@ module msw_tb_seg_dec_chk
   assert property (@(posedge clk) disable iff (!rst_n) open_count <= 2'd3 && !(open_count == 2'd3 && seg_take && !seg_done))
   else $error("%m: %0d segments open", open_count);
 
+  // the active set of every issued step arrives exactly the module's latency later
+  active_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) active_expected |-> active_valid)
+  else $error("%m: active set missing at its latency");
+
   poison_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) seg_poisoned |-> seg_done)
   else $error("%m: poisoned without done");
@@ -116,20 +123,22 @@ endmodule
 bind msw_tb_seg_dec msw_tb_seg_dec_chk #(
     .SLOTS(SLOTS)
 ) u_seg_dec_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear         (clear),
-    .seg_valid     (seg_valid),
-    .seg_ready     (seg_ready),
-    .seg_first_lane(seg_first_lane),
-    .seg_end_lane  (seg_end_lane),
-    .seg_steps     (seg_steps),
-    .word_req_valid(word_req_valid),
-    .word_req_ready(word_req_ready),
-    .word_req_addr (word_req_addr),
-    .word_rsp_valid(word_rsp_valid),
-    .row_valid     (row_valid),
-    .row_index     (row_index),
-    .seg_done      (seg_done),
-    .seg_poisoned  (seg_poisoned)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear          (clear),
+    .seg_valid      (seg_valid),
+    .seg_ready      (seg_ready),
+    .seg_first_lane (seg_first_lane),
+    .seg_end_lane   (seg_end_lane),
+    .seg_steps      (seg_steps),
+    .word_req_valid (word_req_valid),
+    .word_req_ready (word_req_ready),
+    .word_req_addr  (word_req_addr),
+    .word_rsp_valid (word_rsp_valid),
+    .row_valid      (row_valid),
+    .row_index      (row_index),
+    .seg_done       (seg_done),
+    .seg_poisoned   (seg_poisoned),
+    .active_expected(u_active.pending[ACTIVE_LATENCY-1]),
+    .active_valid   (u_active.out_valid)
 );
