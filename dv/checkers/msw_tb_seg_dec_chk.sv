@@ -139,6 +139,6 @@ bind msw_tb_seg_dec msw_tb_seg_dec_chk #(
     .row_index      (row_index),
     .seg_done       (seg_done),
     .seg_poisoned   (seg_poisoned),
-    .active_expected(u_active.pending[ACTIVE_LATENCY-1]),
+    .active_expected(u_active.due),
     .active_valid   (u_active.out_valid)
 );

@@ -33,34 +33,54 @@ module msw_tb_seg_active
   } active_t;
 
   // steps of the accepted segments, issued in order as the queue has room
-  logic                      issue_load;
-  logic [               3:0] issue_left;
-  logic                      issue;
-  logic [       LEVEL_W-1:0] level;
-  logic [       LEVEL_W-1:0] in_flight;
-  logic [ACTIVE_LATENCY-1:0] pending;
-  logic                      arrive;
+  logic                       issue_load;
+  logic  [               3:0] issue_left;
+  logic                       issue;
+  logic  [       LEVEL_W-1:0] level;
+  logic  [       LEVEL_W-1:0] in_flight;
+  logic  [ACTIVE_LATENCY-1:0] pending;
+  logic                       arrive;
+  logic                       due;
 
-  assign busy  = issue_left != '0;
-  assign issue = busy && (level + in_flight) < LEVEL_W'(DEPTH);
+  // a segment's steps wait behind those of the segment being issued
+  logic                       queued_valid;
+  step_t                      queued_step;
+  logic  [               3:0] queued_steps;
+  logic                       current_free;
+  step_t                      step_value;
+
+  assign busy = queued_valid;
+  assign issue = issue_left != '0 && (level + in_flight) < LEVEL_W'(DEPTH);
+  assign current_free = issue_left == '0 || (issue && issue_left == 4'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      issue_left <= '0;
-      issue_load <= 1'b0;
-    end else if (start) begin
-      issue_left <= steps;
-      issue_load <= 1'b1;
-    end else if (issue) begin
-      issue_left <= issue_left - 1'b1;
-      issue_load <= 1'b0;
+      issue_left   <= '0;
+      issue_load   <= 1'b0;
+      queued_valid <= 1'b0;
+    end else begin
+      if (current_free && queued_valid) begin
+        issue_left   <= queued_steps;
+        issue_load   <= 1'b1;
+        queued_valid <= 1'b0;
+      end else if (current_free && start) begin
+        issue_left <= steps;
+        issue_load <= 1'b1;
+      end else if (issue) begin
+        issue_left <= issue_left - 1'b1;
+        issue_load <= 1'b0;
+      end
+      if (start && !current_free) queued_valid <= 1'b1;
     end
   end
 
-  step_t step_value;
-
   always_ff @(posedge clk) begin
-    if (start) step_value <= first_step;
+    if (current_free && queued_valid) step_value <= queued_step;
+    else if (current_free && start) step_value <= first_step;
+    if (start) begin
+      queued_step  <= first_step;
+      queued_steps <= steps;
+    end
   end
 
   logic                out_valid;
@@ -95,7 +115,8 @@ module msw_tb_seg_active
     else pending <= {pending[ACTIVE_LATENCY-2:0], issue};
   end
 
-  assign arrive = out_valid && pending[ACTIVE_LATENCY-1];
+  assign due = pending[ACTIVE_LATENCY-1];
+  assign arrive = out_valid && due;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) in_flight <= '0;

@@ -287,11 +287,14 @@ module msw_tb_seg_dec
   // the segment's words leave the window when its records are done, once its last
   // response is in, so that no later response is taken for the next segment
   logic                    drained;
+  logic                    last_advance;
   logic [SLOT_COUNT_W-1:0] shift;
 
   assign drained = !(req_busy && req_parity == parse_parity) &&
       !(tag_valid && rsp_parity == parse_parity);
-  assign finish_go = parse_state == PARSE_FINISH && drained && !tail_valid;
+  // the last record hands over to the next segment in the same cycle where it can
+  assign last_advance = advance && count == steps - 1'b1;
+  assign finish_go = (parse_state == PARSE_FINISH || last_advance) && drained && !tail_valid;
   assign load = next_valid && (parse_state == PARSE_IDLE || finish_go);
 
   // a record that runs past the segment's words slides only its own ones out
@@ -351,7 +354,7 @@ module msw_tb_seg_dec
         held_own <= held_next;
       end else if (finish_go) begin
         parse_state <= PARSE_IDLE;
-      end else if (advance && count == steps - 1'b1) begin
+      end else if (last_advance) begin
         parse_state <= PARSE_FINISH;
       end
     end
@@ -366,8 +369,13 @@ module msw_tb_seg_dec
       end_bit <= next_end;
       steps <= next_steps;
       offset <= next_offset;
-      mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
-      mask_at_ok <= active_valid;
+      if (advance) begin
+        mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(following_count);
+        mask_at_ok <= following_valid;
+      end else begin
+        mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
+        mask_at_ok <= active_valid;
+      end
       window_word <= '0;
       count <= '0;
     end else if (advance) begin
@@ -397,6 +405,7 @@ module msw_tb_seg_dec
   logic [            3:0] parsed_index;
   logic                   parsed_last;
   logic                   parsed_parity;
+  logic [      POS_W-1:0] parsed_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) parsed_valid <= 1'b0;
@@ -414,6 +423,7 @@ module msw_tb_seg_dec
     parsed_index         <= count;
     parsed_last          <= count == steps - 1'b1;
     parsed_parity        <= parse_parity;
+    parsed_limit         <= end_bit;
   end
 
   // an uncorrectable lane that the record covers, or a record past the segment's end
@@ -431,15 +441,16 @@ module msw_tb_seg_dec
     end
   end
 
-  assign check_bad = parsed_valid && (parsed_end > end_bit || |(covered & parsed_error));
+  assign check_bad = parsed_valid && (parsed_end > parsed_limit || |(covered & parsed_error));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       bad <= '0;
     end else begin
       for (int parity = 0; parity < 2; parity++) begin
-        if (seg_take && !accept_parity == 1'(parity)) bad[parity] <= 1'b0;
         if (check_bad && parsed_parity == 1'(parity)) bad[parity] <= 1'b1;
+        // the last record of the segment before may still be checked as its parity is reused
+        if (seg_take && !accept_parity == 1'(parity)) bad[parity] <= 1'b0;
       end
     end
   end
@@ -470,20 +481,30 @@ module msw_tb_seg_dec
 
   assign row_valid = expand_valid;
   assign row_index = expand_tag[TAG_W-1:1];
-  assign row_last = expand_valid && expand_tag[0];
+  assign row_last  = expand_valid && expand_tag[0];
 
   // a segment is done once its last row is out and its words have all returned
-  assign seg_done = tail_valid && (row_last || last_seen);
-  assign seg_poisoned = seg_done && tail_bad;
+  assign seg_done  = tail_valid && (row_last || last_seen);
+  // the check of a record parsed in the handover cycle comes a cycle after it
+  logic tail_fresh;
+  logic tail_parity;
+  logic tail_late;
+
+  assign tail_late = tail_fresh && check_bad && parsed_parity == tail_parity;
+  assign seg_poisoned = seg_done && (tail_bad || tail_late);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       tail_valid <= 1'b0;
+      tail_fresh <= 1'b0;
       last_seen  <= 1'b0;
     end else begin
+      tail_fresh <= finish_go;
+      if (tail_late) tail_bad <= 1'b1;
       if (finish_go) begin
-        tail_valid <= 1'b1;
-        tail_bad   <= bad[parse_parity] || (check_bad && parsed_parity == parse_parity);
+        tail_valid  <= 1'b1;
+        tail_parity <= parse_parity;
+        tail_bad    <= bad[parse_parity] || (check_bad && parsed_parity == parse_parity);
       end
       if (seg_done) begin
         tail_valid <= 1'b0;
