@@ -42,15 +42,17 @@ module msw_tb_rec_expand
     return bits;
   endfunction
 
-  // stage 1: fields cut from the record at the offsets the counts give
+  // stage 1: fields cut from the record at the offsets the counts give; a raw record
+  // takes the literal path with every cell a literal
   logic   [AT_W-1:0] literal_mask_at;
   logic   [AT_W-1:0] literals_at;
   logic   [AT_W-1:0] field_at;
   cells_e            cells_kind;
 
   assign literal_mask_at = AT_W'(KIND_W) + AT_W'(count);
-  assign literals_at = literal_mask_at + AT_W'(miss_count);
-  assign field_at = literals_at + (AT_W'(literal_count) << 2);
+  assign literals_at = (cells_kind == CELLS_RAW) ? AT_W'(KIND_W) :
+      literal_mask_at + AT_W'(miss_count);
+  assign field_at = literal_mask_at + AT_W'(miss_count) + (AT_W'(literal_count) << 2);
 
   always_comb begin
     case (record_kind_e'(record[KIND_W-1:0]))
@@ -71,22 +73,25 @@ module msw_tb_rec_expand
   logic   [    PES-1:0] cut_miss;
   logic   [    PES-1:0] cut_literal_mask;
   logic   [  ROW_W-1:0] cut_literals;
-  logic   [  ROW_W-1:0] cut_raw;
   logic   [FIELD_W-1:0] cut_field;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cut_valid <= 1'b0;
     else cut_valid <= in_valid;
-    cut_tag          <= in_tag;
-    cut_kind         <= cells_kind;
-    cut_count        <= count;
-    cut_first_pe     <= first_pe;
-    cut_row_step     <= row_step;
-    cut_miss         <= record[KIND_W+:PES] & low_bits(count);
-    cut_literal_mask <= PES'(record >> literal_mask_at) & low_bits(miss_count);
-    cut_literals     <= ROW_W'(record >> literals_at);
-    cut_raw          <= record[KIND_W+:ROW_W];
-    cut_field        <= FIELD_W'(record >> field_at);
+    cut_tag      <= in_tag;
+    cut_kind     <= cells_kind;
+    cut_count    <= count;
+    cut_first_pe <= first_pe;
+    cut_row_step <= row_step;
+    if (cells_kind == CELLS_RAW) begin
+      cut_miss         <= low_bits(count);
+      cut_literal_mask <= low_bits(count);
+    end else begin
+      cut_miss         <= record[KIND_W+:PES] & low_bits(count);
+      cut_literal_mask <= PES'(record >> literal_mask_at) & low_bits(miss_count);
+    end
+    cut_literals <= ROW_W'(record >> literals_at);
+    cut_field    <= FIELD_W'(record >> field_at);
   end
 
   // stage 2: the literal mask spread onto the missing cells
@@ -110,7 +115,6 @@ module msw_tb_rec_expand
   logic   [    PES-1:0] mask_miss;
   logic   [    PES-1:0] mask_literal;
   logic   [  ROW_W-1:0] mask_literals;
-  logic   [  ROW_W-1:0] mask_raw;
   logic   [FIELD_W-1:0] mask_field;
 
   always_ff @(posedge clk) begin
@@ -124,7 +128,6 @@ module msw_tb_rec_expand
     mask_miss     <= cut_miss;
     mask_literal  <= literal_spread;
     mask_literals <= cut_literals;
-    mask_raw      <= cut_raw;
     mask_field    <= cut_field;
   end
 
@@ -174,7 +177,6 @@ module msw_tb_rec_expand
       logic [PALETTE_W-1:0] palette;
       palette = (32'(t) < 32'(split)) ? low_palette : high_palette;
       if (32'(t) >= 32'(mask_count) || mask_kind == CELLS_EMPTY) cells[t] = '0;
-      else if (mask_kind == CELLS_RAW) cells[t] = mask_raw[t*PTR_W+:PTR_W];
       else if (!mask_miss[t]) cells[t] = PALETTE_PRIMARY[palette];
       else if (!mask_literal[t]) cells[t] = PALETTE_SECONDARY[palette];
       else cells[t] = literals[t];
