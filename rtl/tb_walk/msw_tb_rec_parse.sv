@@ -3,6 +3,8 @@ module msw_tb_rec_parse
   import msw_trace_pkg::*;
 #(
     parameter int PES = 64,
+    parameter int ORIGIN_W = 10,
+    parameter int MASK_W = 10,
     localparam int RECORD_W = KIND_W + PTR_W * PES,
     localparam int COUNT_W = $clog2(PES + 1),
     localparam int LEN_W = $clog2(RECORD_W + 1)
@@ -13,6 +15,10 @@ module msw_tb_rec_parse
     input  logic [     PES-1:0] literal_bits,
     input  logic [ COUNT_W-1:0] count,
     input  logic [     PES-1:0] count_mask,
+    input  logic [ORIGIN_W-1:0] origin,
+    input  logic [  MASK_W-1:0] mask_origin,
+    output logic [ORIGIN_W-1:0] origin_next,
+    output logic [  MASK_W-1:0] mask_next,
     output logic [ COUNT_W-1:0] miss_count,
     output logic [ COUNT_W-1:0] literal_count,
     output logic [   LEN_W-1:0] length
@@ -94,5 +100,34 @@ module msw_tb_rec_parse
     else if (kind == KIND_FULL) length = full_base + LEN_W'(selected_size);
     else length = short_base + LEN_W'(selected_size);
   end
+
+  // next offsets: the kind picks among sums formed before the masks are counted, and
+  // the masks' size is the one add after the counts
+  function automatic logic [ORIGIN_W-1:0] origin_after(input logic [ORIGIN_W-1:0] start);
+    logic [ORIGIN_W-1:0] from_raw;
+    logic [ORIGIN_W-1:0] from_short;
+    logic [ORIGIN_W-1:0] from_full;
+    from_raw   = start + ORIGIN_W'(raw_length);
+    from_short = start + ORIGIN_W'(short_base);
+    from_full  = start + ORIGIN_W'(full_base);
+    if (count == '0) return start;
+    if (kind == KIND_RAW) return from_raw;
+    return ((kind == KIND_FULL) ? from_full : from_short) + ORIGIN_W'(selected_size);
+  endfunction
+
+  function automatic logic [MASK_W-1:0] mask_after(input logic [MASK_W-1:0] start);
+    logic [MASK_W-1:0] from_raw;
+    logic [MASK_W-1:0] from_short;
+    logic [MASK_W-1:0] from_full;
+    from_raw   = start + MASK_W'(raw_length);
+    from_short = start + MASK_W'(short_base);
+    from_full  = start + MASK_W'(full_base);
+    if (count == '0) return start;
+    if (kind == KIND_RAW) return from_raw;
+    return ((kind == KIND_FULL) ? from_full : from_short) + MASK_W'(selected_size);
+  endfunction
+
+  assign origin_next = origin_after(origin);
+  assign mask_next   = mask_after(mask_origin);
 
 endmodule

@@ -37,15 +37,16 @@ module msw_tb_seg_dec
   localparam int OFFSET_W = $clog2(WORD_W);
   localparam int LANE_SHIFT = $clog2(STORE_LANES);
   localparam int LANE_BITS_W = $clog2(LANE_W);
-  // words a record can touch from any offset inside the first one
-  localparam int REACH_WORDS = (WORD_W - 1 + RECORD_W + WORD_W - 1) / WORD_W;
+  // a record starts at most a record past the first word, as the window slides only by
+  // the words before the record being parsed
+  localparam int START_W = $clog2(WORD_W + RECORD_W);
+  localparam int REACH_WORDS = (WORD_W - 1 + 2 * RECORD_W + WORD_W - 1) / WORD_W;
   localparam int REACH_LANES = REACH_WORDS * STORE_LANES;
   localparam int SLOTS = (REACH_WORDS + 2 > 4) ? REACH_WORDS + 2 : 4;
   localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int SLIDE_W = $clog2(REACH_WORDS + 1);
-  localparam int SUM_W = $clog2(WORD_W + RECORD_W);
-  localparam int MASK_AT_W = $clog2(WORD_W + KIND_W + PES);
-  localparam int MASK_SUM_W = $clog2(WORD_W + RECORD_W + KIND_W + PES);
+  localparam int SLIDE_W = START_W - OFFSET_W;
+  localparam int SUM_W = $clog2(WORD_W + 2 * RECORD_W);
+  localparam int MASK_AT_W = $clog2(WORD_W + RECORD_W + KIND_W + PES);
   localparam int REL_W = STORE_ADDR_W + 1;
   localparam int POS_W = LANE_ADDR_MAX_W + 1 + LANE_BITS_W;
   localparam int TAG_W = 4 + 1;
@@ -104,7 +105,7 @@ module msw_tb_seg_dec
   logic         [       POS_W-1:0]                  end_bit;
   logic         [             3:0]                  steps;
   logic         [             3:0]                  count;
-  logic         [    OFFSET_W-1:0]                  offset;
+  logic         [     START_W-1:0]                  offset;
   logic         [   MASK_AT_W-1:0]                  mask_at;
   logic                                             mask_at_ok;
   logic         [       REL_W-1:0]                  window_word;
@@ -259,30 +260,36 @@ module msw_tb_seg_dec
     for (int pe = 0; pe < PES; pe++) count_mask[pe] = pe < 32'(active_count);
   end
 
+  // the window slides by the words before the record parsed in the cycle, so the slide
+  // waits for no length; the next literal mask starts 2 + n after the next record, formed
+  // beside its offset
+  logic [  SLIDE_W-1:0] slide;
+  logic [ OFFSET_W-1:0] offset_low;
+  logic [  START_W-1:0] offset_next;
+  logic [MASK_AT_W-1:0] mask_base;
+  logic [MASK_AT_W-1:0] mask_next;
+
+  assign slide = offset[START_W-1:OFFSET_W];
+  assign offset_low = offset[OFFSET_W-1:0];
+  assign mask_base = MASK_AT_W'(offset_low) + MASK_AT_W'(KIND_W) + MASK_AT_W'(following_count);
+
   msw_tb_rec_parse #(
-      .PES(PES)
+      .PES     (PES),
+      .ORIGIN_W(START_W),
+      .MASK_W  (MASK_AT_W)
   ) u_parse (
       .record       (record),
       .literal_bits (literal_bits),
       .count        (active_count),
       .count_mask   (count_mask),
+      .origin       (START_W'(offset_low)),
+      .mask_origin  (mask_base),
+      .origin_next  (offset_next),
+      .mask_next    (mask_next),
       .miss_count   (miss_count),
       .literal_count(literal_count),
       .length       (length)
   );
-
-  // the next literal mask starts 2 + n after the next record, formed beside its offset
-  logic [     SUM_W-1:0] sum;
-  logic [   SLIDE_W-1:0] slide;
-  logic [MASK_SUM_W-1:0] mask_base;
-  logic [MASK_SUM_W-1:0] mask_sum;
-  logic [ MASK_AT_W-1:0] mask_next;
-
-  assign sum = SUM_W'(offset) + SUM_W'(length);
-  assign slide = SLIDE_W'(sum >> OFFSET_W);
-  assign mask_base = MASK_SUM_W'(offset) + MASK_SUM_W'(KIND_W) + MASK_SUM_W'(following_count);
-  assign mask_sum = mask_base + MASK_SUM_W'(length);
-  assign mask_next = MASK_AT_W'(mask_sum - (MASK_SUM_W'(slide) << OFFSET_W));
 
   // the segment's words leave the window when its records are done, once its last
   // response is in, so that no later response is taken for the next segment
@@ -368,7 +375,7 @@ module msw_tb_seg_dec
       words <= next_words;
       end_bit <= next_end;
       steps <= next_steps;
-      offset <= next_offset;
+      offset <= START_W'(next_offset);
       if (advance) begin
         mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(following_count);
         mask_at_ok <= following_valid;
@@ -380,7 +387,7 @@ module msw_tb_seg_dec
       count <= '0;
     end else if (advance) begin
       window_word <= window_word + REL_W'(slide);
-      offset <= OFFSET_W'(sum);
+      offset <= offset_next;
       mask_at <= mask_next;
       mask_at_ok <= following_valid;
       count <= count + 1'b1;
@@ -399,7 +406,7 @@ module msw_tb_seg_dec
   logic [    COUNT_W-1:0] parsed_miss_count;
   logic [    COUNT_W-1:0] parsed_literal_count;
   logic [      LEN_W-1:0] parsed_length;
-  logic [   OFFSET_W-1:0] parsed_offset;
+  logic [    START_W-1:0] parsed_offset;
   logic [      POS_W-1:0] parsed_start;
   logic [REACH_LANES-1:0] parsed_error;
   logic [            3:0] parsed_index;
