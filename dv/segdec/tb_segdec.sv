@@ -77,6 +77,10 @@ module tb_segdec
   int    error_outside;
   int    clear_percent;
   int    wrong_percent;
+  int    partial_percent;
+  int    neighbour_errors;
+  int    unasked_errors;
+  int    poisoned_segments;
   bit    dense;
   bit    span4;
   int    four_word_records;
@@ -266,6 +270,8 @@ module tb_segdec
         else if (steps < 11) segments[seg].steps = steps + 1;
         else segments[seg].steps = steps - 1;
       end
+      // the walker asks for the records up to its cell only
+      if ($urandom_range(99) < partial_percent) segments[seg].steps = $urandom_range(1, steps);
     end
     for (int b = 0; b < 4 * WORD_W; b++) stream.push_back(1'($urandom));
     while (stream.size() % WORD_W != 0) stream.push_back(1'b0);
@@ -341,6 +347,20 @@ module tb_segdec
       covered_end = (segments[seg].parse_end + LANE_W - 1) / LANE_W;
       for (int lane = segments[seg].first_lane; lane < covered_end; lane++) begin
         if (store_error[lane/STORE_LANES][lane%STORE_LANES]) segments[seg].poisoned = 1'b1;
+      end
+    end
+    // sound segments that share a word with an uncorrectable lane outside their own lanes,
+    // or hold one past their asked records
+    for (int seg = 0; seg < segment_count; seg++) begin
+      int first_word, last_word;
+      if (segments[seg].poisoned || segments[seg].end_lane <= segments[seg].first_lane) continue;
+      first_word = segments[seg].first_lane / STORE_LANES;
+      last_word  = (segments[seg].end_lane - 1) / STORE_LANES;
+      for (int lane = first_word * STORE_LANES; lane < (last_word + 1) * STORE_LANES; lane++) begin
+        if (store_error[lane/STORE_LANES][lane%STORE_LANES]) begin
+          if (lane < segments[seg].first_lane || lane >= segments[seg].end_lane) neighbour_errors++;
+          else unasked_errors++;
+        end
       end
     end
   endtask
@@ -420,6 +440,7 @@ module tb_segdec
           $error("segment %0d done after %0d rows of %0d", seg, next_row, segments[seg].steps);
           errors++;
         end
+        if (seg_poisoned) poisoned_segments++;
         if (seg_poisoned != segments[seg].poisoned) begin
           $error("segment %0d poisoned %0d, expected %0d", seg, seg_poisoned,
                  segments[seg].poisoned);
@@ -459,6 +480,7 @@ module tb_segdec
     error_outside = 0;
     clear_percent = 0;
     wrong_percent = 0;
+    partial_percent = 0;
     case (test_name)
       "raw": begin
         raw_percent = 100;
@@ -473,6 +495,11 @@ module tb_segdec
       end
       "clear":   clear_percent = 20;
       "wrong":   wrong_percent = 30;
+      "partial": begin
+        dense = 1'b1;
+        partial_percent = 60;
+        error_inside = 60;
+      end
       "span4": begin
         dense = 1'b1;
         span4 = 1'b1;
@@ -528,6 +555,16 @@ module tb_segdec
              1 << ctx.group_log2);
     $display("rows a cycle from the first segment to the last done: %0.2f",
              real'(rows_checked) / real'(last_done - first_accept + 1));
+    if (error_inside != 0 || error_outside != 0) begin
+      $display(
+          "poisoned segments %0d, sound ones beside an error in a shared word %0d, with one past their asked records %0d",
+          poisoned_segments, neighbour_errors, unasked_errors);
+      if (poisoned_segments == 0 || (error_outside != 0 && neighbour_errors == 0) ||
+          (partial_percent != 0 && unasked_errors == 0)) begin
+        $error("a poison case was not exercised");
+        errors++;
+      end
+    end
     if (span4) begin
       $display("raw records across four words: %0d", four_word_records);
       if (four_word_records == 0) begin

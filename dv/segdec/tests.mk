@@ -129,3 +129,15 @@ segdec_span4_64_32.files := dv/segdec/segdec.f
 segdec_span4_64_32.top := tb_segdec_64
 segdec_span4_64_32.args := +test=span4 -G STORE_LANES=4
 segdec_span4_64_32.seed := 22
+
+TESTS += segdec_partial_64_128
+segdec_partial_64_128.files := dv/segdec/segdec.f
+segdec_partial_64_128.top := tb_segdec_64
+segdec_partial_64_128.args := +test=partial -G STORE_LANES=16
+segdec_partial_64_128.seed := 23
+
+TESTS += segdec_partial_16_32
+segdec_partial_16_32.files := dv/segdec/segdec.f
+segdec_partial_16_32.top := tb_segdec_16
+segdec_partial_16_32.args := +test=partial -G STORE_LANES=4
+segdec_partial_16_32.seed := 24
