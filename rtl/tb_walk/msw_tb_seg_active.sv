@@ -36,6 +36,11 @@ module msw_tb_seg_active
   logic                       issue_load;
   logic  [               3:0] issue_left;
   logic                       issue;
+  logic                       issue_now;
+  logic                       issue_held;
+  logic                       issue_step_load;
+  step_t                      issue_step;
+  logic                       room;
   logic  [       LEVEL_W-1:0] level;
   logic  [       LEVEL_W-1:0] in_flight;
   logic  [ACTIVE_LATENCY-1:0] pending;
@@ -50,8 +55,15 @@ module msw_tb_seg_active
   step_t                      step_value;
 
   assign busy = queued_valid;
-  assign issue = issue_left != '0 && (level + in_flight) < LEVEL_W'(DEPTH);
-  assign current_free = issue_left == '0 || (issue && issue_left == 4'd1);
+  assign room = (level + in_flight) < LEVEL_W'(DEPTH);
+  assign current_free = issue_left == '0 || (issue_held && issue_left == 4'd1);
+
+  // the first step of a segment that finds the module idle goes in with the segment
+  assign issue_now = start && issue_left == '0 && room;
+  assign issue_held = issue_left != '0 && room;
+  assign issue = issue_now || issue_held;
+  assign issue_step_load = issue_now || issue_load;
+  assign issue_step = issue_now ? first_step : step_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -63,10 +75,13 @@ module msw_tb_seg_active
         issue_left   <= queued_steps;
         issue_load   <= 1'b1;
         queued_valid <= 1'b0;
+      end else if (issue_now) begin
+        issue_left <= steps - 1'b1;
+        issue_load <= 1'b0;
       end else if (current_free && start) begin
         issue_left <= steps;
         issue_load <= 1'b1;
-      end else if (issue) begin
+      end else if (issue_held) begin
         issue_left <= issue_left - 1'b1;
         issue_load <= 1'b0;
       end
@@ -99,8 +114,8 @@ module msw_tb_seg_active
       .rst_n       (rst_n),
       .ctx         (ctx),
       .step_valid  (issue),
-      .step_load   (issue_load),
-      .step_value  (step_value),
+      .step_load   (issue_step_load),
+      .step_value  (issue_step),
       .out_valid   (out_valid),
       .out_step    (out_step),
       .out_mask    (out_mask),
