@@ -42,8 +42,8 @@ module msw_tb_rec_expand
     return bits;
   endfunction
 
-  // stage 1: fields cut from the record at the offsets the counts give; a raw record
-  // takes the literal path with every cell a literal
+  // stage 1: fields cut from the record at the offsets the counts give. A raw record
+  // takes the literal path with every cell a literal.
   logic   [AT_W-1:0] literal_mask_at;
   logic   [AT_W-1:0] literals_at;
   logic   [AT_W-1:0] field_at;

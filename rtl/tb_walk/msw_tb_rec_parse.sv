@@ -40,7 +40,7 @@ module msw_tb_rec_parse
   assign miss_count = count_ones(record[KIND_W+:PES] & count_mask);
 
   // the literal mask's count for every length it can have, so that the miss count only
-  // selects: log-depth prefix counts, and each with its literals' bits added
+  // selects, by log-depth prefix counts with each one's literal bits added
   localparam int LEVELS = $clog2(PES);
 
   logic [LEVELS:0][PES-1:0][COUNT_W-1:0] sums;

@@ -261,8 +261,7 @@ module msw_tb_seg_dec
   end
 
   // the window slides by the words before the record parsed in the cycle, so the slide
-  // waits for no length; the next literal mask starts 2 + n after the next record, formed
-  // beside its offset
+  // waits for no length. The next literal mask starts 2 + n after the next record.
   logic [  SLIDE_W-1:0] slide;
   logic [ OFFSET_W-1:0] offset_low;
   logic [  START_W-1:0] offset_next;
