@@ -67,6 +67,7 @@ module tb_segdec
 
   // test knobs
   string test_name;
+  string report_name;
   int    segment_count;
   int    raw_percent;
   int    uniform_percent;
@@ -470,6 +471,7 @@ module tb_segdec
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
+    if (!$value$plusargs("name=%s", report_name)) report_name = {"segdec_", test_name};
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 60;
     raw_percent = 10;
     uniform_percent = 20;
@@ -572,8 +574,8 @@ module tb_segdec
         errors++;
       end
     end
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors == 0) $display("TEST %s PASS", report_name);
+    else $display("TEST %s FAIL: %0d errors", report_name, errors);
     $finish;
   end
 
