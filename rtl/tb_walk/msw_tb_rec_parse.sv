@@ -1,0 +1,133 @@
+module msw_tb_rec_parse
+  import msw_pkg::*;
+  import msw_trace_pkg::*;
+#(
+    parameter int PES = 64,
+    parameter int ORIGIN_W = 10,
+    parameter int MASK_W = 10,
+    localparam int RECORD_W = KIND_W + PTR_W * PES,
+    localparam int COUNT_W = $clog2(PES + 1),
+    localparam int LEN_W = $clog2(RECORD_W + 1)
+) (
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [RECORD_W-1:0] record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [     PES-1:0] literal_bits,
+    input  logic [ COUNT_W-1:0] count,
+    input  logic [     PES-1:0] count_mask,
+    input  logic [ORIGIN_W-1:0] origin,
+    input  logic [  MASK_W-1:0] mask_origin,
+    output logic [ORIGIN_W-1:0] origin_next,
+    output logic [  MASK_W-1:0] mask_next,
+    output logic [ COUNT_W-1:0] miss_count,
+    output logic [ COUNT_W-1:0] literal_count,
+    output logic [   LEN_W-1:0] length
+);
+
+  localparam int SPLIT_W = split_width(PES);
+  localparam int SIZE_W = $clog2(5 * PES + 1);
+
+  // miss count of the first n bits after the kind, by a balanced tree
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
+    logic [COUNT_W-1:0] sums[PES];
+    for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
+    for (int width = PES / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) sums[n] = sums[2*n] + sums[2*n+1];
+    end
+    return sums[0];
+  endfunction
+
+  assign miss_count = count_ones(record[KIND_W+:PES] & count_mask);
+
+  // the literal mask's count for every length it can have, so that the miss count only
+  // selects, by log-depth prefix counts with each one's literal bits added
+  localparam int LEVELS = $clog2(PES);
+
+  logic [LEVELS:0][PES-1:0][COUNT_W-1:0] sums;
+  logic [PES:0][COUNT_W-1:0] prefix;
+  logic [PES:0][SIZE_W-1:0] coded_size;
+
+  for (genvar k = 0; k < PES; k++) begin : gen_bit
+    assign sums[0][k] = COUNT_W'(literal_bits[k]);
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : gen_sum
+    for (genvar k = 0; k < PES; k++) begin : gen_pos
+      if (k >= (1 << level)) begin : gen_add
+        assign sums[level+1][k] = sums[level][k] + sums[level][k-(1<<level)];
+      end else begin : gen_keep
+        assign sums[level+1][k] = sums[level][k];
+      end
+    end
+  end
+
+  assign prefix[0] = '0;
+  for (genvar u = 1; u <= PES; u++) begin : gen_prefix
+    assign prefix[u] = sums[LEVELS][u-1];
+  end
+
+  for (genvar u = 0; u <= PES; u++) begin : gen_size
+    assign coded_size[u] = SIZE_W'(u) + {prefix[u], 2'b00};
+  end
+
+  logic [SIZE_W-1:0] selected_size;
+
+  always_comb begin
+    selected_size = '0;
+    literal_count = '0;
+    for (int u = 0; u <= PES; u++) begin
+      if (miss_count == COUNT_W'(u)) begin
+        selected_size = coded_size[u];
+        literal_count = prefix[u];
+      end
+    end
+  end
+
+  // lengths that do not wait for the masks
+  logic         [LEN_W-1:0] raw_length;
+  logic         [LEN_W-1:0] short_base;
+  logic         [LEN_W-1:0] full_base;
+  record_kind_e             kind;
+
+  assign kind = record_kind_e'(record[KIND_W-1:0]);
+  assign raw_length = LEN_W'(KIND_W) + (LEN_W'(count) << 2);
+  assign short_base = LEN_W'(KIND_W) + LEN_W'(count);
+  assign full_base = short_base + LEN_W'(SPLIT_W + PALETTE_PAIR_W);
+
+  always_comb begin
+    if (count == '0) length = '0;
+    else if (kind == KIND_RAW) length = raw_length;
+    else if (kind == KIND_FULL) length = full_base + LEN_W'(selected_size);
+    else length = short_base + LEN_W'(selected_size);
+  end
+
+  // next offsets: the kind picks among sums formed before the masks are counted, and
+  // the masks' size is the one add after the counts
+  function automatic logic [ORIGIN_W-1:0] origin_after(input logic [ORIGIN_W-1:0] start);
+    logic [ORIGIN_W-1:0] from_raw;
+    logic [ORIGIN_W-1:0] from_short;
+    logic [ORIGIN_W-1:0] from_full;
+    from_raw   = start + ORIGIN_W'(raw_length);
+    from_short = start + ORIGIN_W'(short_base);
+    from_full  = start + ORIGIN_W'(full_base);
+    if (count == '0) return start;
+    if (kind == KIND_RAW) return from_raw;
+    return ((kind == KIND_FULL) ? from_full : from_short) + ORIGIN_W'(selected_size);
+  endfunction
+
+  function automatic logic [MASK_W-1:0] mask_after(input logic [MASK_W-1:0] start);
+    logic [MASK_W-1:0] from_raw;
+    logic [MASK_W-1:0] from_short;
+    logic [MASK_W-1:0] from_full;
+    from_raw   = start + MASK_W'(raw_length);
+    from_short = start + MASK_W'(short_base);
+    from_full  = start + MASK_W'(full_base);
+    if (count == '0) return start;
+    if (kind == KIND_RAW) return from_raw;
+    return ((kind == KIND_FULL) ? from_full : from_short) + MASK_W'(selected_size);
+  endfunction
+
+  assign origin_next = origin_after(origin);
+  assign mask_next   = mask_after(mask_origin);
+
+endmodule
