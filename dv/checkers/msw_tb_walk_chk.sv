@@ -1,28 +1,34 @@
 module msw_tb_walk_chk
   import msw_pkg::*;
-#(
-    parameter int BUFFERS = 4,
-    parameter int BLOCK_W = 11
-) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          ccw_valid,
-    input logic                                          ccw_ready,
-    input flit_hdr_t                                     ccw_hdr,
-    input logic        [FLIT_PAYLOAD_W-1:0]              ccw_payload,
-    input logic                                          wr_valid,
-    input logic                                          wr_ready,
-    input sbuf_addr_t                                    wr_addr,
-    input sbuf_data_t                                    wr_data,
-    input sbuf_lanes_t                                   wr_lanes,
-    input logic                                          evt_valid,
-    input core_evt_t                                     evt,
-    input logic        [              15:0]              staged,
-    input logic        [              15:0]              written,
-    input logic        [       BUFFERS-1:0]              buffer_used,
-    input logic        [       BUFFERS-1:0][BLOCK_W-1:0] buffer_block,
-    input logic                                          op_valid,
-    input logic                                          walking
+  import msw_trace_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             ccw_valid,
+    input logic                                             ccw_ready,
+    input flit_hdr_t                                        ccw_hdr,
+    input logic        [FLIT_PAYLOAD_W-1:0]                 ccw_payload,
+    input logic                                             wr_valid,
+    input logic                                             wr_ready,
+    input sbuf_addr_t                                       wr_addr,
+    input sbuf_data_t                                       wr_data,
+    input sbuf_lanes_t                                      wr_lanes,
+    input logic                                             evt_valid,
+    input core_evt_t                                        evt,
+    input logic        [              15:0]                 staged,
+    input logic        [              15:0]                 written,
+    input logic                                             op_valid,
+    input logic                                             walking,
+    input logic                                             clear,
+    input logic                                             alloc,
+    input logic        [    ROW_SLOT_W-1:0]                 alloc_slot,
+    input logic                                             alloc_failed,
+    input logic                                             alloc_pinned,
+    input logic        [      DECODERS-1:0]                 row_write,
+    input logic        [      DECODERS-1:0][ROW_ADDR_W-1:0] row_write_addr,
+    input logic        [      DECODERS-1:0]                 row_read,
+    input logic        [    ROW_ADDR_W-1:0]                 row_read_addr,
+    input logic                                             cell_outside
 );
 
   msw_handshake_chk #(
@@ -67,21 +73,52 @@ module msw_tb_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> walking)
   else $error("%m: move outside a walk");
 
-  for (genvar a = 0; a < BUFFERS; a++) begin : gen_buffer
-    for (genvar b = a + 1; b < BUFFERS; b++) begin : gen_other
-      block_once :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (buffer_used[a] && buffer_used[b]) |-> buffer_block[a] != buffer_block[b])
-      else $error("%m: block %0d held twice", buffer_block[a]);
+  // rows written for the current job, per RAM, forgotten when their slot is given to a new segment
+  logic [DECODERS-1:0][ROW_RAM_DEPTH-1:0] row_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      row_known <= '0;
+    end else begin
+      for (int d = 0; d < DECODERS; d++) begin
+        if (row_write[d]) row_known[d][row_write_addr[d]] <= 1'b1;
+      end
+      if (alloc) begin
+        for (int r = 0; r < ROW_RAM_DEPTH / RAM_SLOTS; r++) begin
+          row_known[alloc_slot[ROW_SLOT_W-1:RAM_SLOT_W]][{
+            alloc_slot[RAM_SLOT_W-1:0], (ROW_ADDR_W-RAM_SLOT_W)'(r)
+          }] <= 1'b0;
+        end
+      end
     end
   end
 
+  for (genvar d = 0; d < DECODERS; d++) begin : gen_ram
+    row_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_read[d] |-> row_known[d][row_read_addr])
+    else
+      $error(
+          "%m: row %0d of RAM %0d read before its decoder wrote it in this job", row_read_addr, d
+      );
+
+    no_read_of_row_being_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_read[d] && row_write[d] |-> row_read_addr != row_write_addr[d])
+    else $error("%m: row %0d of RAM %0d read while written", row_read_addr, d);
+  end
+
+  victim_not_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc && !alloc_failed |-> !alloc_pinned)
+  else $error("%m: segment slot %0d given away while pinned", alloc_slot);
+
+  cells_inside_store :
+  assert property (@(posedge clk) disable iff (!rst_n) !cell_outside)
+  else $error("%m: walk needs a cell outside the stored steps");
+
 endmodule
 
-bind msw_tb_walk msw_tb_walk_chk #(
-    .BUFFERS(4),
-    .BLOCK_W(msw_trace_pkg::BLOCK_INDEX_W)
-) u_tb_walk_chk (
+bind msw_tb_walk msw_tb_walk_chk u_tb_walk_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ccw_valid(ccw_tx.valid),
@@ -97,13 +134,20 @@ bind msw_tb_walk msw_tb_walk_chk #(
     .evt(evt),
     .staged(u_stage.staged),
     .written(u_stage.written),
-    .buffer_used({
-      u_fetch.buf_state[3] != 0,
-      u_fetch.buf_state[2] != 0,
-      u_fetch.buf_state[1] != 0,
-      u_fetch.buf_state[0] != 0
-    }),
-    .buffer_block(u_fetch.buf_block),
     .op_valid(u_path.op_valid),
-    .walking(u_path.phase == 2'd2)
+    .walking(u_path.phase == 3'd2),
+    .clear(fetch_clear),
+    .alloc(u_fetch.alloc),
+    .alloc_slot(u_fetch.alloc_slot),
+    .alloc_failed(u_fetch.alloc_failed),
+    .alloc_pinned(u_fetch.u_table.pinned[u_fetch.alloc_slot]),
+    .row_write(u_fetch.row_valid),
+    .row_write_addr({
+      {u_fetch.write_slot[2], u_fetch.row_index[2]},
+      {u_fetch.write_slot[1], u_fetch.row_index[1]},
+      {u_fetch.write_slot[0], u_fetch.row_index[0]}
+    }),
+    .row_read(u_path.read_enable),
+    .row_read_addr(u_path.read_addr),
+    .cell_outside(u_path.stop_poisoned && !u_path.cell_poisoned[u_path.move])
 );

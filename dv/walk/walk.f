@@ -11,8 +11,11 @@ rtl/tb_walk/msw_trace_pkg.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_pack.sv
 rtl/tb_store/msw_tb_store.sv
-rtl/tb_walk/msw_tb_rec_len.sv
-rtl/tb_walk/msw_tb_rec_dec.sv
+dv/walk/walk_ram_stub.sv
+dv/walk/walk_seg_dec_stub.sv
+rtl/common/msw_rr_arb.sv
+rtl/tb_walk/msw_tb_want.sv
+rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv

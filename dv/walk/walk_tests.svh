@@ -26,7 +26,7 @@
 
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
     always @(posedge clk) begin
-      if (gen_core[c].u_walk.u_path.phase != 2'd0 && gen_core[c].u_walk.u_path.phase != 2'd1) begin
+      if (gen_core[c].u_walk.u_path.phase == 3'd2) begin
         run_cycles++;
         if (gen_core[c].u_walk.u_path.op_valid) run_moves++;
       end
@@ -269,37 +269,42 @@
     #1;
   endtask
 
-  task automatic corrupt_end_block(input int bits);
+  // store lane of the first record of the segment that holds the end cell, which every walk reads
+  function automatic int end_segment_lane();
     int rows_per_pass;
     int step;
-    int block;
-    int first_word;
-    int last_word;
-    int word;
-    int column;
-    int first_bit;
+    int offset;
+    int part;
     logic [38:0] entry;
-    logic [38:0] next_entry;
     rows_per_pass = group_cores * PES;
     step = (expected.end_row / rows_per_pass) * period + 2 * (expected.end_row % PES) +
-        (expected.end_col - expected.end_row - job.band_lo);
-    block = (step - int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
-    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block];
-    next_entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block+1];
-    first_word = int'(entry[14:0]) / STORE_LANES;
-    if (block + 1 < int'(gen_core[0].u_store.info_blocks))
-      last_word = (int'(next_entry[14:0]) - 1) / STORE_LANES;
-    else last_word = (int'(gen_core[0].u_store.info_end_lane) - 1) / STORE_LANES;
-    word = $urandom_range(first_word, last_word);
-    column = $urandom_range(0, STORE_LANES - 1);
+        (expected.end_col - expected.end_row - job.band_lo) - int'(gen_core[0].u_store.info_first_step);
+    offset = step % BLOCK_STEPS;
+    part = (offset >= SEG2_FIRST) ? 2 : (offset >= SEG1_FIRST) ? 1 : 0;
+    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[step/BLOCK_STEPS];
+    return int'(entry[14:0]) + ((part == 1) ? int'(entry[22:15]) : (part == 2) ? int'(entry[30:23]) : 0);
+  endfunction
+
+  task automatic corrupt_end_block(input int bits);
+    int lane;
+    int first_bit;
+    lane = end_segment_lane();
     first_bit = $urandom_range(0, 37);
-    flip(0, column, word, first_bit);
-    if (trace_path) $display("flip block %0d words %0d..%0d word %0d column %0d bit %0d", block, first_word, last_word, word, column, first_bit);
-    if (bits > 1) flip(0, column, word, first_bit + 1);
-    if (bits == 1) flip(1, 0, block, $urandom_range(0, 38));
+    flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit);
+    if (trace_path) $display("flip lane %0d bit %0d", lane, first_bit);
+    if (bits > 1) flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit + 1);
+    if (bits == 1) flip(1, 0, end_block(), $urandom_range(0, 38));
     ras_corrected = 0;
     ras_uncorrected = 0;
   endtask
+
+  function automatic int end_block();
+    int rows_per_pass;
+    rows_per_pass = group_cores * PES;
+    return ((expected.end_row / rows_per_pass) * period + 2 * (expected.end_row % PES) +
+            (expected.end_col - expected.end_row - job.band_lo) -
+            int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
+  endfunction
 
   // global pair whose query holds an insertion across the given row, so the walk leaves rows inside a gap
   task automatic gap_job(input int group_log2, input int gap_row, input int gap_len, input int query_len);
@@ -453,11 +458,19 @@
   initial trace_path = $test$plusargs("trace");
   for (genvar c = 0; c < CORES; c++) begin : gen_trace
     always @(posedge clk) begin
-      if (trace_path && gen_core[c].u_walk.u_path.phase != 2'd0)
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
         $display("%0t core %0d at (%0d,%0d) step %0d pe %0d state %0d pointer %h advance %b", $time, c,
                  gen_core[c].u_walk.u_path.row, gen_core[c].u_walk.u_path.col,
-                 gen_core[c].u_walk.u_path.step, gen_core[c].u_walk.u_path.pe,
-                 gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.cur_ptr,
+                 gen_core[c].u_walk.u_path.here_step, gen_core[c].u_walk.u_path.here_pe,
+                 gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.ptr,
                  gen_core[c].u_walk.u_path.advance);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      read %b addr %0d first %0d here %p", gen_core[c].u_walk.u_path.read_enable,
+                 gen_core[c].u_walk.u_path.read_addr, gen_core[c].u_walk.info_first_step,
+                 gen_core[c].u_walk.u_path.place[0]);
+      if (trace_path && gen_core[c].u_walk.u_fetch.alloc)
+        $display("      alloc slot %0d id %p steps %0d failed %b", gen_core[c].u_walk.u_fetch.alloc_slot,
+                 gen_core[c].u_walk.u_fetch.alloc_id, gen_core[c].u_walk.u_fetch.cell_row[0],
+                 gen_core[c].u_walk.u_fetch.alloc_failed);
     end
   end

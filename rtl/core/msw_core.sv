@@ -162,7 +162,7 @@ module msw_core
       .word_req_addr(word_req_addr),
       .word_rsp_valid(word_rsp_valid),
       .word_rsp_data(word_rsp_data),
-      .word_rsp_error(word_rsp_error),
+      .word_rsp_lane_error({STORE_LANES{word_rsp_error}}),
       .info_first_step(info_first_step),
       .info_blocks(info_blocks),
       .info_end_lane(info_end_lane)

@@ -36,7 +36,7 @@ module msw_tb_walk
     output logic                     [ STORE_ADDR_W-1:0] word_req_addr,
     input  logic                                         word_rsp_valid,
     input  logic                     [       WORD_W-1:0] word_rsp_data,
-    input  logic                                         word_rsp_error,
+    input  logic                     [  STORE_LANES-1:0] word_rsp_lane_error,
     input  step_t                                        info_first_step,
     input  logic                     [  BLOCK_INDEX_W:0] info_blocks,
     input  logic                     [LANE_ADDR_MAX_W:0] info_end_lane
@@ -44,8 +44,7 @@ module msw_tb_walk
 
   localparam int PE_W = $clog2(PES);
   localparam int SLOT_WORDS = SBUF_WORDS >> $clog2(NUM_CORES);
-  localparam int LOOKUPS = 6;
-  localparam int WANTS = 5;
+  localparam int CELLS = 4;
 
   typedef enum logic [3:0] {
     WALK_IDLE,
@@ -72,13 +71,13 @@ module msw_tb_walk
   // job geometry
   logic        [            2:0] group_log2;
   logic                          single_core;
-  logic signed [       STEP_W:0] jump;
+  rel_step_t                     jump;
   sbuf_addr_t                    ring_base;
   logic        [SBUF_ADDR_W-1:0] ring_words;
 
   assign group_log2 = job.group_log2;
   assign single_core = (group_log2 == '0);
-  assign jump = (STEP_W + 1)'(2 * PES) - (STEP_W + 1)'(job.period);
+  assign jump = rel_step_t'(2 * PES) - rel_step_t'(job.period);
   assign ring_base = sbuf_addr_t'(32'(job.slot) * SLOT_WORDS + REGION_CIGAR);
   assign ring_words = SBUF_ADDR_W'((32'(SLOT_WORDS) << group_log2) - REGION_CIGAR);
 
@@ -122,19 +121,23 @@ module msw_tb_walk
 
   // store fetch and path
   logic                                         fetch_clear;
-  logic        [  WANTS-1:0]                    want_valid;
-  logic        [  WANTS-1:0][BLOCK_INDEX_W-1:0] want_block;
-  logic        [LOOKUPS-1:0]                    keep_valid;
-  logic        [LOOKUPS-1:0]                    keep_required;
-  logic        [LOOKUPS-1:0][BLOCK_INDEX_W-1:0] look_block;
-  logic        [LOOKUPS-1:0][ BLOCK_STEP_W-1:0] look_row;
-  logic        [LOOKUPS-1:0][         PE_W-1:0] look_pe;
-  logic        [LOOKUPS-1:0]                    look_hit;
-  logic        [LOOKUPS-1:0][        PTR_W-1:0] look_ptr;
-  logic                                         fetch_error;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  WANTS-1:0]                    want_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         walking;
+  rel_step_t                                    here_step;
+  logic        [      PE_W-1:0]                 here_pe;
+  logic        [     CELLS-1:0]                 cell_valid;
+  seg_id_t     [     CELLS-1:0]                 cell_id;
+  logic        [     CELLS-1:0][ SEG_ROW_W-1:0] cell_row;
+  logic        [     CELLS-1:0]                 cell_ready;
+  logic        [     CELLS-1:0]                 cell_poisoned;
+  logic        [     CELLS-1:0][ROW_SLOT_W-1:0] cell_slot;
+  logic                                         demand_valid;
+  seg_id_t                                      demand_id;
+  logic        [  DECODERS-1:0]                 read_enable;
+  logic        [ROW_ADDR_W-1:0]                 read_addr;
+  logic        [ROW_SLOT_W-1:0]                 read_slot;
+  logic        [  DECODERS-1:0][ PES*PTR_W-1:0] read_data;
+  logic                                         used_busy;
+  logic                                         used_poisoned;
   logic                                         path_start;
   step_t                                        path_step;
   logic                                         path_op_valid;
@@ -144,43 +147,53 @@ module msw_tb_walk
   row_t                                         path_row;
   col_t                                         path_col;
   walk_state_e                                  path_state;
+  logic                                         path_poisoned;
 
   assign fetch_clear = start || abort || phase == WALK_STOP || phase == WALK_IDLE;
 
   msw_tb_fetch #(
       .PES        (PES),
-      .STORE_LANES(STORE_LANES),
-      .LOOKUPS    (LOOKUPS),
-      .WANTS      (WANTS)
+      .STORE_LANES(STORE_LANES)
   ) u_fetch (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (fetch_clear),
-      .index_req_valid(index_req_valid),
-      .index_req_ready(index_req_ready),
-      .index_req_addr (index_req_addr),
-      .index_rsp_valid(index_rsp_valid),
-      .index_rsp_data (index_rsp_data),
-      .index_rsp_error(index_rsp_error),
-      .word_req_valid (word_req_valid),
-      .word_req_ready (word_req_ready),
-      .word_req_addr  (word_req_addr),
-      .word_rsp_valid (word_rsp_valid),
-      .word_rsp_data  (word_rsp_data),
-      .word_rsp_error (word_rsp_error),
-      .blocks         (info_blocks),
-      .end_lane       (info_end_lane),
-      .want_valid     (want_valid),
-      .want_block     (want_block),
-      .keep_valid     (keep_valid),
-      .keep_required  (keep_required),
-      .look_block     (look_block),
-      .look_row       (look_row),
-      .look_pe        (look_pe),
-      .look_hit       (look_hit),
-      .look_ptr       (look_ptr),
-      .error          (fetch_error),
-      .want_ready     (want_ready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (fetch_clear),
+      .ctx                (job),
+      .single_core        (single_core),
+      .jump               (jump),
+      .index_req_valid    (index_req_valid),
+      .index_req_ready    (index_req_ready),
+      .index_req_addr     (index_req_addr),
+      .index_rsp_valid    (index_rsp_valid),
+      .index_rsp_data     (index_rsp_data),
+      .index_rsp_error    (index_rsp_error),
+      .word_req_valid     (word_req_valid),
+      .word_req_ready     (word_req_ready),
+      .word_req_addr      (word_req_addr),
+      .word_rsp_valid     (word_rsp_valid),
+      .word_rsp_data      (word_rsp_data),
+      .word_rsp_lane_error(word_rsp_lane_error),
+      .first_step         (info_first_step),
+      .blocks             (info_blocks),
+      .end_lane           (info_end_lane),
+      .walking            (walking),
+      .here_step          (here_step),
+      .here_pe            (here_pe),
+      .cell_valid         (cell_valid),
+      .cell_id            (cell_id),
+      .cell_row           (cell_row),
+      .cell_ready         (cell_ready),
+      .cell_poisoned      (cell_poisoned),
+      .cell_slot          (cell_slot),
+      .demand_valid       (demand_valid),
+      .demand_id          (demand_id),
+      .read_enable        (read_enable),
+      .read_addr          (read_addr),
+      .read_slot          (read_slot),
+      .read_data          (read_data),
+      .use_clear          (path_start),
+      .used_busy          (used_busy),
+      .used_poisoned      (used_poisoned)
   );
 
   logic stage_ready;
@@ -188,37 +201,45 @@ module msw_tb_walk
   msw_tb_path #(
       .PES(PES)
   ) u_path (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (fetch_clear || fetch_error),
-      .single_core  (single_core),
-      .jump         (jump),
-      .first_step   (info_first_step),
-      .blocks       (info_blocks),
-      .start        (path_start),
-      .start_row    (row),
-      .start_col    (col),
-      .start_step   (path_step),
-      .start_pe     (row[PE_W-1:0]),
-      .start_state  (walk_state),
-      .want_valid   (want_valid),
-      .want_block   (want_block),
-      .keep_valid   (keep_valid),
-      .keep_required(keep_required),
-      .look_block   (look_block),
-      .look_row     (look_row),
-      .look_pe      (look_pe),
-      .look_hit     (look_hit),
-      .look_ptr     (look_ptr),
-      .ahead_ready  (want_ready[2]),
-      .op_valid     (path_op_valid),
-      .op           (path_op),
-      .op_ready     (stage_ready),
-      .finish       (path_finish),
-      .finish_leave (path_leave),
-      .finish_row   (path_row),
-      .finish_col   (path_col),
-      .finish_state (path_state)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (fetch_clear),
+      .single_core    (single_core),
+      .jump           (jump),
+      .first_step     (info_first_step),
+      .blocks         (info_blocks),
+      .start          (path_start),
+      .start_row      (row),
+      .start_col      (col),
+      .start_step     (path_step),
+      .start_pe       (row[PE_W-1:0]),
+      .start_state    (walk_state),
+      .walking        (walking),
+      .here_step      (here_step),
+      .here_pe        (here_pe),
+      .cell_valid     (cell_valid),
+      .cell_id        (cell_id),
+      .cell_row       (cell_row),
+      .cell_ready     (cell_ready),
+      .cell_poisoned  (cell_poisoned),
+      .cell_slot      (cell_slot),
+      .demand_valid   (demand_valid),
+      .demand_id      (demand_id),
+      .read_enable    (read_enable),
+      .read_addr      (read_addr),
+      .read_slot      (read_slot),
+      .read_data      (read_data),
+      .used_busy      (used_busy),
+      .used_poisoned  (used_poisoned),
+      .op_valid       (path_op_valid),
+      .op             (path_op),
+      .op_ready       (stage_ready),
+      .finish         (path_finish),
+      .finish_leave   (path_leave),
+      .finish_row     (path_row),
+      .finish_col     (path_col),
+      .finish_state   (path_state),
+      .finish_poisoned(path_poisoned)
   );
 
   // step of the first cell, p*T + 2k + m
@@ -422,7 +443,7 @@ module msw_tb_walk
             end
           end
           WALK_RUN: begin
-            if (fetch_error) begin
+            if (path_finish && path_poisoned) begin
               poisoned <= 1'b1;
               phase <= WALK_SETTLE;
             end else if (path_finish) begin

@@ -8,6 +8,23 @@ package msw_trace_pkg;
   localparam int SEG1_FIRST = 11;
   localparam int SEG2_FIRST = 22;
   localparam int BLOCK_INDEX_W = $clog2(TB_INDEX_DEPTH);
+  localparam int SEG_ROWS = 11;
+  localparam int SEG_ROW_W = 4;
+  localparam int PART_W = 2;
+
+  // walker steps relative to the core's first stored step, signed to hold pass jumps
+  localparam int REL_W = BLOCK_INDEX_W + BLOCK_STEP_W + 2;
+  typedef logic signed [REL_W-1:0] rel_step_t;
+
+  // decoded rows: each decoder owns one RAM of four segment slots
+  localparam int DECODERS = 3;
+  localparam int DEC_W = 2;
+  localparam int RAM_SLOTS = 4;
+  localparam int RAM_SLOT_W = 2;
+  localparam int ROW_SLOTS = DECODERS * RAM_SLOTS;
+  localparam int ROW_SLOT_W = $clog2(ROW_SLOTS);
+  localparam int ROW_RAM_DEPTH = RAM_SLOTS * 16;
+  localparam int ROW_ADDR_W = $clog2(ROW_RAM_DEPTH);
 
   // store geometry
   localparam int LANE_W = 32;
@@ -33,6 +50,12 @@ package msw_trace_pkg;
     logic [SEG_OFFSET_W-1:0]    seg1_offset;
     logic [LANE_ADDR_MAX_W-1:0] seg0_lane;
   } index_entry_t;
+
+  // one segment of one block
+  typedef struct packed {
+    logic [BLOCK_INDEX_W-1:0] block;
+    logic [PART_W-1:0]        part;
+  } seg_id_t;
 
   // walker states
   typedef enum logic [1:0] {
@@ -70,6 +93,48 @@ package msw_trace_pkg;
     logic [RUN_LEN_W-1:0]     run_len;
     logic [CIGAR_COUNT_W-1:0] staged;
   } handoff_payload_t;
+
+  function automatic int seg_first(input logic [PART_W-1:0] part);
+    return (part == 2'd0) ? 0 : (part == 2'd1) ? SEG1_FIRST : SEG2_FIRST;
+  endfunction
+
+  function automatic logic [SEG_ROW_W-1:0] seg_length(input logic [PART_W-1:0] part);
+    return (part == 2'd2) ? SEG_ROW_W'(BLOCK_STEPS - SEG2_FIRST) : SEG_ROW_W'(SEG1_FIRST);
+  endfunction
+
+  // segment and row of a relative step
+  function automatic void seg_of(input rel_step_t step, output seg_id_t id,
+                                 output logic [SEG_ROW_W-1:0] row);
+    logic [BLOCK_STEP_W-1:0] offset;
+    offset   = step[BLOCK_STEP_W-1:0];
+    id.block = step[BLOCK_STEP_W+:BLOCK_INDEX_W];
+    if (offset >= BLOCK_STEP_W'(SEG2_FIRST)) begin
+      id.part = 2'd2;
+      row = SEG_ROW_W'(offset - BLOCK_STEP_W'(SEG2_FIRST));
+    end else if (offset >= BLOCK_STEP_W'(SEG1_FIRST)) begin
+      id.part = 2'd1;
+      row = SEG_ROW_W'(offset - BLOCK_STEP_W'(SEG1_FIRST));
+    end else begin
+      id.part = 2'd0;
+      row = SEG_ROW_W'(offset);
+    end
+  endfunction
+
+  // the segment a given number of segments earlier, with a borrow when it falls before block 0
+  function automatic void seg_back(input seg_id_t id, input int count, output seg_id_t back,
+                                   output logic below);
+    back  = id;
+    below = 1'b0;
+    for (int part = 0; part < SEGMENTS; part++) begin
+      if (id.part == PART_W'(part)) begin
+        int blocks_back;
+        blocks_back = (count > part) ? (count - part + SEGMENTS - 1) / SEGMENTS : 0;
+        back.part   = PART_W'(part - count + SEGMENTS * blocks_back);
+        back.block  = id.block - BLOCK_INDEX_W'(blocks_back);
+        below       = {1'b0, id.block} < (BLOCK_INDEX_W + 1)'(blocks_back);
+      end
+    end
+  endfunction
 
   function automatic cigar_op_e run_to_cigar(input run_op_e op);
     case (op)

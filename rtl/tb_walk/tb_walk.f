@@ -3,8 +3,8 @@ rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_sbuf_wr_if.sv
 rtl/common/msw_fifo.sv
 rtl/tb_walk/msw_trace_pkg.sv
-rtl/tb_walk/msw_tb_rec_len.sv
-rtl/tb_walk/msw_tb_rec_dec.sv
+rtl/tb_walk/msw_tb_want.sv
+rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
