@@ -24,11 +24,20 @@
   longint run_cycles = 0;
   longint run_moves = 0;
 
+  longint stall_missing = 0;
+  longint stall_unwritten = 0;
+  longint stall_stage = 0;
+
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
     always @(posedge clk) begin
       if (gen_core[c].u_walk.u_path.phase == 3'd2) begin
         run_cycles++;
         if (gen_core[c].u_walk.u_path.op_valid) run_moves++;
+        else if (!gen_core[c].u_walk.u_path.op_ready) stall_stage++;
+        else if (gen_core[c].u_walk.u_path.blocked) begin
+          if (gen_core[c].u_walk.u_fetch.u_table.want_resident[0]) stall_unwritten++;
+          else stall_missing++;
+        end
       end
     end
   end
@@ -353,6 +362,8 @@
     run_job(group_log2);
     rate = real'(run_moves - moves_before) / real'(run_cycles - cycles_before);
     $display("diagonal run of %0d moves at %.3f moves a cycle", run_moves - moves_before, rate);
+    $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
+             stall_unwritten, stall_stage);
     if (rate < 1.0) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
   endtask
 
@@ -468,6 +479,8 @@
         $display("      read %b addr %0d first %0d here %p", gen_core[c].u_walk.u_path.read_enable,
                  gen_core[c].u_walk.u_path.read_addr, gen_core[c].u_walk.info_first_step,
                  gen_core[c].u_walk.u_path.place[0]);
+      for (int d = 0; d < 3; d++) if (trace_path && gen_core[c].u_walk.u_fetch.seg_done[d])
+        $display("      done decoder %0d", d);
       if (trace_path && gen_core[c].u_walk.u_fetch.alloc)
         $display("      alloc slot %0d id %p steps %0d failed %b", gen_core[c].u_walk.u_fetch.alloc_slot,
                  gen_core[c].u_walk.u_fetch.alloc_id, gen_core[c].u_walk.u_fetch.cell_row[0],

@@ -46,17 +46,19 @@ module msw_tb_fetch
     input  logic         [   ROW_SLOT_W-1:0]                 read_slot,
     output logic         [     DECODERS-1:0][     ROW_W-1:0] read_data,
     input  logic                                             use_clear,
+    output logic                                             primed,
     output logic                                             used_busy,
     output logic                                             used_poisoned
 );
 
-  localparam int AHEAD = 4;
+  localparam int AHEAD = 8;
   localparam int WANTS = 1 + CELLS + AHEAD;
   localparam int DEMAND = 0;
   localparam int HERE = 0;
+  localparam int PRIME = 2;
   localparam int ENTRIES = 8;
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int NEEDS = 4;
+  localparam int NEEDS = 6;
 
   // wanted segments: the missing cell of a stalled move, the walker's cells, then the run ahead
   logic    [AHEAD-1:0] ahead_valid;
@@ -64,6 +66,8 @@ module msw_tb_fetch
   logic    [WANTS-1:0] want_valid;
   seg_id_t [WANTS-1:0] want_id;
   logic    [WANTS-1:0] want_resident;
+  logic    [WANTS-1:0] want_complete;
+  logic                ahead_known;
 
   msw_tb_want #(
       .PES  (PES),
@@ -79,12 +83,21 @@ module msw_tb_fetch
       .here_step  (here_step),
       .here_pe    (here_pe),
       .here_id    (cell_id[HERE]),
+      .ahead_known(ahead_known),
       .ahead_valid(ahead_valid),
       .ahead_id   (ahead_id)
   );
 
   assign want_valid = {ahead_valid, cell_valid, demand_valid};
   assign want_id = {ahead_id, cell_id, demand_id};
+
+  // a walk leaves its first cell once its segment and the next ones down the run are decoded
+  always_comb begin
+    primed = ahead_known && want_complete[1+HERE];
+    for (int n = 0; n < PRIME; n++) begin
+      if (ahead_valid[n] && !want_complete[1+CELLS+n]) primed = 1'b0;
+    end
+  end
 
   // segment table
   logic                                     alloc;
@@ -117,6 +130,7 @@ module msw_tb_fetch
       .want_valid   (want_valid),
       .want_id      (want_id),
       .want_resident(want_resident),
+      .want_complete(want_complete),
       .here_valid   (cell_valid[HERE]),
       .here_id      (cell_id[HERE]),
       .free_valid   (free_valid),
@@ -169,6 +183,11 @@ module msw_tb_fetch
           {1'b0, target_id[t].block} + 1'b1 < blocks;
       need_block[2*t+1] = target_id[t].block + 1'b1;
     end
+    // entries far down the run are read early, so a new block seldom waits for its entry
+    need_valid[4] = ahead_valid[AHEAD/2];
+    need_block[4] = ahead_id[AHEAD/2].block;
+    need_valid[5] = ahead_valid[AHEAD-1];
+    need_block[5] = ahead_id[AHEAD-1].block;
   end
 
   // index entry cache

@@ -35,6 +35,7 @@ module msw_tb_path
     output logic        [ ROW_ADDR_W-1:0]                 read_addr,
     output logic        [ ROW_SLOT_W-1:0]                 read_slot,
     input  logic        [   DECODERS-1:0][     ROW_W-1:0] read_data,
+    input  logic                                          primed,
     input  logic                                          used_busy,
     input  logic                                          used_poisoned,
     output logic                                          op_valid,
@@ -199,7 +200,7 @@ module msw_tb_path
   assign advance = (phase == PATH_RUN) && !zero_stop && op_ready && !stop_poisoned && !blocked;
   assign op_valid = advance;
   assign load_read = (phase == PATH_LOAD) && place[HERE].valid && cell_ready[HERE] &&
-      !cell_poisoned[HERE];
+      !cell_poisoned[HERE] && primed;
 
   // one row read a cycle, from the RAM that holds the next cell
   logic [ROW_SLOT_W-1:0] next_slot;

@@ -4,7 +4,7 @@ module msw_tb_seg_table
 #(
     parameter int LOOKS = 4,
     parameter int WANTS = 9,
-    parameter int QUEUE = 2
+    parameter int QUEUE = 3
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -17,6 +17,7 @@ module msw_tb_seg_table
     input  logic    [     WANTS-1:0]                 want_valid,
     input  seg_id_t [     WANTS-1:0]                 want_id,
     output logic    [     WANTS-1:0]                 want_resident,
+    output logic    [     WANTS-1:0]                 want_complete,
     input  logic                                     here_valid,
     input  seg_id_t                                  here_id,
     output logic    [  DECODERS-1:0]                 free_valid,
@@ -80,9 +81,11 @@ module msw_tb_seg_table
     wanted = '0;
     for (int w = 0; w < WANTS; w++) begin
       want_resident[w] = 1'b0;
+      want_complete[w] = 1'b0;
       for (int s = 0; s < ROW_SLOTS; s++) begin
         if (valid[s] && id[s] == want_id[w]) begin
           want_resident[w] = 1'b1;
+          want_complete[w] = !writing[s];
           if (want_valid[w]) wanted[s] = 1'b1;
         end
       end

@@ -136,6 +136,7 @@ module msw_tb_walk
   logic        [ROW_ADDR_W-1:0]                 read_addr;
   logic        [ROW_SLOT_W-1:0]                 read_slot;
   logic        [  DECODERS-1:0][ PES*PTR_W-1:0] read_data;
+  logic                                         primed;
   logic                                         used_busy;
   logic                                         used_poisoned;
   logic                                         path_start;
@@ -192,6 +193,7 @@ module msw_tb_walk
       .read_slot          (read_slot),
       .read_data          (read_data),
       .use_clear          (path_start),
+      .primed             (primed),
       .used_busy          (used_busy),
       .used_poisoned      (used_poisoned)
   );
@@ -229,6 +231,7 @@ module msw_tb_walk
       .read_addr      (read_addr),
       .read_slot      (read_slot),
       .read_data      (read_data),
+      .primed         (primed),
       .used_busy      (used_busy),
       .used_poisoned  (used_poisoned),
       .op_valid       (path_op_valid),

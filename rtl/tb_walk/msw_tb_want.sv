@@ -16,6 +16,7 @@ module msw_tb_want
     input  rel_step_t                   here_step,
     input  logic      [       PE_W-1:0] here_pe,
     input  seg_id_t                     here_id,
+    output logic                        ahead_known,
     output logic      [      AHEAD-1:0] ahead_valid,
     output seg_id_t   [      AHEAD-1:0] ahead_id
 );
@@ -32,7 +33,7 @@ module msw_tb_want
     logic [BLOCK_INDEX_W-1:0] blocks_apart;
     int count;
     blocks_apart = a.block - b.block;
-    if (blocks_apart > BLOCK_INDEX_W'(2)) return DIST_W'(DIST_MAX);
+    if (blocks_apart > BLOCK_INDEX_W'(DIST_MAX / SEGMENTS + 1)) return DIST_W'(DIST_MAX);
     count = SEGMENTS * int'(blocks_apart) + int'(a.part) - int'(b.part);
     if (count < 0) return '0;
     if (count > DIST_MAX) return DIST_W'(DIST_MAX);
@@ -63,12 +64,16 @@ module msw_tb_want
   rel_step_t b_next_land;
 
   always_ff @(posedge clk) begin
+    seg_id_t top;
+    seg_id_t land;
     logic [SEG_ROW_W-1:0] unused_row;
     if (!rst_n || clear) b_valid <= 1'b0;
     else b_valid <= a_valid;
-    b_here <= a_here;
-    seg_of(a_top, b_top, unused_row);
-    seg_of(a_land, b_land, unused_row);
+    seg_of(a_top, top, unused_row);
+    seg_of(a_land, land, unused_row);
+    b_here      <= a_here;
+    b_top       <= top;
+    b_land      <= land;
     b_land_ok   <= single_core && in_store(a_land, blocks);
     b_next_top  <= a_land - rel_step_t'(2 * (PES - 1));
     b_next_land <= a_land - rel_step_t'(2 * PES) + jump;
@@ -84,14 +89,18 @@ module msw_tb_want
   logic    [DIST_W-1:0] c_first_run;
 
   always_ff @(posedge clk) begin
+    seg_id_t next_top;
+    seg_id_t next_land;
     logic [SEG_ROW_W-1:0] unused_row;
     if (!rst_n || clear) c_valid <= 1'b0;
     else c_valid <= b_valid;
+    seg_of(b_next_top, next_top, unused_row);
+    seg_of(b_next_land, next_land, unused_row);
     c_here <= b_here;
     c_land <= b_land;
     c_land_ok <= b_land_ok;
-    seg_of(b_next_top, c_next_top, unused_row);
-    seg_of(b_next_land, c_next_land, unused_row);
+    c_next_top <= next_top;
+    c_next_land <= next_land;
     c_next_land_ok <= b_land_ok && in_store(b_next_land, blocks);
     c_first_run <= single_core ? distance(b_here, b_top) : DIST_W'(DIST_MAX);
   end
@@ -103,8 +112,10 @@ module msw_tb_want
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
+      ahead_known <= 1'b0;
       ahead_valid <= '0;
     end else begin
+      ahead_known <= c_valid;
       for (int n = 1; n <= AHEAD; n++) begin
         seg_id_t back;
         logic below;
