@@ -27,6 +27,8 @@
   longint stall_missing = 0;
   longint stall_unwritten = 0;
   longint stall_stage = 0;
+  longint rows_decoded = 0;
+  longint segments_decoded = 0;
 
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
     always @(posedge clk) begin
@@ -37,6 +39,10 @@
         else if (gen_core[c].u_walk.u_path.blocked) begin
           if (gen_core[c].u_walk.u_fetch.u_table.want_resident[0]) stall_unwritten++;
           else stall_missing++;
+        end
+        for (int d = 0; d < 3; d++) begin
+          if (gen_core[c].u_walk.u_fetch.row_valid[d]) rows_decoded++;
+          if (gen_core[c].u_walk.u_fetch.seg_done[d]) segments_decoded++;
         end
       end
     end
@@ -364,6 +370,7 @@
     $display("diagonal run of %0d moves at %.3f moves a cycle", run_moves - moves_before, rate);
     $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
              stall_unwritten, stall_stage);
+    $display("decoded %0d rows in %0d segments while walking", rows_decoded, segments_decoded);
     if (rate < 1.0) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
   endtask
 
@@ -479,6 +486,12 @@
         $display("      read %b addr %0d first %0d here %p", gen_core[c].u_walk.u_path.read_enable,
                  gen_core[c].u_walk.u_path.read_addr, gen_core[c].u_walk.info_first_step,
                  gen_core[c].u_walk.u_path.place[0]);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      target %b %p hit %b segvalid %b ready %b room %b free %b rows %b", gen_core[c].u_walk.u_fetch.target_valid,
+                 gen_core[c].u_walk.u_fetch.target_id[0], gen_core[c].u_walk.u_fetch.entries_hit,
+                 gen_core[c].u_walk.u_fetch.seg_valid,
+                 gen_core[c].u_walk.u_fetch.seg_ready, gen_core[c].u_walk.u_fetch.queue_room,
+                 gen_core[c].u_walk.u_fetch.free_valid, gen_core[c].u_walk.u_fetch.row_valid);
       for (int d = 0; d < 3; d++) if (trace_path && gen_core[c].u_walk.u_fetch.seg_done[d])
         $display("      done decoder %0d", d);
       if (trace_path && gen_core[c].u_walk.u_fetch.alloc)

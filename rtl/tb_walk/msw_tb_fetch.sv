@@ -223,6 +223,7 @@ module msw_tb_fetch
   logic                     read_pick;
   logic [BLOCK_INDEX_W-1:0] read_block;
   logic [      ENTRY_W-1:0] read_entry;
+  logic [      ENTRY_W-1:0] replace_next;
   logic                     read_entry_ok;
 
   always_comb begin
@@ -234,10 +235,13 @@ module msw_tb_fetch
         read_block = need_block[n];
       end
     end
+    // entries are replaced in turn, so one read early for a block far down the run stays
     read_entry_ok = 1'b0;
     read_entry = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (!entry_pending[e] && !entry_needed[e]) begin
+    for (int n = 2 * ENTRIES - 1; n >= 0; n--) begin
+      int e;
+      e = n % ENTRIES;
+      if (!entry_pending[e] && !entry_needed[e] && (n >= ENTRIES || ENTRY_W'(e) >= replace_next)) begin
         read_entry_ok = 1'b1;
         read_entry = ENTRY_W'(e);
       end
@@ -270,8 +274,10 @@ module msw_tb_fetch
     if (!rst_n || clear) begin
       entry_valid   <= '0;
       entry_pending <= '0;
+      replace_next  <= '0;
     end else begin
       if (read_load) begin
+        replace_next              <= read_entry + 1'b1;
         entry_valid[read_entry]   <= 1'b0;
         entry_pending[read_entry] <= 1'b1;
         entry_block[read_entry]   <= read_block;

@@ -65,7 +65,7 @@ module msw_tb_seg_table
       look_slot[q] = '0;
       for (int s = 0; s < ROW_SLOTS; s++) begin
         if (valid[s] && id[s] == look_id[q]) begin
-          look_ready[q] = written[s][look_row[q]] && !poisoned[s];
+          look_ready[q] = look_row[q] < SEG_ROW_W'(SEG_ROWS) && written[s][look_row[q]] && !poisoned[s];
           look_poisoned[q] = poisoned[s];
           look_slot[q] = ROW_SLOT_W'(s);
         end

@@ -23,6 +23,7 @@ module msw_tb_want
 
   localparam int DIST_W = $clog2(AHEAD + 2);
   localparam int DIST_MAX = AHEAD + 1;
+  localparam int LANDINGS = 3;
 
   function automatic logic in_store(input rel_step_t step, input logic [BLOCK_INDEX_W:0] stored);
     return !step[REL_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
@@ -54,87 +55,101 @@ module msw_tb_want
     a_land <= here_step - rel_step_t'({here_pe, 1'b0}) - rel_step_t'(2) + jump;
   end
 
-  // the same two pass boundaries one pass earlier
-  logic      b_valid;
-  seg_id_t   b_here;
-  seg_id_t   b_top;
-  seg_id_t   b_land;
-  logic      b_land_ok;
-  rel_step_t b_next_top;
-  rel_step_t b_next_land;
+  // the landings of the next passes, each with the top step of its diagonal run
+  rel_step_t pass_back;
+
+  assign pass_back = jump - rel_step_t'(2 * PES);
+
+  logic                     b_valid;
+  seg_id_t                  b_here;
+  seg_id_t                  b_top;
+  rel_step_t [LANDINGS-1:0] b_land;
+  rel_step_t [LANDINGS-1:0] b_bottom;
 
   always_ff @(posedge clk) begin
     seg_id_t top;
-    seg_id_t land;
     logic [SEG_ROW_W-1:0] unused_row;
     if (!rst_n || clear) b_valid <= 1'b0;
     else b_valid <= a_valid;
     seg_of(a_top, top, unused_row);
-    seg_of(a_land, land, unused_row);
-    b_here      <= a_here;
-    b_top       <= top;
-    b_land      <= land;
-    b_land_ok   <= single_core && in_store(a_land, blocks);
-    b_next_top  <= a_land - rel_step_t'(2 * (PES - 1));
-    b_next_land <= a_land - rel_step_t'(2 * PES) + jump;
+    b_here <= a_here;
+    b_top  <= top;
+    for (int land = 0; land < LANDINGS; land++) begin
+      b_land[land]   <= a_land + rel_step_t'(land) * pass_back;
+      b_bottom[land] <= a_land + rel_step_t'(land) * pass_back - rel_step_t'(2 * (PES - 1));
+    end
   end
 
-  logic                 c_valid;
-  seg_id_t              c_here;
-  seg_id_t              c_land;
-  logic                 c_land_ok;
-  seg_id_t              c_next_top;
-  seg_id_t              c_next_land;
-  logic                 c_next_land_ok;
-  logic    [DIST_W-1:0] c_first_run;
+  logic                   c_valid;
+  seg_id_t                c_here;
+  logic    [  DIST_W-1:0] c_first_run;
+  seg_id_t [LANDINGS-1:0] c_land;
+  seg_id_t [LANDINGS-1:0] c_bottom;
+  logic    [LANDINGS-1:0] c_land_ok;
 
   always_ff @(posedge clk) begin
-    seg_id_t next_top;
-    seg_id_t next_land;
     logic [SEG_ROW_W-1:0] unused_row;
+    seg_id_t land_id;
+    seg_id_t bottom_id;
     if (!rst_n || clear) c_valid <= 1'b0;
     else c_valid <= b_valid;
-    seg_of(b_next_top, next_top, unused_row);
-    seg_of(b_next_land, next_land, unused_row);
     c_here <= b_here;
-    c_land <= b_land;
-    c_land_ok <= b_land_ok;
-    c_next_top <= next_top;
-    c_next_land <= next_land;
-    c_next_land_ok <= b_land_ok && in_store(b_next_land, blocks);
     c_first_run <= single_core ? distance(b_here, b_top) : DIST_W'(DIST_MAX);
+    for (int land = 0; land < LANDINGS; land++) begin
+      seg_of(b_land[land], land_id, unused_row);
+      seg_of(b_bottom[land], bottom_id, unused_row);
+      c_land[land] <= land_id;
+      c_bottom[land] <= bottom_id;
+      c_land_ok[land] <= single_core && in_store(b_land[land], blocks);
+    end
   end
 
-  // segments in walk order: this pass, then the landing pass, then the one before
-  logic [DIST_W-1:0] land_run;
+  // where each landing's run starts in the list
+  logic                               d_valid;
+  seg_id_t                            d_here;
+  logic    [  DIST_W-1:0]             d_first_run;
+  seg_id_t [LANDINGS-1:0]             d_land;
+  logic    [LANDINGS-1:0]             d_land_ok;
+  logic    [LANDINGS-1:0][DIST_W-1:0] d_start;
+  logic    [LANDINGS-1:0][DIST_W-1:0] d_run;
 
-  assign land_run = distance(c_land, c_next_top) + 1'b1;
+  always_ff @(posedge clk) begin
+    logic [DIST_W:0] start;
+    if (!rst_n || clear) d_valid <= 1'b0;
+    else d_valid <= c_valid;
+    d_here <= c_here;
+    d_first_run <= c_first_run;
+    d_land <= c_land;
+    start = {1'b0, c_first_run};
+    for (int land = 0; land < LANDINGS; land++) begin
+      d_start[land] <= (start > (DIST_W + 1)'(DIST_MAX)) ? DIST_W'(DIST_MAX) : DIST_W'(start);
+      d_run[land] <= distance(c_land[land], c_bottom[land]) + 1'b1;
+      d_land_ok[land] <= c_land_ok[land] && (land == 0 || c_land_ok[land-1]);
+      start = start + (DIST_W + 1)'(distance(c_land[land], c_bottom[land])) + 1'b1;
+    end
+  end
 
+  // segments in walk order: this pass, then each landing pass in turn
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       ahead_known <= 1'b0;
       ahead_valid <= '0;
     end else begin
-      ahead_known <= c_valid;
+      ahead_known <= d_valid;
       for (int n = 1; n <= AHEAD; n++) begin
         seg_id_t back;
         logic below;
         ahead_valid[n-1] <= 1'b0;
-        if (n <= int'(c_first_run)) begin
-          seg_back(c_here, n, back, below);
-          ahead_valid[n-1] <= c_valid && !below;
+        if (n <= int'(d_first_run)) begin
+          seg_back(d_here, n, back, below);
+          ahead_valid[n-1] <= d_valid && !below;
           ahead_id[n-1] <= back;
         end
-        for (int land = 0; land < AHEAD; land++) begin
-          if (n == int'(c_first_run) + 1 + land && land < int'(land_run)) begin
-            seg_back(c_land, land, back, below);
-            ahead_valid[n-1] <= c_valid && c_land_ok && !below;
-            ahead_id[n-1] <= back;
-          end
-          for (int next = 0; next < AHEAD; next++) begin
-            if (n == int'(c_first_run) + 1 + land && land == int'(land_run) + next) begin
-              seg_back(c_next_land, next, back, below);
-              ahead_valid[n-1] <= c_valid && c_next_land_ok && !below;
+        for (int land = 0; land < LANDINGS; land++) begin
+          for (int run = 0; run < AHEAD; run++) begin
+            if (n == int'(d_start[land]) + 1 + run && run < int'(d_run[land])) begin
+              seg_back(d_land[land], run, back, below);
+              ahead_valid[n-1] <= d_valid && d_land_ok[land] && !below;
               ahead_id[n-1] <= back;
             end
           end
