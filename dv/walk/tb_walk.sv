@@ -1,5 +1,6 @@
 module tb_walk #(
-    parameter int PES = 16
+    parameter int PES = 16,
+    parameter int TB_STORE_KIB = 128
 );
   import msw_pkg::*;
   import msw_trace_pkg::*;
@@ -7,7 +8,6 @@ module tb_walk #(
 
   localparam int CORES = 4;
   localparam int NUM_CORES = 4;
-  localparam int TB_STORE_KIB = 128;
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
   localparam int SLOT_WORDS = SBUF_WORDS >> $clog2(NUM_CORES);

@@ -82,7 +82,58 @@ walk_stale.top := tb_walk
 walk_stale.args := +test=stale
 walk_stale.seed := 12
 
-# block decode falls behind a diagonal run: one record a parse step with 64 PEs (timing),
-# and passes of only 16 rows with 16 PEs
-KNOWN_ISSUES += walk_rate walk_rate_16
+TESTS += walk_rate_32
+walk_rate_32.files := dv/walk/walk.f
+walk_rate_32.top := tb_walk
+walk_rate_32.args := +test=rate -G PES=32 +name=walk_rate_32
+walk_rate_32.seed := 1
+
+# narrower store words limit the rate, which is printed without a threshold
+TESTS += walk_rate_64k
+walk_rate_64k.files := dv/walk/walk.f
+walk_rate_64k.top := tb_walk_64
+walk_rate_64k.args := +test=rate +no_threshold -G TB_STORE_KIB=64 +name=walk_rate_64k
+walk_rate_64k.seed := 1
+
+TESTS += walk_rate_32k
+walk_rate_32k.files := dv/walk/walk.f
+walk_rate_32k.top := tb_walk_64
+walk_rate_32k.args := +test=rate +no_threshold -G TB_STORE_KIB=32 +name=walk_rate_32k
+walk_rate_32k.seed := 1
+
+TESTS += walk_raw_32k
+walk_raw_32k.files := dv/walk/walk.f
+walk_raw_32k.top := tb_walk_64
+walk_raw_32k.args := +test=raw +jobs=4 +stall=65 -G TB_STORE_KIB=32 +name=walk_raw_32k
+walk_raw_32k.seed := 13
+
+TESTS += walk_short_last
+walk_short_last.files := dv/walk/walk.f
+walk_short_last.top := tb_walk
+walk_short_last.args := +test=short_last +jobs=8
+walk_short_last.seed := 14
+
+TESTS += walk_short_last_64
+walk_short_last_64.files := dv/walk/walk.f
+walk_short_last_64.top := tb_walk
+walk_short_last_64.args := +test=short_last +jobs=6 -G PES=64 +name=walk_short_last_64
+walk_short_last_64.seed := 15
+
+TESTS += walk_wrap_gaps
+walk_wrap_gaps.files := dv/walk/walk.f
+walk_wrap_gaps.top := tb_walk
+walk_wrap_gaps.args := +test=wrap_gaps +jobs=8
+walk_wrap_gaps.seed := 16
+
+TESTS += walk_lane_error
+walk_lane_error.files := dv/walk/walk.f
+walk_lane_error.top := tb_walk
+walk_lane_error.args := +test=lane_error +jobs=4
+walk_lane_error.seed := 17
+
+TESTS += walk_abort_restart
+walk_abort_restart.files := dv/walk/walk.f
+walk_abort_restart.top := tb_walk
+walk_abort_restart.args := +test=abort_restart +jobs=8
+walk_abort_restart.seed := 18
 

@@ -32,3 +32,4 @@ dv/checkers/msw_tb_seg_dec_chk.sv
 dv/common/msw_common_bind.sv
 +incdir+dv/walk
 dv/walk/tb_walk.sv
+dv/walk/tb_walk_64.sv

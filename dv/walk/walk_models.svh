@@ -14,6 +14,9 @@
   int          uniform_steps = 0;
   logic [CORES-1:0] drive_done;
 
+  bit path_noise = 0;
+  bit on_path[int];
+
   // pointer word of core c at step s
   function automatic void step_word(input int c, input int s, output logic [PES*PTR_W-1:0] word,
                                     output logic [PES-1:0] mask);
@@ -35,6 +38,9 @@
       if (!dp.computed[i*job.band_width+m]) continue;
       mask[k] = 1'b1;
       word[k*PTR_W+:PTR_W] = PTR_W'(dp.ptr[i*job.band_width+m]);
+      // cells off the path may carry any pointer, which makes every record raw
+      if (path_noise && !on_path.exists(i * 65536 + i + job.band_lo + m))
+        word[k*PTR_W+:PTR_W] = PTR_W'($urandom_range(0, 15));
     end
   endfunction
 

@@ -1,4 +1,13 @@
   bit trace_path = 0;
+  bit restart_at_once = 0;
+  bit rate_threshold = 1;
+  bit lane_flip = 0;
+  bit lane_flip_poisons = 0;
+  int flip_lane;
+  int short_blocks = 0;
+  int demand_evictions = 0;
+  int pe0_left = 0;
+  int pe0_up = 0;
   int abort_after = 0;
   int ras_corrected = 0;
   int ras_uncorrected = 0;
@@ -45,6 +54,16 @@
           if (gen_core[c].u_walk.u_fetch.seg_done[d]) segments_decoded++;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gen_core[0].u_walk.u_fetch.alloc && gen_core[0].u_walk.u_fetch.target_demand &&
+        !gen_core[0].u_walk.u_fetch.free_valid[gen_core[0].u_walk.u_fetch.issue_decoder])
+      demand_evictions++;
+    if (gen_core[0].u_walk.u_path.op_valid && gen_core[0].u_walk.u_path.here_pe == 0) begin
+      if (gen_core[0].u_walk.u_path.op == RUN_D) pe0_left++;
+      if (gen_core[0].u_walk.u_path.op == RUN_I) pe0_up++;
     end
   end
 
@@ -142,6 +161,14 @@
     end
     if (expect_overflow) return;
     if (flip_bits > 0 && !expected.empty) corrupt_end_block(flip_bits);
+    if (lane_flip) begin
+      int bit_index;
+      bit_index = $urandom_range(0, 37);
+      flip(0, flip_lane % STORE_LANES, flip_lane / STORE_LANES, bit_index);
+      flip(0, flip_lane % STORE_LANES, flip_lane / STORE_LANES, bit_index + 1);
+      ras_corrected = 0;
+      ras_uncorrected = 0;
+    end
 
     // walk start to the group's last core
     last = group_cores - 1;
@@ -162,6 +189,7 @@
       abort <= 1'b1;
       @(posedge clk);
       abort <= 1'b0;
+      if (restart_at_once) return;
       repeat (200) @(posedge clk);
       if (walkers_busy != 0) fail($sformatf("walkers %b not idle after the abort", walkers_busy));
     end
@@ -186,6 +214,14 @@
     if (!seen) begin
       fail("no walk event");
       return;
+    end
+    if (lane_flip) begin
+      if (ras_uncorrected == 0) fail($sformatf("lane %0d with a double-bit error was never read", flip_lane));
+      if (lane_flip_poisons) begin
+        if (done.kind != CORE_EVT_ERROR || !done.poisoned) fail("an error in a used segment did not poison the walk");
+        return;
+      end
+      if (done.kind != CORE_EVT_WALK_DONE) fail($sformatf("an error in lane %0d of an unused segment ended the walk", flip_lane));
     end
     if (flip_bits > 1 && !expected.empty) begin
       if (done.kind != CORE_EVT_ERROR || !done.poisoned) fail("uncorrectable store word did not poison the walk");
@@ -371,7 +407,163 @@
     $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
              stall_unwritten, stall_stage);
     $display("decoded %0d rows in %0d segments while walking", rows_decoded, segments_decoded);
-    if (rate < 1.0) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+    if (rate < 1.0 && rate_threshold) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+  endtask
+
+  // cells whose pointers the walk reads, from the reference path
+  task automatic mark_path();
+    int i;
+    int j;
+    on_path.delete();
+    i = expected.end_row;
+    j = expected.end_col;
+    on_path[i*65536+j] = 1;
+    for (int w = expected.cigar.size() - 1; w >= 0; w--) begin
+      int op;
+      op = expected.cigar[w] & 15;
+      for (int n = 0; n < int'(expected.cigar[w] >> 4) && op != 4; n++) begin
+        if (op != 2) i--;
+        if (op != 1) j--;
+        if (i >= 0 && j >= 0) on_path[i*65536+j] = 1;
+      end
+    end
+  endtask
+
+  // a job whose cells off the path carry random pointers, so its records are raw
+  task automatic raw_job(input int query_len, input int width);
+    make_job(REF_MODE_GLOBAL, query_len, 0, width);
+    ref_fill(job, dp);
+    ref_best(job, dp, expected);
+    ref_walk(job, dp, expected);
+    mark_path();
+    path_noise = 1;
+    run_job(0);
+    path_noise = 0;
+  endtask
+
+  // identical sequences whose end cell is the last step the core stores
+  task automatic short_last_job(input int width);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    int steps;
+    job = blank_job;
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(2 * PES, 2 * PES, 0, 0, query, target);
+    job.query = query;
+    job.target = query;
+    job.band_width = width;
+    job.band_lo = -(width - 1);
+    run_job(0);
+    steps = last_step() + 1 - int'(gen_core[0].u_store.info_first_step);
+    $display("band %0d: %0d steps stored, %0d in the last block", width, steps, steps % BLOCK_STEPS);
+    if (steps % BLOCK_STEPS != 0) short_blocks++;
+  endtask
+
+  // global pair with a deletion run at PE 0 and an insertion across a pass wrap in a one-core group
+  task automatic wrap_gap_job(input int delete_row, input int delete_len, input int insert_row,
+                              input int insert_len);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    byte unsigned base[$];
+    byte unsigned unused[$];
+    job = blank_job;
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(4 * PES, 4 * PES, 0, 0, base, unused);
+    query = base;
+    target = base;
+    for (int n = 0; n < insert_len; n++) query.insert(insert_row, byte'($urandom_range(0, 3)));
+    for (int n = 0; n < delete_len; n++) target.insert(delete_row + 1, byte'($urandom_range(0, 3)));
+    job.query = query;
+    job.target = target;
+    job.band_width = 32;
+    job.band_lo = int'(target.size()) - int'(query.size()) - 16;
+    run_job(0);
+  endtask
+
+  // store lanes of one segment, from the index
+  function automatic void segment_lanes(input int block, input int part, output int first,
+                                        output int last);
+    logic [38:0] entry;
+    logic [38:0] next_entry;
+    int offsets[3];
+    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block];
+    offsets[0] = 0;
+    offsets[1] = int'(entry[22:15]);
+    offsets[2] = int'(entry[30:23]);
+    first = int'(entry[14:0]) + offsets[part];
+    if (part < 2 && offsets[part+1] != 0) begin
+      last = int'(entry[14:0]) + offsets[part+1] - 1;
+    end else if (block + 1 < int'(gen_core[0].u_store.info_blocks)) begin
+      next_entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block+1];
+      last = int'(next_entry[14:0]) - 1;
+    end else begin
+      last = int'(gen_core[0].u_store.info_end_lane) - 1;
+    end
+  endfunction
+
+  // segments that core 0 decoded and that its walk read, as block * 4 + part
+  bit segments_decoded_set[int];
+  bit segments_used_set[int];
+
+  always @(posedge clk) begin
+    if (gen_core[0].u_walk.u_fetch.alloc && !gen_core[0].u_walk.u_fetch.alloc_failed)
+      segments_decoded_set[int'(gen_core[0].u_walk.u_fetch.alloc_id)] = 1;
+    if (|gen_core[0].u_walk.u_path.read_enable) begin
+      int slot;
+      slot = int'(gen_core[0].u_walk.u_path.read_slot);
+      segments_used_set[int'(gen_core[0].u_walk.u_fetch.u_table.id[slot])] = 1;
+    end
+  end
+
+  // a local job run twice: first to learn which segments the walk decodes and reads, then with a
+  // double-bit error in a lane that only an unused segment holds, or in a used segment's own lane
+  task automatic lane_error_job(input int kind, output bit exercised);
+    int lane;
+    int target_lane;
+    int word_lanes[int];
+    exercised = 0;
+    make_job(REF_MODE_LOCAL, $urandom_range(60, 120), 20, 32);
+    segments_decoded_set.delete();
+    segments_used_set.delete();
+    run_job(0);
+    target_lane = -1;
+    // lanes of used segments, by store word
+    foreach (segments_used_set[id]) begin
+      int first;
+      int last;
+      segment_lanes(id >> 2, id & 3, first, last);
+      for (int l = first; l <= last; l++) word_lanes[l] = 1;
+    end
+    foreach (segments_decoded_set[id]) begin
+      int first;
+      int last;
+      if (segments_used_set.exists(id) || target_lane >= 0) continue;
+      segment_lanes(id >> 2, id & 3, first, last);
+      for (int l = first; l <= last && target_lane < 0; l++) begin
+        bit shares;
+        shares = 0;
+        for (int other = (l / STORE_LANES) * STORE_LANES; other < (l / STORE_LANES + 1) * STORE_LANES; other++)
+          if (word_lanes.exists(other)) shares = 1;
+        // kind 0: a lane of a decoded segment that the walk never reads, in a word no used segment holds
+        // kind 1: such a lane in a store word that a used segment shares
+        if (!word_lanes.exists(l) && (shares == (kind == 1))) target_lane = l;
+      end
+    end
+    if (kind == 2) begin
+      foreach (word_lanes[l]) if (target_lane < 0) target_lane = l;
+    end
+    if (target_lane < 0) return;
+    $display("lane error of kind %0d in lane %0d, word %0d", kind, target_lane, target_lane / STORE_LANES);
+    exercised = 1;
+    flip_lane = target_lane;
+    flip_bits = (kind == 2) ? 2 : 0;
+    lane_flip = 1;
+    lane_flip_poisons = (kind == 2);
+    run_job(0);
+    lane_flip = 0;
+    flip_bits = 0;
   endtask
 
   initial begin
@@ -459,8 +651,49 @@
         run_job(0);
       end
       "rate": begin
+        rate_threshold = !$test$plusargs("no_threshold");
         rate_job(0, 600, 32);
         rate_job(0, 600, 200);
+      end
+      "raw": begin
+        for (int n = 0; n < count; n++) raw_job($urandom_range(40, 100), $urandom_range(16, 48));
+      end
+      "short_last": begin
+        for (int width = 17; width < 17 + 4 * count; width += 4) short_last_job(width);
+        if (short_blocks == 0) fail("no job ended in a short block");
+      end
+      "wrap_gaps": begin
+        for (int n = 0; n < count; n++) begin
+          wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, 4 + n % 3);
+        end
+        $display("at PE 0: %0d left moves, %0d up moves; %0d segments fetched on demand over ahead ones",
+                 pe0_left, pe0_up, demand_evictions);
+        if (pe0_left == 0) fail("no left move at PE 0");
+        if (pe0_up == 0) fail("no up move across a pass wrap");
+      end
+      "lane_error": begin
+        int done_kinds[3];
+        for (int n = 0; n < 3 * count; n++) begin
+          bit exercised;
+          lane_error_job(n % 3, exercised);
+          if (exercised) done_kinds[n%3]++;
+        end
+        $display("lane errors: %0d in unused segments, %0d beside used segments, %0d in used segments",
+                 done_kinds[0], done_kinds[1], done_kinds[2]);
+        if (done_kinds[0] == 0 || done_kinds[1] == 0 || done_kinds[2] == 0)
+          fail("a kind of lane error found no place");
+      end
+      "abort_restart": begin
+        for (int n = 0; n < count; n++) begin
+          abort_after = $urandom_range(1, 40);
+          restart_at_once = 1;
+          make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
+          run_job(0);
+          abort_after = 0;
+          restart_at_once = 0;
+          make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
+          run_job(0);
+        end
       end
       default: fail({"unknown test ", test_name});
     endcase
