@@ -13,10 +13,7 @@ rtl/tb_store/msw_tb_store.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_rr_arb.sv
 -f dv/models/models.f
-rtl/tb_walk/msw_tb_deposit.sv
-rtl/tb_walk/msw_tb_rec_parse.sv
-rtl/tb_walk/msw_tb_rec_expand.sv
-rtl/tb_walk/msw_tb_seg_dec.sv
+dv/walk/walk_seg_dec_nibble.sv
 rtl/tb_walk/msw_tb_want.sv
 rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
@@ -28,7 +25,6 @@ dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_tb_walk_chk.sv
-dv/checkers/msw_tb_seg_dec_chk.sv
 dv/common/msw_common_bind.sv
 +incdir+dv/walk
 dv/walk/tb_walk.sv
