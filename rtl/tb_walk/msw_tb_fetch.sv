@@ -56,9 +56,9 @@ module msw_tb_fetch
   localparam int DEMAND = 0;
   localparam int HERE = 0;
   localparam int PRIME = 2;
-  localparam int ENTRIES = 8;
+  localparam int ENTRIES = 12;
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int NEEDS = 6;
+  localparam int NEEDS = 8;
 
   // wanted segments: the missing cell of a stalled move, the walker's cells, then the run ahead
   logic    [AHEAD-1:0] ahead_valid;
@@ -184,10 +184,14 @@ module msw_tb_fetch
       need_block[2*t+1] = target_id[t].block + 1'b1;
     end
     // entries far down the run are read early, so a new block seldom waits for its entry
-    need_valid[4] = ahead_valid[AHEAD/2];
-    need_block[4] = ahead_id[AHEAD/2].block;
-    need_valid[5] = ahead_valid[AHEAD-1];
-    need_block[5] = ahead_id[AHEAD-1].block;
+    for (int t = 0; t < 2; t++) begin
+      seg_id_t far;
+      far = ahead_id[(t==0)?AHEAD/2 : AHEAD-1];
+      need_valid[4+2*t] = ahead_valid[(t==0)?AHEAD/2 : AHEAD-1];
+      need_block[4+2*t] = far.block;
+      need_valid[5+2*t] = need_valid[4+2*t] && far.part == 2'd2 && {1'b0, far.block} + 1'b1 < blocks;
+      need_block[5+2*t] = far.block + 1'b1;
+    end
   end
 
   // index entry cache
