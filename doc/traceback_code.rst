@@ -302,8 +302,7 @@ Walker decode
 -------------
 
 The walker reads the store through its own port of msw_tb_store. A request is
-taken when its ready is high, which is every cycle the store does not write
-that array, and the response follows two cycles later.
+taken when its ready is high and the response follows two cycles later.
 
 .. list-table:: Walker read port of msw_tb_store
    :header-rows: 1
@@ -317,7 +316,8 @@ that array, and the response follows two cycles later.
      - Read of one block index entry
    * - index_req_ready
      - out
-     - Low while the index is written or in reset
+     - Low while the index is written, in reset, and for one cycle two cycles
+       after a read that corrected a lane
    * - index_rsp_valid, index_rsp_data, index_rsp_error
      - out
      - Corrected entry, error set when it was uncorrectable
@@ -326,10 +326,11 @@ that array, and the response follows two cycles later.
      - Read of one store word
    * - word_req_ready
      - out
-     - Low while the store is written or in reset
-   * - word_rsp_valid, word_rsp_data, word_rsp_error
+     - Low while the store is written, in reset, and for one cycle two cycles
+       after a read that corrected a lane
+   * - word_rsp_valid, word_rsp_data, word_rsp_lane_error
      - out
-     - Corrected word, error set when a lane was uncorrectable
+     - Corrected word, with one flag for each uncorrectable 32-bit lane
    * - info_first_step
      - out
      - First step written in the job, the origin of block numbers
@@ -340,33 +341,113 @@ that array, and the response follows two cycles later.
      - out
      - Stream written completely without overflow
 
+Decoded steps are held in RAMs, never in flops. Three segment decoders
+(msw_tb_seg_dec) each take one segment of any block at a time and write its
+rows, one full pointer row of PES_PER_CORE × 4 bits a cycle, into their own
+two-port RAM. Each RAM holds four segment slots of 16 rows. A table of the
+twelve slots gives, for each resident segment, its block and segment number,
+the rows written so far, and whether the decoder is still writing it, whether
+it is poisoned and whether the current walk has read from it. A row is read
+only once its decoder has written it in the current job, and a job start or
+abort empties the table.
 
-The walker keeps four decoded blocks. A block is fetched in three stages that
-overlap with the previous block's stages: the index entries (the next block's
-entry is reused from the previous fetch where it can), the store words, read
-in turn from the three segments, and the decode. Each segment decoder finds
-one record a cycle with 64 PEs and two with up to 32 PEs, and the record's
-fields are decoded in the following cycle. Only the record length is in the
-decoder's loop, because the length of a 64-PE record is too deep to chain two
-of them in a cycle at 360 MHz. The decoded rows keep the split, the palettes, the miss mask and the
-spread literal mask of each step, with the literals left in the block's
-words.
+.. list-table:: Walker decode parameters
+   :header-rows: 1
+   :widths: 50 50
 
-The state machine moves one cell a cycle. It holds the pointers of the three
-cells it can move to and looks up the six cells two moves ahead, so each move
-only selects among values that are already registered. The fetcher serves, in
-this order, a missing cell of the chosen move, the block of the lowest step
-being looked up, and the next three blocks along a diagonal run, including the
-blocks past the jump to the previous pass in a one-core group. A walk leaves
-its start only when the block after the first one is decoded too.
+   * - Parameter
+     - Value
+   * - Segment decoders, one RAM each
+     - 3
+   * - RAM size
+     - 64 rows × PES_PER_CORE × 4 bits, four slots of 16 rows
+   * - Segments looked up ahead of the walk
+     - 8, over at most three pass landings
+   * - Index entries held
+     - 12
 
-Moves between block changes take one cycle each. On a diagonal run a block
-lasts only 16 moves, and the decode of a block takes about 14 cycles with 64
-PEs, so the jumps to the previous pass, which need two new blocks at once,
-cost a few cycles. The walk bench measures 0.93 moves a cycle on 600-move
-diagonal runs with 64 PEs. With 16 PEs a pass holds only 16 rows, a diagonal
-run needs about two new blocks every 16 moves, and the walk reaches 0.85 moves
-a cycle.
+The fetcher asks for segments in walk order. First comes the segment of a
+move that waits for its row, then the segments of the walker's cell and of the
+three cells that its next move can reach, then eight segments down the
+diagonal run from the walker's cell. In a one-core group the run goes down to
+the step where the diagonal meets PE 0, then continues at the landing in the
+previous pass, and each landing contributes only the segments its own
+diagonal run crosses. The first wanted segment that is not resident is given
+to a decoder with room. A segment fetched ahead takes a free slot, or a slot
+whose segment is no longer wanted. A segment that a waiting move needs may also
+take the oldest slot of its decoder's RAM that is not pinned. Only the
+segment of the walker's cell and the segments that a decoder is still writing
+are pinned, so a waiting move always finds a slot. Rows above the walker's
+cell are never needed, so the segment that holds the cell is decoded only up
+to it. This also keeps the decoder inside a job's last block, which is cut
+short at a record that the index does not give.
+
+A segment's lanes come from its block's index entry, and the last segment of a
+block ends at the next block's entry (or the store's end lane for the last
+block). Index entries are read into a cache ahead of use, for the next two
+segments to fetch and for two segments further down the run, and entries are
+replaced in turn. The three decoders share the store's word port through a
+round-robin arbiter. Each accepted request leaves a tag of two cycles that
+routes its response to its decoder, and a job start or abort clears the tags,
+so a late response of an old job is dropped.
+
+The walk reads one row a cycle from the RAM that holds its next cell and takes
+its PE's nibble. Its loop is the row read, the nibble select, the affine state
+update, the choice among the three registered next cells, and the next read
+address. The cells two moves ahead are formed from registers before the move
+is known, so no adder follows the move decision. A walk leaves its first cell
+only once the segment of that cell and the next two segments down the run are
+decoded.
+
+A decoder reports a segment poisoned when an uncorrectable lane lies inside
+the segment's own lanes or a record runs past its end. A segment whose index
+entry was uncorrectable is entered as poisoned without a decode. A walk ends
+with a poisoned error event when its next cell lies in a poisoned segment, or
+when a segment it read from turns out poisoned. A walk waits at its end for
+every segment it read from to be complete. A poisoned segment that was only
+fetched ahead, or an error in another segment's lanes of a shared word, does
+not end the walk.
+
+One move a cycle needs two decoded steps a cycle on a diagonal run. The
+walker bench measures the rate over 600-move diagonal runs, with a band of 32
+and of 200 columns, in one-core groups. These figures were measured against
+the bench's behavioral decoder of the nibble code, which stands in for the
+segment decoder until the store writes the bit code.
+
+.. list-table:: Walk rate on diagonal runs, moves a cycle
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build (make target)
+     - Store
+     - Band 32
+     - Band 200
+   * - 64 PEs (``make build/test/walk_rate/result``)
+     - 128 KiB
+     - 0.998
+     - 0.998
+   * - 32 PEs (``make build/test/walk_rate_32/result``)
+     - 128 KiB
+     - 0.998
+     - 0.980
+   * - 16 PEs (``make build/test/walk_rate_16/result``)
+     - 128 KiB
+     - 0.963
+     - 0.904
+   * - 64 PEs (``make build/test/walk_rate_64k/result``)
+     - 64 KiB
+     - 0.966
+     - 0.930
+   * - 64 PEs (``make build/test/walk_rate_32k/result``)
+     - 32 KiB
+     - 0.649
+     - 0.531
+
+With 16 PEs a pass holds 16 rows, so a diagonal run crosses a pass every 16
+moves and needs about four segments for them, the lowest of which is decoded
+from its first record although the run uses only its top. A narrower store
+word limits the rate to about the word bits over twice the coded bits of a
+step.
 
 Walker messages
 ---------------
