@@ -200,23 +200,26 @@ module msw_tb_fetch
   logic         [ENTRIES-1:0][BLOCK_INDEX_W-1:0] entry_block;
   index_entry_t [ENTRIES-1:0]                    entry_data;
   logic         [ENTRIES-1:0]                    entry_error;
-  logic         [  NEEDS-1:0]                    need_hit;
-  logic         [  NEEDS-1:0][      ENTRY_W-1:0] need_entry;
+  logic         [        1:0]                    need_hit;
+  logic         [        1:0][      ENTRY_W-1:0] need_entry;
   logic         [  NEEDS-1:0]                    need_known;
   logic         [ENTRIES-1:0]                    entry_needed;
 
   always_comb begin
     entry_needed = '0;
+    need_hit = '0;
+    need_entry = '0;
     for (int n = 0; n < NEEDS; n++) begin
-      need_hit[n]   = 1'b0;
       need_known[n] = 1'b0;
-      need_entry[n] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         if ((entry_valid[e] || entry_pending[e]) && entry_block[e] == need_block[n]) begin
           need_known[n] = 1'b1;
-          need_hit[n]   = entry_valid[e];
-          need_entry[n] = ENTRY_W'(e);
           if (need_valid[n]) entry_needed[e] = 1'b1;
+          // the issue reads the first target's two entries
+          if (n < 2) begin
+            need_hit[n]   = entry_valid[e];
+            need_entry[n] = ENTRY_W'(e);
+          end
         end
       end
     end
@@ -242,13 +245,15 @@ module msw_tb_fetch
     // entries are replaced in turn, so one read early for a block far down the run stays
     read_entry_ok = 1'b0;
     read_entry = '0;
-    for (int n = 2 * ENTRIES - 1; n >= 0; n--) begin
-      int e;
-      e = n % ENTRIES;
-      if (!entry_pending[e] && !entry_needed[e] && (n >= ENTRIES || ENTRY_W'(e) >= replace_next)) begin
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!entry_pending[e] && !entry_needed[e]) begin
         read_entry_ok = 1'b1;
         read_entry = ENTRY_W'(e);
       end
+    end
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!entry_pending[e] && !entry_needed[e] && ENTRY_W'(e) >= replace_next)
+        read_entry = ENTRY_W'(e);
     end
   end
 

@@ -85,20 +85,21 @@ module msw_tb_path
     made.step = step;
     made.pe   = pe;
     seg_of(step, made.id, made.row);
-    made.valid = !step[REL_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
+    made.valid = !step[REL_STEP_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
   endfunction
 
   // a move's cell, with the jump to the previous pass from PE 0 of a one-core group
-  function automatic void move_cell(input cell_t from, input int move, input rel_step_t pass_jump,
+  function automatic void move_cell(input rel_step_t from_step, input logic [PE_W-1:0] from_pe,
+                                    input int move, input rel_step_t pass_jump,
                                     input logic one_core, input logic [BLOCK_INDEX_W:0] stored,
                                     output cell_t made);
     rel_step_t step;
     logic [PE_W-1:0] pe;
     logic wraps;
-    wraps = (move != LEFT) && (from.pe == '0);
-    step  = from.step - rel_step_t'((move == DIAG) ? 2 : 1);
+    wraps = (move != LEFT) && (from_pe == '0);
+    step  = from_step - rel_step_t'((move == DIAG) ? 2 : 1);
     if (wraps) step = step + pass_jump;
-    pe = (move == LEFT) ? from.pe : from.pe - 1'b1;
+    pe = (move == LEFT) ? from_pe : from_pe - 1'b1;
     make_cell(step, pe, stored, made);
     if (wraps && !one_core) made.valid = 1'b0;
   endfunction
@@ -114,7 +115,8 @@ module msw_tb_path
     for (int from = 0; from < CELLS; from ++) begin
       ahead[from][HERE] = place[from];
       for (int move = LEFT; move <= DIAG; move++) begin
-        move_cell(place[from], move, jump, single_core, blocks, ahead[from][move]);
+        move_cell(place[from].step, place[from].pe, move, jump, single_core, blocks,
+                  ahead[from][move]);
       end
     end
   end

@@ -26,7 +26,7 @@ module msw_tb_want
   localparam int LANDINGS = 3;
 
   function automatic logic in_store(input rel_step_t step, input logic [BLOCK_INDEX_W:0] stored);
-    return !step[REL_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
+    return !step[REL_STEP_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
   endfunction
 
   // segments from a down to b, saturated past the list

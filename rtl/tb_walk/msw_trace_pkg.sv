@@ -13,8 +13,8 @@ package msw_trace_pkg;
   localparam int PART_W = 2;
 
   // walker steps relative to the core's first stored step, signed to hold pass jumps
-  localparam int REL_W = BLOCK_INDEX_W + BLOCK_STEP_W + 2;
-  typedef logic signed [REL_W-1:0] rel_step_t;
+  localparam int REL_STEP_W = BLOCK_INDEX_W + BLOCK_STEP_W + 2;
+  typedef logic signed [REL_STEP_W-1:0] rel_step_t;
 
   // decoded rows: each decoder owns one RAM of four segment slots
   localparam int DECODERS = 3;
@@ -126,7 +126,8 @@ package msw_trace_pkg;
     return (part == 2'd2) ? SEG_ROW_W'(BLOCK_STEPS - SEG2_FIRST) : SEG_ROW_W'(SEG1_FIRST);
   endfunction
 
-  // segment and row of a relative step
+  // segment and row of a relative step, whose sign and top bits are checked by the caller
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic void seg_of(input rel_step_t step, output seg_id_t id,
                                  output logic [SEG_ROW_W-1:0] row);
     logic [BLOCK_STEP_W-1:0] offset;
@@ -143,6 +144,7 @@ package msw_trace_pkg;
       row = SEG_ROW_W'(offset);
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the segment a given number of segments earlier, with a borrow when it falls before block 0
   function automatic void seg_back(input seg_id_t id, input int count, output seg_id_t back,
