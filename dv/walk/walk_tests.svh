@@ -723,8 +723,12 @@
         $display("      target %b %p hit %b segvalid %b ready %b room %b free %b rows %b", gen_core[c].u_walk.u_fetch.target_valid,
                  gen_core[c].u_walk.u_fetch.target_id[0], gen_core[c].u_walk.u_fetch.entries_hit,
                  gen_core[c].u_walk.u_fetch.seg_valid,
-                 gen_core[c].u_walk.u_fetch.seg_ready, gen_core[c].u_walk.u_fetch.queue_room,
+                 gen_core[c].u_walk.u_fetch.seg_ready, gen_core[c].u_walk.u_fetch.queue_level,
                  gen_core[c].u_walk.u_fetch.free_valid, gen_core[c].u_walk.u_fetch.row_valid);
+      if (trace_path && gen_core[c].u_walk.u_fetch.index_req_valid && gen_core[c].u_walk.u_fetch.index_req_ready)
+        $display("      index read %0d", gen_core[c].u_walk.u_fetch.index_req_addr);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      needs %b %p known %b ahead %b %p", gen_core[c].u_walk.u_fetch.need_valid, gen_core[c].u_walk.u_fetch.need_block, gen_core[c].u_walk.u_fetch.need_known, gen_core[c].u_walk.u_fetch.ahead_valid, gen_core[c].u_walk.u_fetch.ahead_id);
       for (int d = 0; d < 3; d++) if (trace_path && gen_core[c].u_walk.u_fetch.seg_done[d])
         $display("      done decoder %0d", d);
       if (trace_path && gen_core[c].u_walk.u_fetch.alloc)

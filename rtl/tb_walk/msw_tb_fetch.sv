@@ -56,6 +56,8 @@ module msw_tb_fetch
   localparam int DEMAND = 0;
   localparam int HERE = 0;
   localparam int PRIME = 2;
+  localparam int QUEUE = 3;
+  localparam int QUEUE_W = $clog2(QUEUE + 1);
   localparam int ENTRIES = 12;
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int NEEDS = 8;
@@ -107,8 +109,8 @@ module msw_tb_fetch
   logic    [  DECODERS-1:0]                 free_valid;
   logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] free_slot;
   logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] oldest_slot;
-  logic    [  DECODERS-1:0]                 queue_room;
   logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] write_slot;
+  logic    [  DECODERS-1:0][   QUEUE_W-1:0] queue_level;
   logic    [  DECODERS-1:0]                 row_valid;
   logic    [  DECODERS-1:0][ SEG_ROW_W-1:0] row_index;
   logic    [  DECODERS-1:0][     ROW_W-1:0] row_data;
@@ -117,7 +119,8 @@ module msw_tb_fetch
 
   msw_tb_seg_table #(
       .LOOKS(CELLS),
-      .WANTS(WANTS)
+      .WANTS(WANTS),
+      .QUEUE(QUEUE)
   ) u_table (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -136,7 +139,7 @@ module msw_tb_fetch
       .free_valid   (free_valid),
       .free_slot    (free_slot),
       .oldest_slot  (oldest_slot),
-      .queue_room   (queue_room),
+      .queue_level  (queue_level),
       .alloc        (alloc),
       .alloc_slot   (alloc_slot),
       .alloc_id     (alloc_id),
@@ -342,19 +345,22 @@ module msw_tb_fetch
     issue = 1'b0;
     issue_decoder = '0;
     issue_slot = '0;
+    // the least loaded decoder, and of equal ones the one with a free slot
     if (target_valid[0] && entries_hit) begin
-      for (int d = DECODERS - 1; d >= 0; d--) begin
-        if (!seg_valid[d] && queue_room[d] && target_demand) begin
-          issue = 1'b1;
-          issue_decoder = DEC_W'(d);
-          issue_slot = oldest_slot[d];
+      for (int load = QUEUE - 1; load >= 0; load--) begin
+        for (int d = DECODERS - 1; d >= 0; d--) begin
+          if (!seg_valid[d] && queue_level[d] == QUEUE_W'(load) && target_demand) begin
+            issue = 1'b1;
+            issue_decoder = DEC_W'(d);
+            issue_slot = oldest_slot[d];
+          end
         end
-      end
-      for (int d = DECODERS - 1; d >= 0; d--) begin
-        if (!seg_valid[d] && queue_room[d] && free_valid[d]) begin
-          issue = 1'b1;
-          issue_decoder = DEC_W'(d);
-          issue_slot = free_slot[d];
+        for (int d = DECODERS - 1; d >= 0; d--) begin
+          if (!seg_valid[d] && queue_level[d] == QUEUE_W'(load) && free_valid[d]) begin
+            issue = 1'b1;
+            issue_decoder = DEC_W'(d);
+            issue_slot = free_slot[d];
+          end
         end
       end
     end

@@ -6,38 +6,38 @@ module msw_tb_seg_table
     parameter int WANTS = 9,
     parameter int QUEUE = 3
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     clear,
-    input  seg_id_t [     LOOKS-1:0]                 look_id,
-    input  logic    [     LOOKS-1:0][ SEG_ROW_W-1:0] look_row,
-    output logic    [     LOOKS-1:0]                 look_ready,
-    output logic    [     LOOKS-1:0]                 look_poisoned,
-    output logic    [     LOOKS-1:0][ROW_SLOT_W-1:0] look_slot,
-    input  logic    [     WANTS-1:0]                 want_valid,
-    input  seg_id_t [     WANTS-1:0]                 want_id,
-    output logic    [     WANTS-1:0]                 want_resident,
-    output logic    [     WANTS-1:0]                 want_complete,
-    input  logic                                     here_valid,
-    input  seg_id_t                                  here_id,
-    output logic    [  DECODERS-1:0]                 free_valid,
-    output logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] free_slot,
-    output logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] oldest_slot,
-    output logic    [  DECODERS-1:0]                 queue_room,
-    input  logic                                     alloc,
-    input  logic    [ROW_SLOT_W-1:0]                 alloc_slot,
-    input  seg_id_t                                  alloc_id,
-    input  logic                                     alloc_failed,
-    input  logic    [  DECODERS-1:0]                 row_valid,
-    input  logic    [  DECODERS-1:0][ SEG_ROW_W-1:0] row_index,
-    input  logic    [  DECODERS-1:0]                 seg_done,
-    input  logic    [  DECODERS-1:0]                 seg_poisoned,
-    output logic    [  DECODERS-1:0][RAM_SLOT_W-1:0] write_slot,
-    input  logic                                     use_clear,
-    input  logic                                     read,
-    input  logic    [ROW_SLOT_W-1:0]                 read_slot,
-    output logic                                     used_busy,
-    output logic                                     used_poisoned
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          clear,
+    input  seg_id_t [     LOOKS-1:0]                      look_id,
+    input  logic    [     LOOKS-1:0][      SEG_ROW_W-1:0] look_row,
+    output logic    [     LOOKS-1:0]                      look_ready,
+    output logic    [     LOOKS-1:0]                      look_poisoned,
+    output logic    [     LOOKS-1:0][     ROW_SLOT_W-1:0] look_slot,
+    input  logic    [     WANTS-1:0]                      want_valid,
+    input  seg_id_t [     WANTS-1:0]                      want_id,
+    output logic    [     WANTS-1:0]                      want_resident,
+    output logic    [     WANTS-1:0]                      want_complete,
+    input  logic                                          here_valid,
+    input  seg_id_t                                       here_id,
+    output logic    [  DECODERS-1:0]                      free_valid,
+    output logic    [  DECODERS-1:0][     RAM_SLOT_W-1:0] free_slot,
+    output logic    [  DECODERS-1:0][     RAM_SLOT_W-1:0] oldest_slot,
+    output logic    [  DECODERS-1:0][$clog2(QUEUE+1)-1:0] queue_level,
+    input  logic                                          alloc,
+    input  logic    [ROW_SLOT_W-1:0]                      alloc_slot,
+    input  seg_id_t                                       alloc_id,
+    input  logic                                          alloc_failed,
+    input  logic    [  DECODERS-1:0]                      row_valid,
+    input  logic    [  DECODERS-1:0][      SEG_ROW_W-1:0] row_index,
+    input  logic    [  DECODERS-1:0]                      seg_done,
+    input  logic    [  DECODERS-1:0]                      seg_poisoned,
+    output logic    [  DECODERS-1:0][     RAM_SLOT_W-1:0] write_slot,
+    input  logic                                          use_clear,
+    input  logic                                          read,
+    input  logic    [ROW_SLOT_W-1:0]                      read_slot,
+    output logic                                          used_busy,
+    output logic                                          used_poisoned
 );
 
   localparam int QUEUE_W = $clog2(QUEUE + 1);
@@ -115,8 +115,8 @@ module msw_tb_seg_table
         end
         if (first) oldest_slot[d] = RAM_SLOT_W'(n);
       end
-      queue_room[d] = queue_count[d] < QUEUE_W'(QUEUE);
-      write_slot[d] = queue[d][0];
+      queue_level[d] = queue_count[d];
+      write_slot[d]  = queue[d][0];
     end
   end
 
