@@ -7,13 +7,19 @@ rtl/common/msw_ecc_enc.sv
 rtl/common/msw_ecc_dec.sv
 rtl/common/msw_fifo.sv
 rtl/tb_walk/msw_trace_pkg.sv
+rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
+rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
 rtl/tb_store/msw_tb_store.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_rr_arb.sv
 -f dv/models/models.f
-dv/walk/walk_seg_dec_nibble.sv
+rtl/tb_walk/msw_tb_seg_active.sv
+rtl/tb_walk/msw_tb_deposit.sv
+rtl/tb_walk/msw_tb_rec_parse.sv
+rtl/tb_walk/msw_tb_rec_expand.sv
+rtl/tb_walk/msw_tb_seg_dec.sv
 rtl/tb_walk/msw_tb_want.sv
 rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
@@ -25,6 +31,7 @@ dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_tb_walk_chk.sv
+dv/checkers/msw_tb_seg_dec_chk.sv
 dv/common/msw_common_bind.sv
 +incdir+dv/walk
 dv/walk/tb_walk.sv

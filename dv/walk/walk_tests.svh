@@ -143,6 +143,8 @@
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    // the store derives each step's active PEs from the context, which it takes some cycles to set up
+    repeat (ACTIVE_SETUP + 2) @(posedge clk);
     if (inject_stale) push_stale();
     drive_done = '0;
     for (int c = 0; c < group_cores; c++) drive_go[c] = 1'b1;
