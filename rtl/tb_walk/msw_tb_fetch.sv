@@ -58,22 +58,26 @@ module msw_tb_fetch
   localparam int PRIME = 2;
   localparam int QUEUE = 3;
   localparam int QUEUE_W = $clog2(QUEUE + 1);
-  localparam int ENTRIES = 12;
+  localparam int ENTRIES = 16;
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int NEEDS = 8;
+  localparam int LANDINGS = 3;
+  localparam int NEEDS = 4 + 2 * LANDINGS + 1;
 
   // wanted segments: the missing cell of a stalled move, the walker's cells, then the run ahead
-  logic    [AHEAD-1:0] ahead_valid;
-  seg_id_t [AHEAD-1:0] ahead_id;
-  logic    [WANTS-1:0] want_valid;
-  seg_id_t [WANTS-1:0] want_id;
-  logic    [WANTS-1:0] want_resident;
-  logic    [WANTS-1:0] want_complete;
-  logic                ahead_known;
+  logic    [   AHEAD-1:0] ahead_valid;
+  seg_id_t [   AHEAD-1:0] ahead_id;
+  logic    [LANDINGS-1:0] land_valid;
+  seg_id_t [LANDINGS-1:0] land_id;
+  logic    [   WANTS-1:0] want_valid;
+  seg_id_t [   WANTS-1:0] want_id;
+  logic    [   WANTS-1:0] want_resident;
+  logic    [   WANTS-1:0] want_complete;
+  logic                   ahead_known;
 
   msw_tb_want #(
-      .PES  (PES),
-      .AHEAD(AHEAD)
+      .PES     (PES),
+      .AHEAD   (AHEAD),
+      .LANDINGS(LANDINGS)
   ) u_want (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -87,17 +91,24 @@ module msw_tb_fetch
       .here_id    (cell_id[HERE]),
       .ahead_known(ahead_known),
       .ahead_valid(ahead_valid),
-      .ahead_id   (ahead_id)
+      .ahead_id   (ahead_id),
+      .land_valid (land_valid),
+      .land_id    (land_id)
   );
 
-  assign want_valid = {ahead_valid, cell_valid, demand_valid};
-  assign want_id = {ahead_id, cell_id, demand_id};
+  // the cells a move can reach come last, because the run ahead holds them but at a pass jump,
+  // where the move is seldom the left one that stays in the pass
+  localparam int WANT_HERE = 1;
+  localparam int WANT_AHEAD = 2;
+
+  assign want_valid = {cell_valid[CELLS-1:1], ahead_valid, cell_valid[HERE], demand_valid};
+  assign want_id = {cell_id[CELLS-1:1], ahead_id, cell_id[HERE], demand_id};
 
   // a walk leaves its first cell once its segment and the next ones down the run are decoded
   always_comb begin
-    primed = ahead_known && want_complete[1+HERE];
+    primed = ahead_known && want_complete[WANT_HERE];
     for (int n = 0; n < PRIME; n++) begin
-      if (ahead_valid[n] && !want_complete[1+CELLS+n]) primed = 1'b0;
+      if (ahead_valid[n] && !want_complete[WANT_AHEAD+n]) primed = 1'b0;
     end
   end
 
@@ -186,15 +197,17 @@ module msw_tb_fetch
           {1'b0, target_id[t].block} + 1'b1 < blocks;
       need_block[2*t+1] = target_id[t].block + 1'b1;
     end
-    // entries far down the run are read early, so a new block seldom waits for its entry
-    for (int t = 0; t < 2; t++) begin
-      seg_id_t far;
-      far = ahead_id[(t==0)?AHEAD/2 : AHEAD-1];
-      need_valid[4+2*t] = ahead_valid[(t==0)?AHEAD/2 : AHEAD-1];
-      need_block[4+2*t] = far.block;
-      need_valid[5+2*t] = need_valid[4+2*t] && far.part == 2'd2 && {1'b0, far.block} + 1'b1 < blocks;
-      need_block[5+2*t] = far.block + 1'b1;
+    // entries of the coming pass landings and of the block below the run are read early, so a
+    // new block seldom waits for its entry
+    for (int land = 0; land < LANDINGS; land++) begin
+      need_valid[4+2*land] = land_valid[land];
+      need_block[4+2*land] = land_id[land].block;
+      need_valid[5+2*land] = land_valid[land] && land_id[land].part == 2'd2 &&
+          {1'b0, land_id[land].block} + 1'b1 < blocks;
+      need_block[5+2*land] = land_id[land].block + 1'b1;
     end
+    need_valid[NEEDS-1] = ahead_valid[AHEAD-1] && ahead_id[AHEAD-1].block != '0;
+    need_block[NEEDS-1] = ahead_id[AHEAD-1].block - 1'b1;
   end
 
   // index entry cache
@@ -345,18 +358,21 @@ module msw_tb_fetch
     issue = 1'b0;
     issue_decoder = '0;
     issue_slot = '0;
-    // the least loaded decoder, and of equal ones the one with a free slot
+    // a decoder that takes the segment at once, the least loaded, and of those one with a free slot
     if (target_valid[0] && entries_hit) begin
-      for (int load = QUEUE - 1; load >= 0; load--) begin
+      for (int rank = 2 * QUEUE - 1; rank >= 0; rank--) begin
         for (int d = DECODERS - 1; d >= 0; d--) begin
-          if (!seg_valid[d] && queue_level[d] == QUEUE_W'(load) && target_demand) begin
-            issue = 1'b1;
-            issue_decoder = DEC_W'(d);
-            issue_slot = oldest_slot[d];
+          if (!seg_valid[d] && {queue_level[d], !seg_ready[d]} == (QUEUE_W + 1)'(rank)) begin
+            if (target_demand) begin
+              issue = 1'b1;
+              issue_decoder = DEC_W'(d);
+              issue_slot = oldest_slot[d];
+            end
           end
         end
         for (int d = DECODERS - 1; d >= 0; d--) begin
-          if (!seg_valid[d] && queue_level[d] == QUEUE_W'(load) && free_valid[d]) begin
+          if (!seg_valid[d] && {queue_level[d], !seg_ready[d]} == (QUEUE_W + 1)'(rank) &&
+              free_valid[d]) begin
             issue = 1'b1;
             issue_decoder = DEC_W'(d);
             issue_slot = free_slot[d];

@@ -2,9 +2,10 @@ module msw_tb_want
   import msw_pkg::*;
   import msw_trace_pkg::*;
 #(
-    parameter  int PES   = 64,
-    parameter  int AHEAD = 4,
-    localparam int PE_W  = $clog2(PES)
+    parameter int PES = 64,
+    parameter int AHEAD = 4,
+    parameter int LANDINGS = 3,
+    localparam int PE_W = $clog2(PES)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -18,12 +19,13 @@ module msw_tb_want
     input  seg_id_t                     here_id,
     output logic                        ahead_known,
     output logic      [      AHEAD-1:0] ahead_valid,
-    output seg_id_t   [      AHEAD-1:0] ahead_id
+    output seg_id_t   [      AHEAD-1:0] ahead_id,
+    output logic      [   LANDINGS-1:0] land_valid,
+    output seg_id_t   [   LANDINGS-1:0] land_id
 );
 
   localparam int DIST_W = $clog2(AHEAD + 2);
   localparam int DIST_MAX = AHEAD + 1;
-  localparam int LANDINGS = 3;
 
   function automatic logic in_store(input rel_step_t step, input logic [BLOCK_INDEX_W:0] stored);
     return !step[REL_STEP_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
@@ -128,6 +130,9 @@ module msw_tb_want
       start = start + (DIST_W + 1)'(distance(c_land[land], c_bottom[land])) + 1'b1;
     end
   end
+
+  assign land_valid = d_valid ? d_land_ok : '0;
+  assign land_id = d_land;
 
   // segments in walk order: this pass, then each landing pass in turn
   always_ff @(posedge clk) begin
