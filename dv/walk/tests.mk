@@ -82,10 +82,6 @@ walk_stale.top := tb_walk
 walk_stale.args := +test=stale
 walk_stale.seed := 12
 
-# with 16 and 32 PEs the decoders fall behind a diagonal run at the pass jumps, because each
-# pass needs about four segments in 16 or 32 moves
-KNOWN_ISSUES += walk_rate_16 walk_rate_32
-
 TESTS += walk_rate_32
 walk_rate_32.files := dv/walk/walk.f
 walk_rate_32.top := tb_walk

@@ -51,7 +51,8 @@ module msw_tb_fetch
     output logic                                             used_poisoned
 );
 
-  localparam int AHEAD = 8;
+  // a 16-PE pass lasts 16 moves, so the run ahead reaches three landings
+  localparam int AHEAD = (PES <= 16) ? 11 : 8;
   localparam int WANTS = 1 + CELLS + AHEAD;
   localparam int DEMAND = 0;
   localparam int HERE = 0;
