@@ -246,14 +246,14 @@ block and write its rows into their own two-port RAMs, and a table maps each
 resident segment to its RAM and rows. The fetcher decodes only the segments
 that the walk can reach, in walk order and across the jump to the previous
 pass, and a move that waits for a row may take the oldest slot that is neither
-the walker's nor being written. The walk reads one row a cycle and aims at one
-move a cycle, diagonal moves included. When the path leaves a core's top row,
+the walker's nor being written. The walk reads one row a cycle and sustains one
+move a cycle, diagonal moves and pass jumps included, with the default store. When the path leaves a core's top row,
 the walker sends a handoff counter-clockwise to the previous core of the
 group, or from the first core to the last core for the previous pass. The
 handoff carries the position, the state, the open CIGAR run, the staging write
 position and the progress. In a one-core group the handoff stays inside the
-core. The Walker decode section of the traceback code document gives the
-fetch order, the slots and the measured rates.
+core. The fetch order, the slots and the measured rates are given in the
+Walker decode section of Traceback code.
 
 CIGAR staging
 ~~~~~~~~~~~~~

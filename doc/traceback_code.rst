@@ -375,18 +375,20 @@ abort empties the table.
    * - RAM size
      - 64 rows × PES_PER_CORE × 4 bits, four slots of 16 rows
    * - Segments looked up ahead of the walk
-     - 8, over at most three pass landings
+     - 8, or 11 with 16 PEs, over at most three pass landings
    * - Index entries held
-     - 12
+     - 16
 
 The fetcher asks for segments in walk order. First comes the segment of a
-move that waits for its row, then the segments of the walker's cell and of the
-three cells that its next move can reach, then eight segments down the
-diagonal run from the walker's cell. In a one-core group the run goes down to
-the step where the diagonal meets PE 0, then continues at the landing in the
-previous pass, and each landing contributes only the segments its own
-diagonal run crosses. The first wanted segment that is not resident is given
-to a decoder with room. A segment fetched ahead takes a free slot, or a slot
+move that waits for its row, then the segment of the walker's cell, then the
+segments down the diagonal run from the walker's cell, and last those of the
+three cells that its next move can reach. In a one-core group the run goes
+down to the step where the diagonal meets PE 0, then continues at the landing
+in the previous pass, and each landing contributes only the segments its own
+diagonal run crosses. The cells of the next move come last because the run
+already holds them, except at PE 0, where a left move that stays in the pass
+is rare. The first wanted segment that is not resident is given to a decoder
+that takes it at once, else to the least loaded one. A segment fetched ahead takes a free slot, or a slot
 whose segment is no longer wanted. A segment that a waiting move needs may also
 take the oldest slot of its decoder's RAM that is not pinned. Only the
 segment of the walker's cell and the segments that a decoder is still writing
@@ -398,8 +400,8 @@ short at a record that the index does not give.
 A segment's lanes come from its block's index entry, and the last segment of a
 block ends at the next block's entry (or the store's end lane for the last
 block). Index entries are read into a cache ahead of use, for the next two
-segments to fetch and for two segments further down the run, and entries are
-replaced in turn. The three decoders share the store's word port through a
+segments to fetch, for the coming pass landings and for the block below the
+run, and entries are replaced in turn. The three decoders share the store's word port through a
 round-robin arbiter. Each accepted request leaves a tag of two cycles that
 routes its response to its decoder, and a job start or abort clears the tags,
 so a late response of an old job is dropped.
@@ -423,9 +425,8 @@ not end the walk.
 
 One move a cycle needs two decoded steps a cycle on a diagonal run. The
 walker bench measures the rate over 600-move diagonal runs, with a band of 32
-and of 200 columns, in one-core groups. These figures were measured against
-the bench's behavioral decoder of the nibble code, which stands in for the
-segment decoder until the store writes the bit code.
+and of 200 columns, in one-core groups, with the segment decoder of the bit
+code.
 
 .. list-table:: Walk rate on diagonal runs, moves a cycle
    :header-rows: 1
@@ -437,30 +438,29 @@ segment decoder until the store writes the bit code.
      - Band 200
    * - 64 PEs (``make build/test/walk_rate/result``)
      - 128 KiB
-     - 0.998
-     - 0.998
+     - 1.000
+     - 1.000
    * - 32 PEs (``make build/test/walk_rate_32/result``)
      - 128 KiB
-     - 0.998
-     - 0.980
+     - 1.000
+     - 1.000
    * - 16 PEs (``make build/test/walk_rate_16/result``)
      - 128 KiB
-     - 0.963
-     - 0.904
+     - 1.000
+     - 1.000
    * - 64 PEs (``make build/test/walk_rate_64k/result``)
      - 64 KiB
-     - 0.966
-     - 0.930
+     - 1.000
+     - 1.000
    * - 64 PEs (``make build/test/walk_rate_32k/result``)
      - 32 KiB
-     - 0.649
-     - 0.531
+     - 1.000
+     - 0.623
 
-With 16 PEs a pass holds 16 rows, so a diagonal run crosses a pass every 16
-moves and needs about four segments for them, the lowest of which is decoded
-from its first record although the run uses only its top. A narrower store
-word limits the rate to about the word bits over twice the coded bits of a
-step.
+A narrower store word limits the rate to about the word bits over twice the
+coded bits of a step, which the 200-column band at 32 KiB shows. The
+32-column band at 32 KiB still reaches one move a cycle, because most of its
+PEs are idle in each step and its records are short.
 
 Walker messages
 ---------------
