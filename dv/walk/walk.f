@@ -32,6 +32,7 @@ dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_tb_walk_chk.sv
 dv/checkers/msw_tb_seg_dec_chk.sv
+dv/checkers/msw_ram_1r1w_chk.sv
 dv/common/msw_common_bind.sv
 +incdir+dv/walk
 dv/walk/tb_walk.sv
