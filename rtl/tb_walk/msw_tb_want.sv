@@ -91,16 +91,16 @@ module msw_tb_want
 
   always_ff @(posedge clk) begin
     logic [SEG_ROW_W-1:0] unused_row;
-    seg_id_t land_id;
+    seg_id_t landing;
     seg_id_t bottom_id;
     if (!rst_n || clear) c_valid <= 1'b0;
     else c_valid <= b_valid;
     c_here <= b_here;
     c_first_run <= single_core ? distance(b_here, b_top) : DIST_W'(DIST_MAX);
     for (int land = 0; land < LANDINGS; land++) begin
-      seg_of(b_land[land], land_id, unused_row);
+      seg_of(b_land[land], landing, unused_row);
       seg_of(b_bottom[land], bottom_id, unused_row);
-      c_land[land] <= land_id;
+      c_land[land] <= landing;
       c_bottom[land] <= bottom_id;
       c_land_ok[land] <= single_core && in_store(b_land[land], blocks);
     end
