@@ -8,6 +8,7 @@
   int demand_evictions = 0;
   int pe0_left = 0;
   int pe0_up = 0;
+  int pe0_full = 0;
   int abort_after = 0;
   int ras_corrected = 0;
   int ras_uncorrected = 0;
@@ -64,6 +65,7 @@
     if (gen_core[0].u_walk.u_path.op_valid && gen_core[0].u_walk.u_path.here_pe == 0) begin
       if (gen_core[0].u_walk.u_path.op == RUN_D) pe0_left++;
       if (gen_core[0].u_walk.u_path.op == RUN_I) pe0_up++;
+      if (gen_core[0].u_walk.u_path.op != RUN_M && &gen_core[0].u_walk.u_fetch.u_table.valid) pe0_full++;
     end
   end
 
@@ -668,10 +670,11 @@
         for (int n = 0; n < count; n++) begin
           wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, 4 + n % 3);
         end
-        $display("at PE 0: %0d left moves, %0d up moves; %0d segments fetched on demand over ahead ones",
-                 pe0_left, pe0_up, demand_evictions);
+        $display("at PE 0: %0d left moves, %0d up moves, %0d of them with every segment slot taken; %0d segments fetched on demand over ahead ones",
+                 pe0_left, pe0_up, pe0_full, demand_evictions);
         if (pe0_left == 0) fail("no left move at PE 0");
         if (pe0_up == 0) fail("no up move across a pass wrap");
+        if (pe0_full == 0) fail("no gap move at PE 0 with the fetch ahead full");
       end
       "lane_error": begin
         int done_kinds[3];
