@@ -668,13 +668,15 @@
       end
       "wrap_gaps": begin
         for (int n = 0; n < count; n++) begin
-          wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, 4 + n % 3);
+          // a long insertion leaves the diagonal's landing far below the walk's
+          wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, (n % 2 == 0) ? 4 + n % 3 : 10 + n % 3);
         end
         $display("at PE 0: %0d left moves, %0d up moves, %0d of them with every segment slot taken; %0d segments fetched on demand over ahead ones",
                  pe0_left, pe0_up, pe0_full, demand_evictions);
         if (pe0_left == 0) fail("no left move at PE 0");
         if (pe0_up == 0) fail("no up move across a pass wrap");
         if (pe0_full == 0) fail("no gap move at PE 0 with the fetch ahead full");
+        if (demand_evictions == 0) fail("no waiting move took a slot from the fetch ahead");
       end
       "lane_error": begin
         int done_kinds[3];
