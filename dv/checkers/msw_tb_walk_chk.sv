@@ -28,7 +28,9 @@ module msw_tb_walk_chk
     input logic        [      DECODERS-1:0][ROW_ADDR_W-1:0] row_write_addr,
     input logic        [      DECODERS-1:0]                 row_read,
     input logic        [    ROW_ADDR_W-1:0]                 row_read_addr,
-    input logic                                             cell_outside
+    input logic                                             cell_outside,
+    input logic        [ BLOCK_INDEX_W-1:0]                 alloc_block,
+    input logic        [   BLOCK_INDEX_W:0]                 blocks
 );
 
   msw_handshake_chk #(
@@ -112,6 +114,10 @@ module msw_tb_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) alloc && !alloc_failed |-> !alloc_pinned)
   else $error("%m: segment slot %0d given away while pinned", alloc_slot);
 
+  segments_inside_store :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> {1'b0, alloc_block} < blocks)
+  else $error("%m: segment of block %0d decoded, %0d blocks stored", alloc_block, blocks);
+
   cells_inside_store :
   assert property (@(posedge clk) disable iff (!rst_n) !cell_outside)
   else $error("%m: walk needs a cell outside the stored steps");
@@ -149,5 +155,7 @@ bind msw_tb_walk msw_tb_walk_chk u_tb_walk_chk (
     }),
     .row_read(u_path.read_enable),
     .row_read_addr(u_path.read_addr),
-    .cell_outside(u_path.stop_poisoned && !u_path.cell_poisoned[u_path.move])
+    .cell_outside(u_path.stop_poisoned && !u_path.cell_poisoned[u_path.move]),
+    .alloc_block(u_fetch.alloc_id.block),
+    .blocks(info_blocks)
 );
