@@ -35,6 +35,14 @@
       m = x - p * period;
       i = p * rows_per_pass + c * PES + k;
       if (m >= job.band_width || i >= job.query.size()) continue;
+      // a uniform stream has every in-window cell of the geometry point the same way
+      if (uniform_steps > 0) begin
+        if (p < passes && i + job.band_lo + m >= 0 && i + job.band_lo + m < job.target.size()) begin
+          mask[k] = 1'b1;
+          word[k*PTR_W+:PTR_W] = 4'd6;
+        end
+        continue;
+      end
       if (!dp.computed[i*job.band_width+m]) continue;
       mask[k] = 1'b1;
       word[k*PTR_W+:PTR_W] = PTR_W'(dp.ptr[i*job.band_width+m]);
@@ -65,8 +73,8 @@
         @(posedge clk);
         if (!drive_go[c]) continue;
         drive_done[c] = 1'b0;
-        final_step = (uniform_steps > 0) ? uniform_steps - 1 : last_step();
-        first = (uniform_steps > 0) ? 0 : -1;
+        final_step = last_step();
+        first = -1;
         for (int s = 0; s <= final_step && first < 0; s++) begin
           step_word(c, s, word, mask);
           if (mask != '0) first = s;
@@ -77,12 +85,7 @@
             ptr[c].valid <= 1'b0;
             @(posedge clk);
           end
-          if (uniform_steps > 0) begin
-            word = {PES{4'd6}};
-            mask = '1;
-          end else begin
-            step_word(c, s, word, mask);
-          end
+          step_word(c, s, word, mask);
           ptr[c].valid <= 1'b1;
           ptr[c].step <= step_t'(s);
           ptr[c].word <= word;

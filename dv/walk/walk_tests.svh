@@ -114,9 +114,12 @@
     period = (job.band_width > 2 * rows_per_pass + wrap_margin(group_log2)) ?
         job.band_width : 2 * rows_per_pass + wrap_margin(group_log2);
     passes = (job.query.size() + rows_per_pass - 1) / rows_per_pass;
-    ref_fill(job, dp);
-    ref_best(job, dp, expected);
-    ref_walk(job, dp, expected);
+    // a uniform stream is checked only for its overflow, so the reference is not filled
+    if (uniform_steps == 0) begin
+      ref_fill(job, dp);
+      ref_best(job, dp, expected);
+      ref_walk(job, dp, expected);
+    end
 
     epoch = epoch + 1'b1;
     for (int c = 0; c < CORES; c++) begin
@@ -638,9 +641,10 @@
         end
       end
       "index_full": begin
-        // uniform steps take a header each, so the index fills before the store
-        make_job(REF_MODE_GLOBAL, 20, 0, 16);
-        uniform_steps = TB_MAX_STEPS + 100;
+        // a band of 8 columns leaves one or two PEs active in a step, so the records are a few
+        // bits each and a job of more steps than the index holds fills the index before the store
+        make_job(REF_MODE_GLOBAL, (TB_MAX_STEPS / (2 * PES + wrap_margin(0)) + 16) * PES, 0, 8);
+        uniform_steps = 1;
         run_job(0, 1);
         if (int'(gen_core[0].u_store.info_blocks) != TB_INDEX_DEPTH)
           fail($sformatf("%0d blocks written at overflow", gen_core[0].u_store.info_blocks));
