@@ -46,6 +46,12 @@ walk_flip2.top := tb_walk
 walk_flip2.args := +test=flip2 +jobs=15
 walk_flip2.seed := 5
 
+TESTS += walk_flip_index
+walk_flip_index.files := dv/walk/walk.f
+walk_flip_index.top := tb_walk
+walk_flip_index.args := +test=flip_index +jobs=10
+walk_flip_index.seed := 19
+
 TESTS += walk_abort
 walk_abort.files := dv/walk/walk.f
 walk_abort.top := tb_walk

@@ -348,6 +348,14 @@
     int first_bit;
     lane = end_segment_lane();
     first_bit = $urandom_range(0, 37);
+    // three: a double-bit error in the end block's index entry only
+    if (bits == 3) begin
+      flip(1, 0, end_block(), first_bit);
+      flip(1, 0, end_block(), first_bit + 1);
+      ras_corrected = 0;
+      ras_uncorrected = 0;
+      return;
+    end
     flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit);
     if (trace_path) $display("flip lane %0d bit %0d", lane, first_bit);
     if (bits > 1) flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit + 1);
@@ -614,6 +622,10 @@
       end
       "flip2": begin
         flip_bits = 2;
+        random_jobs(0, count);
+      end
+      "flip_index": begin
+        flip_bits = 3;
         random_jobs(0, count);
       end
       "ring": begin

@@ -64,7 +64,8 @@ module msw_tb_fetch
   localparam int LANDINGS = 3;
   localparam int NEEDS = 4 + 2 * LANDINGS + 1;
 
-  // wanted segments: the missing cell of a stalled move, the walker's cells, then the run ahead
+  // wanted segments: the missing cell of a stalled move, the walker's cell, the run ahead, and the
+  // cells a move can reach
   logic    [   AHEAD-1:0] ahead_valid;
   seg_id_t [   AHEAD-1:0] ahead_id;
   logic    [LANDINGS-1:0] land_valid;
@@ -97,8 +98,8 @@ module msw_tb_fetch
       .land_id    (land_id)
   );
 
-  // the cells a move can reach come last, because the run ahead holds them but at a pass jump,
-  // where the move is seldom the left one that stays in the pass
+  // the cells a move can reach come last, because the run ahead holds them except at a pass
+  // jump, where the move is seldom the left one that stays in the pass
   localparam int WANT_HERE = 1;
   localparam int WANT_AHEAD = 2;
 
