@@ -243,7 +243,10 @@ The walker starts at the end cell when the walk start arrives, runs the affine
 state machine and reads the store strictly backward (step s-1 for a left or up
 move, s-2 for a diagonal move). Three segment decoders take any segment of any
 block and write its rows into their own two-port RAMs, and a table maps each
-resident segment to its RAM and rows. The fetcher decodes only the segments
+resident segment to its RAM and rows. Each RAM holds 64 rows of
+``PES_PER_CORE`` × 4 bits, which ``msw_ram_1r1w`` builds from four
+fakeregfile_64x64 macros at 64 PEs (12 a core, 192 in the default build), from
+two at 32 PEs and from flops at 16 PEs. The fetcher decodes only the segments
 that the walk can reach, in walk order and across the jump to the previous
 pass, and a move that waits for a row may take the oldest slot that is neither
 the walker's nor being written. The walk reads one row a cycle and sustains one
