@@ -30,3 +30,31 @@ check-tools:
 
 tool-versions:
 	@for t in $(TEAM_TOOLS); do $$t --version 2>&1 | head -1; done
+
+# synthesis runs niced and under a memory cap (KiB of virtual memory)
+SYNTH_MEM_KIB ?= 12000000
+export SYNTH_THREADS ?= 2
+
+# $(call synth_capped,top,NAME=VALUE list,file list,output folder,SDC)
+synth_capped = (ulimit -v $(SYNTH_MEM_KIB) && SYNTH_SDC=$(5) nice -n 10 $(SYNTH_SCRIPT) $(1) "$(2)" $(3) $(4))
+
+# place and route by the stock flow, with the team's router in place of openroad
+ROUTER := laypnr
+FLOW_MAKEFILE = $(FLOW_HOME)/Makefile
+
+# $(call pnr_flow_cmd,config.mk,work folder,cores)
+pnr_flow_cmd = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_MAKEFILE) \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) NUM_CORES=$(3) \
+  OPENROAD_EXE=$$(command -v $(ROUTER))
+
+# equivalence of a netlist to the RTL
+EQUIV_SCRIPT := tools/equiv.sh
+
+# $(call equiv_cmd,top,NAME=VALUE list,file list,netlist,synthesis stages,work folder)
+equiv_cmd = nice -n 10 $(EQUIV_SCRIPT) $(1) "$(2)" $(3) $(4) $(5) $(6)
+
+# gate-level simulation without timing checks, from X
+# $(call gate_sim_cmd,file list,top,NAME=VALUE list,defines,plusargs)
+gate_sim_cmd = timeout $(GATE_SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -nospecify -f $(1) --top $(2) --seed 1 \
+  $(foreach p,$(3),-G $(p)) $(foreach d,$(4),-D $(d)) $(5)
+GATE_SIM_TIMEOUT ?= 3600
