@@ -408,6 +408,10 @@ round-robin arbiter. Each accepted request leaves a tag of two cycles that
 routes its response to its decoder, and a job start or abort clears the tags,
 so a late response of an old job is dropped.
 
+A walk starts only once the store reports its stream written (info_done),
+because the last block's index entry and the store's end lane are final only
+then, and the walk start can arrive earlier.
+
 The walk reads one row a cycle from the RAM that holds its next cell and takes
 its PE's nibble. Its loop is the row read, the nibble select, the affine state
 update, the choice among the three registered next cells, and the next read

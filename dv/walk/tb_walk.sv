@@ -116,6 +116,7 @@ module tb_walk #(
         .word_rsp_valid     (word_rsp_valid),
         .word_rsp_data      (word_rsp_data),
         .word_rsp_lane_error(word_rsp_lane_error),
+        .info_done          (info_done),
         .info_first_step    (info_first_step),
         .info_blocks        (info_blocks),
         .info_end_lane      (info_end_lane)

@@ -61,10 +61,7 @@ module msw_core
   logic                             word_rsp_valid;
   logic         [       WORD_W-1:0] word_rsp_data;
   logic         [  STORE_LANES-1:0] word_rsp_lane_error;
-  // the walker learns the store's extent from the info fields alone
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             info_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   step_t                            info_first_step;
   logic         [  BLOCK_INDEX_W:0] info_blocks;
   logic         [LANE_ADDR_MAX_W:0] info_end_lane;
@@ -164,6 +161,7 @@ module msw_core
       .word_rsp_valid(word_rsp_valid),
       .word_rsp_data(word_rsp_data),
       .word_rsp_lane_error(word_rsp_lane_error),
+      .info_done(info_done),
       .info_first_step(info_first_step),
       .info_blocks(info_blocks),
       .info_end_lane(info_end_lane)

@@ -37,6 +37,7 @@ module msw_tb_walk
     input  logic                                         word_rsp_valid,
     input  logic                     [       WORD_W-1:0] word_rsp_data,
     input  logic                     [  STORE_LANES-1:0] word_rsp_lane_error,
+    input  logic                                         info_done,
     input  step_t                                        info_first_step,
     input  logic                     [  BLOCK_INDEX_W:0] info_blocks,
     input  logic                     [LANE_ADDR_MAX_W:0] info_end_lane
@@ -437,9 +438,11 @@ module msw_tb_walk
               step_wait <= 1'b1;
             end
           end
+          // the last block's index entry and the store's end lane are final only once the
+          // stream is written, which can come after the walk start
           WALK_STEP: begin
             step_wait <= 1'b0;
-            if (!step_wait) begin
+            if (!step_wait && info_done) begin
               path_step <= pass_offset + lane_offset;
               path_start <= 1'b1;
               phase <= WALK_RUN;
