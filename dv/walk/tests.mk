@@ -46,6 +46,12 @@ walk_flip2.top := tb_walk
 walk_flip2.args := +test=flip2 +jobs=15
 walk_flip2.seed := 5
 
+TESTS += walk_narrow
+walk_narrow.files := dv/walk/walk.f
+walk_narrow.top := tb_walk
+walk_narrow.args := +test=narrow +jobs=20 -G PES=64 +name=walk_narrow
+walk_narrow.seed := 20
+
 TESTS += walk_flip_index
 walk_flip_index.files := dv/walk/walk.f
 walk_flip_index.top := tb_walk

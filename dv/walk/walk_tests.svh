@@ -629,11 +629,6 @@
         for (int n = 0; n < count; n++) begin
           make_job(n % 3, $urandom_range(20, 60), $urandom_range(0, 250), $urandom_range(3, 8));
           if (n % 3 != REF_MODE_GLOBAL) job.band_lo = -$urandom_range(0, 9);
-          if ($test$plusargs("exact")) begin
-            make_job(REF_MODE_SEMI, 52, 247, 7);
-            job.band_lo = -7;
-            job.gap_open = 5;
-          end
           run_job(0);
         end
       end
