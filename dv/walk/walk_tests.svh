@@ -1,5 +1,6 @@
   bit trace_path = 0;
   bit restart_at_once = 0;
+  int walk_start_delay = 40;
   bit rate_threshold = 1;
   bit lane_flip = 0;
   bit lane_flip_poisons = 0;
@@ -155,7 +156,8 @@
     for (int c = 0; c < group_cores; c++) drive_go[c] = 1'b1;
     wait ((drive_done & ((1 << group_cores) - 1)) == (1 << group_cores) - 1);
     drive_go = '0;
-    repeat (40) @(posedge clk);
+    // the top level can send the walk start before the store has written its stream
+    repeat (walk_start_delay) @(posedge clk);
 
     if (|tb_overflow[CORES-1:0] != expect_overflow) begin
       fail($sformatf("overflow flag %b, expected %0d", tb_overflow, expect_overflow));
@@ -625,7 +627,8 @@
         random_jobs(0, count);
       end
       "narrow": begin
-        // bands of a few columns, some of them off the main diagonal
+        // bands of a few columns, some of them off the main diagonal, walked right after the stream
+        walk_start_delay = 0;
         for (int n = 0; n < count; n++) begin
           make_job(n % 3, $urandom_range(20, 60), $urandom_range(0, 250), $urandom_range(3, 8));
           if (n % 3 != REF_MODE_GLOBAL) job.band_lo = -$urandom_range(0, 9);
