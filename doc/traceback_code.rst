@@ -472,8 +472,7 @@ Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
 same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
 71 ps to spare and 147,845 cells at 64 PEs and 28 ps and 127,265 cells at 16
-PEs. The walk loop into the row RAMs' read address has more than 1 ns of slack
-at 64 PEs before wires, and the latest paths lie in the segment decoders.
+PEs. At both sizes the latest path is a segment decoder's record parse.
 
 Walker messages
 ---------------
