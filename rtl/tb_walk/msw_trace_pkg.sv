@@ -28,15 +28,12 @@ package msw_trace_pkg;
 
   // store geometry
   localparam int LANE_W = 32;
-  localparam int LANE_NIBBLES = LANE_W / 4;
   localparam int STORE_DEPTH = 2048;
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int LANE_ADDR_MAX_W = 15;
   localparam int SEG_OFFSET_W = 8;
 
-  // step record header of the nibble code, read by the walker until it moves to the bit code
-  localparam int HEADER_NIBBLES = 3;
-  localparam logic [7:0] SPLIT_RAW = 8'hFF;
+  // palettes of a record
   localparam int PALETTES = 4;
   localparam int PALETTE_W = 2;
 
