@@ -70,6 +70,14 @@
     end
   end
 
+  task automatic finish_test();
+    if (failures == 0) $display("TEST %s PASS", report_name);
+    else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
+    $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
+             flits_sent, handoffs_sent);
+    $finish;
+  endtask
+
   task automatic fail(input string why);
     failures++;
     $error("job %0d: %s", jobs_run, why);
@@ -205,7 +213,7 @@
 
     seen = 0;
     timeout = 0;
-    while (!seen && timeout < 200000 && abort_after == 0) begin
+    while (!seen && timeout < 50000 && abort_after == 0) begin
       @(posedge clk);
       timeout++;
       for (int c = 0; c < CORES; c++) begin
@@ -221,7 +229,9 @@
       return;
     end
     if (!seen) begin
+      // a hung walk would hang every later job too, so the test ends here
       fail("no walk event");
+      finish_test();
       return;
     end
     if (lane_flip) begin
@@ -732,11 +742,7 @@
       default: fail({"unknown test ", test_name});
     endcase
 
-    if (failures == 0) $display("TEST %s PASS", report_name);
-    else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
-    $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
-             flits_sent, handoffs_sent);
-    $finish;
+    finish_test();
   end
 
   // path trace
