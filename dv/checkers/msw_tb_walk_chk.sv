@@ -30,7 +30,17 @@ module msw_tb_walk_chk
     input logic        [    ROW_ADDR_W-1:0]                 row_read_addr,
     input logic                                             cell_outside,
     input logic        [ BLOCK_INDEX_W-1:0]                 alloc_block,
-    input logic        [   BLOCK_INDEX_W:0]                 blocks
+    input logic        [   BLOCK_INDEX_W:0]                 blocks,
+    input logic        [     ROW_SLOTS-1:0]                 slot_valid,
+    input logic        [     ROW_SLOTS-1:0]                 slot_writing,
+    input logic        [      DECODERS-1:0][RAM_SLOT_W-1:0] write_slot,
+    input logic        [      DECODERS-1:0]                 seg_done,
+    input logic        [      DECODERS-1:0]                 seg_poisoned,
+    input logic                                             use_clear,
+    input logic                                             row_read_any,
+    input logic        [    ROW_SLOT_W-1:0]                 row_read_slot,
+    input logic                                             finish,
+    input logic                                             finish_poisoned
 );
 
   msw_handshake_chk #(
@@ -111,8 +121,42 @@ module msw_tb_walk_chk
   end
 
   victim_not_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc && !alloc_failed |-> !alloc_pinned)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !alloc_pinned)
   else $error("%m: segment slot %0d given away while pinned", alloc_slot);
+
+  // rows land only in the slot of their decoder's current segment
+  for (genvar d = 0; d < DECODERS; d++) begin : gen_decoder
+    rows_into_own_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_write[d] |-> slot_valid[d*RAM_SLOTS+write_slot[d]] && slot_writing[d*RAM_SLOTS+write_slot[d]])
+    else
+      $error(
+          "%m: decoder %0d wrote a row into slot %0d, which it is not writing", d, write_slot[d]
+      );
+  end
+
+  // a walk that read a segment whose decode ends poisoned must end poisoned
+  logic [ROW_SLOTS-1:0] read_in_walk;
+  logic                 walk_must_poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || use_clear) begin
+      read_in_walk <= '0;
+      walk_must_poison <= 1'b0;
+    end else begin
+      for (int d = 0; d < DECODERS; d++) begin
+        if (seg_done[d] && seg_poisoned[d] && (read_in_walk[d*RAM_SLOTS+write_slot[d]] ||
+            (row_read_any && row_read_slot == ROW_SLOT_W'(d * RAM_SLOTS + write_slot[d]))))
+          walk_must_poison <= 1'b1;
+      end
+      if (row_read_any) read_in_walk[row_read_slot] <= 1'b1;
+      if (alloc) read_in_walk[alloc_slot] <= 1'b0;
+    end
+  end
+
+  poisoned_segment_poisons_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) finish && walk_must_poison |-> finish_poisoned)
+  else $error("%m: walk read a segment whose decode ended poisoned, and finished good");
 
   segments_inside_store :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> {1'b0, alloc_block} < blocks)
@@ -157,5 +201,15 @@ bind msw_tb_walk msw_tb_walk_chk u_tb_walk_chk (
     .row_read_addr(u_path.read_addr),
     .cell_outside(u_path.stop_poisoned && !u_path.cell_poisoned[u_path.move]),
     .alloc_block(u_fetch.alloc_id.block),
-    .blocks(info_blocks)
+    .blocks(info_blocks),
+    .slot_valid(u_fetch.u_table.valid),
+    .slot_writing(u_fetch.u_table.writing),
+    .write_slot(u_fetch.write_slot),
+    .seg_done(u_fetch.seg_done),
+    .seg_poisoned(u_fetch.seg_poisoned),
+    .use_clear(path_start),
+    .row_read_any(|u_path.read_enable),
+    .row_read_slot(u_path.read_slot),
+    .finish(u_path.finish),
+    .finish_poisoned(u_path.finish_poisoned)
 );

@@ -25,6 +25,7 @@ module tb_walk #(
   walk_start_t                     walk_start;
   logic        [        CORES-1:0] tb_overflow;
   logic        [        CORES-1:0] evt_valid;
+  logic        [        CORES-1:0] walker_busy;
   core_evt_t                       evt              [CORES];
   logic        [CIGAR_COUNT_W-1:0] cigar_staged     [CORES];
   logic        [CIGAR_COUNT_W-1:0] cigar_drained;
@@ -102,6 +103,7 @@ module tb_walk #(
         .sbuf_wr            (sbuf_wr[c]),
         .cigar_staged       (cigar_staged[c]),
         .cigar_drained      (cigar_drained),
+        .busy               (walker_busy[c]),
         .evt_valid          (evt_valid[c]),
         .evt                (evt[c]),
         .index_req_valid    (index_req_valid),

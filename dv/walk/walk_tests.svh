@@ -153,7 +153,9 @@
     drained_words.delete();
     staging_mem.delete();
 
+    // a core takes a new job only once its walker has settled, as the scheduler waits for busy
     @(posedge clk);
+    while (walker_busy != '0) @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;

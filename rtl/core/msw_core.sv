@@ -42,6 +42,7 @@ module msw_core
   logic                             wave_busy;
   logic                             wave_evt_valid;
   core_evt_t                        wave_evt;
+  logic                             walk_busy;
   logic                             walk_evt_valid;
   core_evt_t                        walk_evt;
   logic                             tb_overflow;
@@ -147,6 +148,7 @@ module msw_core
       .sbuf_wr(stage_wr),
       .cigar_staged(fill.cigar_staged),
       .cigar_drained(fill.cigar_drained),
+      .busy(walk_busy),
       .evt_valid(walk_evt_valid),
       .evt(walk_evt),
       .index_req_valid(index_req_valid),
@@ -208,7 +210,7 @@ module msw_core
       .out_evt(job.evt)
   );
 
-  // a core is free only once the walker's staging writes are in as well
-  assign job.busy = wave_busy || writes_in_flight;
+  // a core is free only once the walker's staging writes are in and its flits are sent as well
+  assign job.busy = wave_busy || writes_in_flight || walk_busy;
 
 endmodule

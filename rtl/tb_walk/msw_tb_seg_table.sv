@@ -156,17 +156,29 @@ module msw_tb_seg_table
     end
   end
 
-  // segments a walk read from, whose poison ends it once their decode is complete
+  // segments a walk read from, whose poison ends it once their decode is complete; the poison is
+  // kept for the walk, because the walk can leave a segment and its slot be given away before the
+  // segment's decode reports it
+  logic walk_poisoned;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear || use_clear) begin
       used <= '0;
+      walk_poisoned <= 1'b0;
     end else begin
       if (read) used[read_slot] <= 1'b1;
       if (alloc) used[alloc_slot] <= 1'b0;
+      if (read && poisoned[read_slot]) walk_poisoned <= 1'b1;
+      for (int d = 0; d < DECODERS; d++) begin
+        if (seg_done[d] && seg_poisoned[d] &&
+            (used[d*RAM_SLOTS+32'(queue[d][0])] ||
+             (read && read_slot == ROW_SLOT_W'(d * RAM_SLOTS + 32'(queue[d][0])))))
+          walk_poisoned <= 1'b1;
+      end
     end
   end
 
   assign used_busy = |(used & writing & valid);
-  assign used_poisoned = |(used & poisoned & valid);
+  assign used_poisoned = walk_poisoned || |(used & poisoned & valid);
 
 endmodule

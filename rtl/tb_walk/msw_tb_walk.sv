@@ -23,6 +23,7 @@ module msw_tb_walk
            msw_sbuf_wr_if.client                         sbuf_wr,
     output logic                     [CIGAR_COUNT_W-1:0] cigar_staged,
     input  logic                     [CIGAR_COUNT_W-1:0] cigar_drained,
+    output logic                                         busy,
     output logic                                         evt_valid,
     output core_evt_t                                    evt,
     output logic                                         index_req_valid,
@@ -525,6 +526,10 @@ module msw_tb_walk
     if (!rst_n || start || phase == WALK_WAIT) path_leave_q <= 1'b0;
     else if (phase == WALK_RUN && path_finish && path_leave) path_leave_q <= 1'b1;
   end
+
+  // a core is not handed a new job while a flit or staging write of the old one is pending
+  assign busy = abort_held || phase == WALK_STOP || phase == WALK_SEND_START ||
+      phase == WALK_SEND_HANDOFF;
 
   // outgoing flits
   walk_start_payload_t tx_start;
