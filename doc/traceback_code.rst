@@ -510,7 +510,7 @@ PEs are idle in each step and its records are short.
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
 same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-71 ps to spare and 147,845 cells at 64 PEs and 28 ps and 127,265 cells at 16
+29 ps to spare and 147,871 cells at 64 PEs and 39 ps and 127,557 cells at 16
 PEs. At both sizes the latest path is a segment decoder's record parse.
 
 Walker messages

@@ -65,6 +65,7 @@ module tb_walk #(
         .abort              (abort),
         .ctx                (ctx[c]),
         .core_id            (core_id_t'(c)),
+        .ptr_space          (),
         .tb_overflow        (tb_overflow[c]),
         .index_req_valid    (index_req_valid),
         .index_req_ready    (index_req_ready),
