@@ -1,5 +1,6 @@
 module tb_walk #(
-    parameter int PES = 16
+    parameter int PES = 16,
+    parameter int TB_STORE_KIB = 128
 );
   import msw_pkg::*;
   import msw_trace_pkg::*;
@@ -7,7 +8,6 @@ module tb_walk #(
 
   localparam int CORES = 4;
   localparam int NUM_CORES = 4;
-  localparam int TB_STORE_KIB = 128;
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
   localparam int SLOT_WORDS = SBUF_WORDS >> $clog2(NUM_CORES);
@@ -25,6 +25,7 @@ module tb_walk #(
   walk_start_t                     walk_start;
   logic        [        CORES-1:0] tb_overflow;
   logic        [        CORES-1:0] evt_valid;
+  logic        [        CORES-1:0] walker_busy;
   core_evt_t                       evt              [CORES];
   logic        [CIGAR_COUNT_W-1:0] cigar_staged     [CORES];
   logic        [CIGAR_COUNT_W-1:0] cigar_drained;
@@ -64,6 +65,7 @@ module tb_walk #(
         .abort              (abort),
         .ctx                (ctx[c]),
         .core_id            (core_id_t'(c)),
+        .ptr_space          (),
         .tb_overflow        (tb_overflow[c]),
         .index_req_valid    (index_req_valid),
         .index_req_ready    (index_req_ready),
@@ -89,36 +91,38 @@ module tb_walk #(
         .PES         (PES),
         .TB_STORE_KIB(TB_STORE_KIB)
     ) u_walk (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .start           (start),
-        .abort           (abort),
-        .ctx             (ctx[c]),
-        .core_id         (core_id_t'(c)),
-        .walk_start_valid(walk_start_valid[c]),
-        .walk_start      (walk_start),
-        .ccw_tx          (ccw_tx[c]),
-        .ccw_rx          (ccw_rx[c]),
-        .sbuf_wr         (sbuf_wr[c]),
-        .cigar_staged    (cigar_staged[c]),
-        .cigar_drained   (cigar_drained),
-        .evt_valid       (evt_valid[c]),
-        .evt             (evt[c]),
-        .index_req_valid (index_req_valid),
-        .index_req_ready (index_req_ready),
-        .index_req_addr  (index_req_addr),
-        .index_rsp_valid (index_rsp_valid),
-        .index_rsp_data  (index_rsp_data),
-        .index_rsp_error (index_rsp_error),
-        .word_req_valid  (word_req_valid),
-        .word_req_ready  (word_req_ready),
-        .word_req_addr   (word_req_addr),
-        .word_rsp_valid  (word_rsp_valid),
-        .word_rsp_data   (word_rsp_data),
-        .word_rsp_error  (|word_rsp_lane_error),
-        .info_first_step (info_first_step),
-        .info_blocks     (info_blocks),
-        .info_end_lane   (info_end_lane)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .start              (start),
+        .abort              (abort),
+        .ctx                (ctx[c]),
+        .core_id            (core_id_t'(c)),
+        .walk_start_valid   (walk_start_valid[c]),
+        .walk_start         (walk_start),
+        .ccw_tx             (ccw_tx[c]),
+        .ccw_rx             (ccw_rx[c]),
+        .sbuf_wr            (sbuf_wr[c]),
+        .cigar_staged       (cigar_staged[c]),
+        .cigar_drained      (cigar_drained),
+        .busy               (walker_busy[c]),
+        .evt_valid          (evt_valid[c]),
+        .evt                (evt[c]),
+        .index_req_valid    (index_req_valid),
+        .index_req_ready    (index_req_ready),
+        .index_req_addr     (index_req_addr),
+        .index_rsp_valid    (index_rsp_valid),
+        .index_rsp_data     (index_rsp_data),
+        .index_rsp_error    (index_rsp_error),
+        .word_req_valid     (word_req_valid),
+        .word_req_ready     (word_req_ready),
+        .word_req_addr      (word_req_addr),
+        .word_rsp_valid     (word_rsp_valid),
+        .word_rsp_data      (word_rsp_data),
+        .word_rsp_lane_error(word_rsp_lane_error),
+        .info_done          (info_done),
+        .info_first_step    (info_first_step),
+        .info_blocks        (info_blocks),
+        .info_end_lane      (info_end_lane)
     );
   end
 

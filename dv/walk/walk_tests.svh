@@ -1,4 +1,15 @@
   bit trace_path = 0;
+  bit restart_at_once = 0;
+  int walk_start_delay = 40;
+  bit rate_threshold = 1;
+  bit lane_flip = 0;
+  bit lane_flip_poisons = 0;
+  int flip_lane;
+  int short_blocks = 0;
+  int demand_evictions = 0;
+  int pe0_left = 0;
+  int pe0_up = 0;
+  int pe0_full = 0;
   int abort_after = 0;
   int ras_corrected = 0;
   int ras_uncorrected = 0;
@@ -24,14 +35,48 @@
   longint run_cycles = 0;
   longint run_moves = 0;
 
+  longint stall_missing = 0;
+  longint stall_unwritten = 0;
+  longint stall_stage = 0;
+  longint rows_decoded = 0;
+  longint segments_decoded = 0;
+
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
     always @(posedge clk) begin
-      if (gen_core[c].u_walk.u_path.phase != 2'd0 && gen_core[c].u_walk.u_path.phase != 2'd1) begin
+      if (gen_core[c].u_walk.u_path.phase == 3'd2) begin
         run_cycles++;
         if (gen_core[c].u_walk.u_path.op_valid) run_moves++;
+        else if (!gen_core[c].u_walk.u_path.op_ready) stall_stage++;
+        else if (gen_core[c].u_walk.u_path.blocked) begin
+          if (gen_core[c].u_walk.u_fetch.u_table.want_resident[0]) stall_unwritten++;
+          else stall_missing++;
+        end
+        for (int d = 0; d < 3; d++) begin
+          if (gen_core[c].u_walk.u_fetch.row_valid[d]) rows_decoded++;
+          if (gen_core[c].u_walk.u_fetch.seg_done[d]) segments_decoded++;
+        end
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (gen_core[0].u_walk.u_fetch.alloc && gen_core[0].u_walk.u_fetch.target_demand &&
+        !gen_core[0].u_walk.u_fetch.free_valid[gen_core[0].u_walk.u_fetch.issue_decoder])
+      demand_evictions++;
+    if (gen_core[0].u_walk.u_path.op_valid && gen_core[0].u_walk.u_path.here_pe == 0) begin
+      if (gen_core[0].u_walk.u_path.op == RUN_D) pe0_left++;
+      if (gen_core[0].u_walk.u_path.op == RUN_I) pe0_up++;
+      if (gen_core[0].u_walk.u_path.op != RUN_M && &gen_core[0].u_walk.u_fetch.u_table.valid) pe0_full++;
+    end
+  end
+
+  task automatic finish_test();
+    if (failures == 0) $display("TEST %s PASS", report_name);
+    else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
+    $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
+             flits_sent, handoffs_sent);
+    $finish;
+  endtask
 
   task automatic fail(input string why);
     failures++;
@@ -78,9 +123,12 @@
     period = (job.band_width > 2 * rows_per_pass + wrap_margin(group_log2)) ?
         job.band_width : 2 * rows_per_pass + wrap_margin(group_log2);
     passes = (job.query.size() + rows_per_pass - 1) / rows_per_pass;
-    ref_fill(job, dp);
-    ref_best(job, dp, expected);
-    ref_walk(job, dp, expected);
+    // a uniform stream is checked only for its overflow, so the reference is not filled
+    if (uniform_steps == 0) begin
+      ref_fill(job, dp);
+      ref_best(job, dp, expected);
+      ref_walk(job, dp, expected);
+    end
 
     epoch = epoch + 1'b1;
     for (int c = 0; c < CORES; c++) begin
@@ -105,16 +153,21 @@
     drained_words.delete();
     staging_mem.delete();
 
+    // a core takes a new job only once its walker has settled, as the scheduler waits for busy
     @(posedge clk);
+    while (walker_busy != '0) @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    // the store derives each step's active PEs from the context, which it takes some cycles to set up
+    repeat (ACTIVE_SETUP + 2) @(posedge clk);
     if (inject_stale) push_stale();
     drive_done = '0;
     for (int c = 0; c < group_cores; c++) drive_go[c] = 1'b1;
     wait ((drive_done & ((1 << group_cores) - 1)) == (1 << group_cores) - 1);
     drive_go = '0;
-    repeat (40) @(posedge clk);
+    // the top level can send the walk start before the store has written its stream
+    repeat (walk_start_delay) @(posedge clk);
 
     if (|tb_overflow[CORES-1:0] != expect_overflow) begin
       fail($sformatf("overflow flag %b, expected %0d", tb_overflow, expect_overflow));
@@ -127,6 +180,14 @@
     end
     if (expect_overflow) return;
     if (flip_bits > 0 && !expected.empty) corrupt_end_block(flip_bits);
+    if (lane_flip) begin
+      int bit_index;
+      bit_index = $urandom_range(0, 37);
+      flip(0, flip_lane % STORE_LANES, flip_lane / STORE_LANES, bit_index);
+      flip(0, flip_lane % STORE_LANES, flip_lane / STORE_LANES, bit_index + 1);
+      ras_corrected = 0;
+      ras_uncorrected = 0;
+    end
 
     // walk start to the group's last core
     last = group_cores - 1;
@@ -147,13 +208,14 @@
       abort <= 1'b1;
       @(posedge clk);
       abort <= 1'b0;
+      if (restart_at_once) return;
       repeat (200) @(posedge clk);
       if (walkers_busy != 0) fail($sformatf("walkers %b not idle after the abort", walkers_busy));
     end
 
     seen = 0;
     timeout = 0;
-    while (!seen && timeout < 200000 && abort_after == 0) begin
+    while (!seen && timeout < 50000 && abort_after == 0) begin
       @(posedge clk);
       timeout++;
       for (int c = 0; c < CORES; c++) begin
@@ -169,8 +231,18 @@
       return;
     end
     if (!seen) begin
+      // a hung walk would hang every later job too, so the test ends here
       fail("no walk event");
+      finish_test();
       return;
+    end
+    if (lane_flip) begin
+      if (ras_uncorrected == 0) fail($sformatf("lane %0d with a double-bit error was never read", flip_lane));
+      if (lane_flip_poisons) begin
+        if (done.kind != CORE_EVT_ERROR || !done.poisoned) fail("an error in a used segment did not poison the walk");
+        return;
+      end
+      if (done.kind != CORE_EVT_WALK_DONE) fail($sformatf("an error in lane %0d of an unused segment ended the walk", flip_lane));
     end
     if (flip_bits > 1 && !expected.empty) begin
       if (done.kind != CORE_EVT_ERROR || !done.poisoned) fail("uncorrectable store word did not poison the walk");
@@ -269,37 +341,50 @@
     #1;
   endtask
 
-  task automatic corrupt_end_block(input int bits);
+  // store lane of the first record of the segment that holds the end cell, which every walk reads
+  function automatic int end_segment_lane();
     int rows_per_pass;
     int step;
-    int block;
-    int first_word;
-    int last_word;
-    int word;
-    int column;
-    int first_bit;
+    int offset;
+    int part;
     logic [38:0] entry;
-    logic [38:0] next_entry;
     rows_per_pass = group_cores * PES;
     step = (expected.end_row / rows_per_pass) * period + 2 * (expected.end_row % PES) +
-        (expected.end_col - expected.end_row - job.band_lo);
-    block = (step - int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
-    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block];
-    next_entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block+1];
-    first_word = int'(entry[14:0]) / STORE_LANES;
-    if (block + 1 < int'(gen_core[0].u_store.info_blocks))
-      last_word = (int'(next_entry[14:0]) - 1) / STORE_LANES;
-    else last_word = (int'(gen_core[0].u_store.info_end_lane) - 1) / STORE_LANES;
-    word = $urandom_range(first_word, last_word);
-    column = $urandom_range(0, STORE_LANES - 1);
+        (expected.end_col - expected.end_row - job.band_lo) - int'(gen_core[0].u_store.info_first_step);
+    offset = step % BLOCK_STEPS;
+    part = (offset >= SEG2_FIRST) ? 2 : (offset >= SEG1_FIRST) ? 1 : 0;
+    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[step/BLOCK_STEPS];
+    return int'(entry[14:0]) + ((part == 1) ? int'(entry[22:15]) : (part == 2) ? int'(entry[30:23]) : 0);
+  endfunction
+
+  task automatic corrupt_end_block(input int bits);
+    int lane;
+    int first_bit;
+    lane = end_segment_lane();
     first_bit = $urandom_range(0, 37);
-    flip(0, column, word, first_bit);
-    if (trace_path) $display("flip block %0d words %0d..%0d word %0d column %0d bit %0d", block, first_word, last_word, word, column, first_bit);
-    if (bits > 1) flip(0, column, word, first_bit + 1);
-    if (bits == 1) flip(1, 0, block, $urandom_range(0, 38));
+    // three: a double-bit error in the end block's index entry only
+    if (bits == 3) begin
+      flip(1, 0, end_block(), first_bit);
+      flip(1, 0, end_block(), first_bit + 1);
+      ras_corrected = 0;
+      ras_uncorrected = 0;
+      return;
+    end
+    flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit);
+    if (trace_path) $display("flip lane %0d bit %0d", lane, first_bit);
+    if (bits > 1) flip(0, lane % STORE_LANES, lane / STORE_LANES, first_bit + 1);
+    if (bits == 1) flip(1, 0, end_block(), $urandom_range(0, 38));
     ras_corrected = 0;
     ras_uncorrected = 0;
   endtask
+
+  function automatic int end_block();
+    int rows_per_pass;
+    rows_per_pass = group_cores * PES;
+    return ((expected.end_row / rows_per_pass) * period + 2 * (expected.end_row % PES) +
+            (expected.end_col - expected.end_row - job.band_lo) -
+            int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
+  endfunction
 
   // global pair whose query holds an insertion across the given row, so the walk leaves rows inside a gap
   task automatic gap_job(input int group_log2, input int gap_row, input int gap_len, input int query_len);
@@ -348,7 +433,166 @@
     run_job(group_log2);
     rate = real'(run_moves - moves_before) / real'(run_cycles - cycles_before);
     $display("diagonal run of %0d moves at %.3f moves a cycle", run_moves - moves_before, rate);
-    if (rate < 1.0) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+    $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
+             stall_unwritten, stall_stage);
+    $display("decoded %0d rows in %0d segments while walking", rows_decoded, segments_decoded);
+    if (rate < 1.0 && rate_threshold) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+  endtask
+
+  // cells whose pointers the walk reads, from the reference path
+  task automatic mark_path();
+    int i;
+    int j;
+    on_path.delete();
+    i = expected.end_row;
+    j = expected.end_col;
+    on_path[i*65536+j] = 1;
+    for (int w = expected.cigar.size() - 1; w >= 0; w--) begin
+      int op;
+      op = expected.cigar[w] & 15;
+      for (int n = 0; n < int'(expected.cigar[w] >> 4) && op != 4; n++) begin
+        if (op != 2) i--;
+        if (op != 1) j--;
+        if (i >= 0 && j >= 0) on_path[i*65536+j] = 1;
+      end
+    end
+  endtask
+
+  // a job whose cells off the path carry random pointers, so its records are raw
+  task automatic raw_job(input int query_len, input int width);
+    make_job(REF_MODE_GLOBAL, query_len, 0, width);
+    ref_fill(job, dp);
+    ref_best(job, dp, expected);
+    ref_walk(job, dp, expected);
+    mark_path();
+    path_noise = 1;
+    run_job(0);
+    path_noise = 0;
+  endtask
+
+  // identical sequences whose end cell is the last step the core stores
+  task automatic short_last_job(input int width);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    int steps;
+    job = blank_job;
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(2 * PES, 2 * PES, 0, 0, query, target);
+    job.query = query;
+    job.target = query;
+    job.band_width = width;
+    job.band_lo = -(width - 1);
+    run_job(0);
+    steps = last_step() + 1 - int'(gen_core[0].u_store.info_first_step);
+    $display("band %0d: %0d steps stored, %0d in the last block", width, steps, steps % BLOCK_STEPS);
+    if (steps % BLOCK_STEPS != 0) short_blocks++;
+  endtask
+
+  // global pair with a deletion run at PE 0 and an insertion across a pass wrap in a one-core group
+  task automatic wrap_gap_job(input int delete_row, input int delete_len, input int insert_row,
+                              input int insert_len);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    byte unsigned base[$];
+    byte unsigned unused[$];
+    job = blank_job;
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(4 * PES, 4 * PES, 0, 0, base, unused);
+    query = base;
+    target = base;
+    for (int n = 0; n < insert_len; n++) query.insert(insert_row, byte'($urandom_range(0, 3)));
+    for (int n = 0; n < delete_len; n++) target.insert(delete_row + 1, byte'($urandom_range(0, 3)));
+    job.query = query;
+    job.target = target;
+    job.band_width = 32;
+    job.band_lo = int'(target.size()) - int'(query.size()) - 16;
+    run_job(0);
+  endtask
+
+  // store lanes of one segment, from the index
+  function automatic void segment_lanes(input int block, input int part, output int first,
+                                        output int last);
+    logic [38:0] entry;
+    logic [38:0] next_entry;
+    int offsets[3];
+    entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block];
+    offsets[0] = 0;
+    offsets[1] = int'(entry[22:15]);
+    offsets[2] = int'(entry[30:23]);
+    first = int'(entry[14:0]) + offsets[part];
+    if (part < 2 && offsets[part+1] != 0) begin
+      last = int'(entry[14:0]) + offsets[part+1] - 1;
+    end else if (block + 1 < int'(gen_core[0].u_store.info_blocks)) begin
+      next_entry = gen_core[0].u_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro.mem[block+1];
+      last = int'(next_entry[14:0]) - 1;
+    end else begin
+      last = int'(gen_core[0].u_store.info_end_lane) - 1;
+    end
+  endfunction
+
+  // segments that core 0 decoded and that its walk read, as block * 4 + part
+  bit segments_decoded_set[int];
+  bit segments_used_set[int];
+
+  always @(posedge clk) begin
+    if (gen_core[0].u_walk.u_fetch.alloc && !gen_core[0].u_walk.u_fetch.alloc_failed)
+      segments_decoded_set[int'(gen_core[0].u_walk.u_fetch.alloc_id)] = 1;
+    if (|gen_core[0].u_walk.u_path.read_enable) begin
+      int slot;
+      slot = int'(gen_core[0].u_walk.u_path.read_slot);
+      segments_used_set[int'(gen_core[0].u_walk.u_fetch.u_table.id[slot])] = 1;
+    end
+  end
+
+  // a local job run twice: first to learn which segments the walk decodes and reads, then with a
+  // double-bit error in a lane that only an unused segment holds, or in a used segment's own lane
+  task automatic lane_error_job(input int kind, output bit exercised);
+    int lane;
+    int target_lane;
+    int word_lanes[int];
+    exercised = 0;
+    make_job(REF_MODE_LOCAL, $urandom_range(60, 120), 20, 32);
+    segments_decoded_set.delete();
+    segments_used_set.delete();
+    run_job(0);
+    target_lane = -1;
+    // lanes of used segments, by store word
+    foreach (segments_used_set[id]) begin
+      int first;
+      int last;
+      segment_lanes(id >> 2, id & 3, first, last);
+      for (int l = first; l <= last; l++) word_lanes[l] = 1;
+    end
+    foreach (segments_decoded_set[id]) begin
+      int first;
+      int last;
+      if (segments_used_set.exists(id) || target_lane >= 0) continue;
+      segment_lanes(id >> 2, id & 3, first, last);
+      for (int l = first; l <= last && target_lane < 0; l++) begin
+        bit shares;
+        shares = 0;
+        for (int other = (l / STORE_LANES) * STORE_LANES; other < (l / STORE_LANES + 1) * STORE_LANES; other++)
+          if (word_lanes.exists(other)) shares = 1;
+        // kind 0: a lane of a decoded segment that the walk never reads, in a word no used segment holds
+        // kind 1: such a lane in a store word that a used segment shares
+        if (!word_lanes.exists(l) && (shares == (kind == 1))) target_lane = l;
+      end
+    end
+    if (kind == 2) begin
+      foreach (word_lanes[l]) if (target_lane < 0) target_lane = l;
+    end
+    if (target_lane < 0) return;
+    $display("lane error of kind %0d in lane %0d, word %0d", kind, target_lane, target_lane / STORE_LANES);
+    exercised = 1;
+    flip_lane = target_lane;
+    flip_bits = (kind == 2) ? 2 : 0;
+    lane_flip = 1;
+    lane_flip_poisons = (kind == 2);
+    run_job(0);
+    lane_flip = 0;
+    flip_bits = 0;
   endtask
 
   initial begin
@@ -394,6 +638,19 @@
         flip_bits = 2;
         random_jobs(0, count);
       end
+      "narrow": begin
+        // bands of a few columns, some of them off the main diagonal, walked right after the stream
+        walk_start_delay = 0;
+        for (int n = 0; n < count; n++) begin
+          make_job(n % 3, $urandom_range(20, 60), $urandom_range(0, 250), $urandom_range(3, 8));
+          if (n % 3 != REF_MODE_GLOBAL) job.band_lo = -$urandom_range(0, 9);
+          run_job(0);
+        end
+      end
+      "flip_index": begin
+        flip_bits = 3;
+        random_jobs(0, count);
+      end
       "ring": begin
         tight_ring = 1;
         drain_stall_percent = 60;
@@ -419,9 +676,10 @@
         end
       end
       "index_full": begin
-        // uniform steps take a header each, so the index fills before the store
-        make_job(REF_MODE_GLOBAL, 20, 0, 16);
-        uniform_steps = TB_MAX_STEPS + 100;
+        // a band of 8 columns leaves one or two PEs active in a step, so the records are a few
+        // bits each and a job of more steps than the index holds fills the index before the store
+        make_job(REF_MODE_GLOBAL, (TB_MAX_STEPS / (2 * PES + wrap_margin(0)) + 16) * PES, 0, 8);
+        uniform_steps = 1;
         run_job(0, 1);
         if (int'(gen_core[0].u_store.info_blocks) != TB_INDEX_DEPTH)
           fail($sformatf("%0d blocks written at overflow", gen_core[0].u_store.info_blocks));
@@ -436,28 +694,88 @@
         run_job(0);
       end
       "rate": begin
+        rate_threshold = !$test$plusargs("no_threshold");
         rate_job(0, 600, 32);
         rate_job(0, 600, 200);
+      end
+      "raw": begin
+        for (int n = 0; n < count; n++) raw_job($urandom_range(40, 100), $urandom_range(16, 48));
+      end
+      "short_last": begin
+        for (int width = 17; width < 17 + 4 * count; width += 4) short_last_job(width);
+        if (short_blocks == 0) fail("no job ended in a short block");
+      end
+      "wrap_gaps": begin
+        for (int n = 0; n < count; n++) begin
+          // a long insertion leaves the diagonal's landing far below the walk's
+          wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, (n % 2 == 0) ? 4 + n % 3 : 10 + n % 3);
+        end
+        $display("at PE 0: %0d left moves, %0d up moves, %0d of them with every segment slot taken; %0d segments fetched on demand over ahead ones",
+                 pe0_left, pe0_up, pe0_full, demand_evictions);
+        if (pe0_left == 0) fail("no left move at PE 0");
+        if (pe0_up == 0) fail("no up move across a pass wrap");
+        if (pe0_full == 0) fail("no gap move at PE 0 with the fetch ahead full");
+        if (demand_evictions == 0) fail("no waiting move took a slot from the fetch ahead");
+      end
+      "lane_error": begin
+        int done_kinds[3];
+        for (int n = 0; n < 3 * count; n++) begin
+          bit exercised;
+          lane_error_job(n % 3, exercised);
+          if (exercised) done_kinds[n%3]++;
+        end
+        $display("lane errors: %0d in unused segments, %0d beside used segments, %0d in used segments",
+                 done_kinds[0], done_kinds[1], done_kinds[2]);
+        if (done_kinds[0] == 0 || done_kinds[1] == 0 || done_kinds[2] == 0)
+          fail("a kind of lane error found no place");
+      end
+      "abort_restart": begin
+        for (int n = 0; n < count; n++) begin
+          abort_after = $urandom_range(1, 40);
+          restart_at_once = 1;
+          make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
+          run_job(0);
+          abort_after = 0;
+          restart_at_once = 0;
+          make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
+          run_job(0);
+        end
       end
       default: fail({"unknown test ", test_name});
     endcase
 
-    if (failures == 0) $display("TEST %s PASS", report_name);
-    else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
-    $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
-             flits_sent, handoffs_sent);
-    $finish;
+    finish_test();
   end
 
   // path trace
   initial trace_path = $test$plusargs("trace");
   for (genvar c = 0; c < CORES; c++) begin : gen_trace
     always @(posedge clk) begin
-      if (trace_path && gen_core[c].u_walk.u_path.phase != 2'd0)
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
         $display("%0t core %0d at (%0d,%0d) step %0d pe %0d state %0d pointer %h advance %b", $time, c,
                  gen_core[c].u_walk.u_path.row, gen_core[c].u_walk.u_path.col,
-                 gen_core[c].u_walk.u_path.step, gen_core[c].u_walk.u_path.pe,
-                 gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.cur_ptr,
+                 gen_core[c].u_walk.u_path.here_step, gen_core[c].u_walk.u_path.here_pe,
+                 gen_core[c].u_walk.u_path.state, gen_core[c].u_walk.u_path.ptr,
                  gen_core[c].u_walk.u_path.advance);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      read %b addr %0d first %0d here %p", gen_core[c].u_walk.u_path.read_enable,
+                 gen_core[c].u_walk.u_path.read_addr, gen_core[c].u_walk.info_first_step,
+                 gen_core[c].u_walk.u_path.place[0]);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      target %b %p hit %b segvalid %b ready %b room %b free %b rows %b", gen_core[c].u_walk.u_fetch.target_valid,
+                 gen_core[c].u_walk.u_fetch.target_id[0], gen_core[c].u_walk.u_fetch.entries_hit,
+                 gen_core[c].u_walk.u_fetch.seg_valid,
+                 gen_core[c].u_walk.u_fetch.seg_ready, gen_core[c].u_walk.u_fetch.queue_level,
+                 gen_core[c].u_walk.u_fetch.free_valid, gen_core[c].u_walk.u_fetch.row_valid);
+      if (trace_path && gen_core[c].u_walk.u_fetch.index_req_valid && gen_core[c].u_walk.u_fetch.index_req_ready)
+        $display("      index read %0d", gen_core[c].u_walk.u_fetch.index_req_addr);
+      if (trace_path && gen_core[c].u_walk.u_path.phase != 3'd0)
+        $display("      needs %b %p known %b ahead %b %p", gen_core[c].u_walk.u_fetch.need_valid, gen_core[c].u_walk.u_fetch.need_block, gen_core[c].u_walk.u_fetch.need_known, gen_core[c].u_walk.u_fetch.ahead_valid, gen_core[c].u_walk.u_fetch.ahead_id);
+      for (int d = 0; d < 3; d++) if (trace_path && gen_core[c].u_walk.u_fetch.seg_done[d])
+        $display("      done decoder %0d", d);
+      if (trace_path && gen_core[c].u_walk.u_fetch.alloc)
+        $display("      alloc slot %0d id %p steps %0d failed %b", gen_core[c].u_walk.u_fetch.alloc_slot,
+                 gen_core[c].u_walk.u_fetch.alloc_id, gen_core[c].u_walk.u_fetch.cell_row[0],
+                 gen_core[c].u_walk.u_fetch.alloc_failed);
     end
   end

@@ -42,6 +42,7 @@ module msw_core
   logic                             wave_busy;
   logic                             wave_evt_valid;
   core_evt_t                        wave_evt;
+  logic                             walk_busy;
   logic                             walk_evt_valid;
   core_evt_t                        walk_evt;
   logic                             tb_overflow;
@@ -62,10 +63,7 @@ module msw_core
   logic                             word_rsp_valid;
   logic         [       WORD_W-1:0] word_rsp_data;
   logic         [  STORE_LANES-1:0] word_rsp_lane_error;
-  // the walker learns the store's extent from the info fields alone
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             info_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   step_t                            info_first_step;
   logic         [  BLOCK_INDEX_W:0] info_blocks;
   logic         [LANE_ADDR_MAX_W:0] info_end_lane;
@@ -153,6 +151,7 @@ module msw_core
       .sbuf_wr(stage_wr),
       .cigar_staged(fill.cigar_staged),
       .cigar_drained(fill.cigar_drained),
+      .busy(walk_busy),
       .evt_valid(walk_evt_valid),
       .evt(walk_evt),
       .index_req_valid(index_req_valid),
@@ -166,7 +165,8 @@ module msw_core
       .word_req_addr(word_req_addr),
       .word_rsp_valid(word_rsp_valid),
       .word_rsp_data(word_rsp_data),
-      .word_rsp_error(|word_rsp_lane_error),
+      .word_rsp_lane_error(word_rsp_lane_error),
+      .info_done(info_done),
       .info_first_step(info_first_step),
       .info_blocks(info_blocks),
       .info_end_lane(info_end_lane)
@@ -213,7 +213,7 @@ module msw_core
       .out_evt(job.evt)
   );
 
-  // a core is free only once the walker's staging writes are in as well
-  assign job.busy = wave_busy || writes_in_flight;
+  // a core is free only once the walker's staging writes are in and its flits are sent as well
+  assign job.busy = wave_busy || writes_in_flight || walk_busy;
 
 endmodule
