@@ -47,6 +47,18 @@ module msw_lane_array
     else advance_group <= {GROUPS{advance_next}};
   end
 
+  // job settings copied per group of PEs, to cut the fan-out of the job registers
+  (* keep *)mode_e        mode_group           [GROUPS];
+  (* keep *)penalty_sum_t gap_open_extend_group[GROUPS];
+  (* keep *)penalty_t     gap_extend_group     [GROUPS];
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      mode_group[group] <= mode;
+      gap_open_extend_group[group] <= gap_open_extend;
+      gap_extend_group[group] <= gap_extend;
+    end
+  end
+
   logic advance_tail;
   always_ff @(posedge clk) begin
     if (!rst_n) advance_tail <= 1'b0;
@@ -94,9 +106,9 @@ module msw_lane_array
         .init_next      (init_next),
         .init_current   (init_current),
         .init_step      (offset_current[BAND_W_W-1:0]),
-        .mode           (mode),
-        .gap_open_extend(gap_open_extend),
-        .gap_extend     (gap_extend),
+        .mode           (mode_group[k/GROUP_PES]),
+        .gap_open_extend(gap_open_extend_group[k/GROUP_PES]),
+        .gap_extend     (gap_extend_group[k/GROUP_PES]),
         .up_h           ((k == 0) ? head_h : pe_h[(k+PES-1)%PES]),
         .up_f           ((k == 0) ? head_f : pe_f[(k+PES-1)%PES]),
         .up_col         ((k == 0) ? head_col : pe_col[(k+PES-1)%PES]),
