@@ -133,9 +133,7 @@ model:
 	    || { tail -20 $(BUILD_DIR)/model/$$n.log; echo "model $$n failed"; exit 1; }; \
 	  tail -3 $(BUILD_DIR)/model/$$n.log; done
 
-# synthesis at the slow corner, outside CI; the descriptor queue is an 8,448-bit
-# flop FIFO, above the 4,096-bit size that the flow builds from registers by default
-export SYNTH_MEM_MAX_BITS ?= 16384
+# synthesis at the slow corner, outside CI
 SYNTH_DIR := $(BUILD_DIR)/synth
 UNIT ?= msw_top
 UNIT_PARAMS ?=
