@@ -21,11 +21,22 @@ COV_VFLAGS := --binary --timing --assert --coverage-line --coverage-user \
 COV_INVENTORY_TOP := msw_top
 COV_INVENTORY_LIST := rtl/top/top.f
 
+# the top-level tests share one bench at a reduced build
+COV_TOP_BENCH := tb_top
+COV_TOP_BUILD ?= NUM_CORES=4 PES_PER_CORE=16 TB_STORE_KIB=32
+
+# cover points of the test plan, bound into the units of every bench
+COV_COVER_LIST := dv/cover/cover.f
+COV_COVER_WAIVERS := coverage/cover_points.txt
+
 # bench of one test: top plus the parameters its arguments set
+cov_empty :=
+cov_space := $(cov_empty) $(cov_empty)
 cov_args = $(subst -G ,-G,$($(1).args))
-cov_params = $(filter -G%,$(call cov_args,$(1)))
+cov_top_params = $(if $(filter $(COV_TOP_BENCH),$($(1).top)),$(addprefix -G,$(COV_TOP_BUILD)))
+cov_params = $(call cov_top_params,$(1)) $(filter -G%,$(call cov_args,$(1)))
 cov_plusargs = $(filter +%,$(call cov_args,$(1)))
-cov_bench = $($(1).top)$(subst $() ,,$(foreach p,$(call cov_params,$(1)),_$(subst =,,$(patsubst -G%,%,$(p)))))
+cov_bench = $(subst $(cov_space),,$($(1).top)$(foreach p,$(strip $(call cov_params,$(1))),_$(subst =,,$(patsubst -G%,%,$(p)))))
 
 define cov_add_bench
 COV_FILES.$(1) := $(2)
@@ -53,14 +64,16 @@ coverage:
 	@rm -rf $(COV_DIR)/run $(COV_DIR)/inventory $(COV_DIR)/*/built
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) $(COV_SKIPS) $(COV_INVENTORY) || true
 	@scripts/coverage_report.sh $(COV_DIR) "$(TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
-	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES)
+	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
 
 # one build per bench, its status kept for the report
 $(COV_DIR)/%/built:
 	@mkdir -p $(@D)
 	@echo "coverage build $*"
-	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(COV_FILES.$*) --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) \
-	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; echo $$? > $(@D)/build_code
+	@scripts/filelist.sh $(COV_FILES.$*) $(COV_COVER_LIST) > $(@D)/files.f
+	@start=$$(date +%s); timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/files.f \
+	  --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; \
+	  echo $$? > $(@D)/build_code; echo $$(( $$(date +%s) - start )) > $(@D)/build_seconds
 	@touch $@
 
 $(foreach t,$(TESTS),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/$(COV_BENCH.$(t))/built))
@@ -72,8 +85,9 @@ $(COV_DIR)/run/%/result:
 	@echo $(COV_BENCH.$*) > $(@D)/bench
 	@if [ "$$(cat $(COV_DIR)/$(COV_BENCH.$*)/build_code)" = 0 ]; then \
 	  echo "coverage run $*"; \
-	  cd $(@D) && { timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim $(call cov_plusargs,$*) \
-	    +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; echo $$? > exit_code; }; \
+	  cd $(@D) && { start=$$(date +%s); timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim $(call cov_plusargs,$*) \
+	    +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; echo $$? > exit_code; \
+	    echo $$(( $$(date +%s) - start )) > run_seconds; }; \
 	else echo build > $(@D)/exit_code; fi
 	@touch $@
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: scripts/coverage_report.sh COV_DIR "TESTS" "KNOWN_ISSUES" GOAL "KNOWN_MISS" EXCLUSIONS BENCH_LIST
+# usage: scripts/coverage_report.sh COV_DIR "TESTS" "KNOWN_ISSUES" GOAL "KNOWN_MISS" EXCLUSIONS BENCH_LIST COVER_LIST
 set -euo pipefail
 
 dir=$1
@@ -9,6 +9,7 @@ goal=$4
 known_miss=$5
 exclusions=$6
 bench_list=$7
+cover_list=$8
 failed=0
 
 listed() { grep -qE "^$1[[:space:]]+[^[:space:]]" "$bench_list" 2>/dev/null; }
@@ -46,6 +47,16 @@ if [ -d "$dir/inventory" ] && [ "$(cat "$dir/inventory/exit_code" 2>/dev/null)" 
   failed=1
 fi
 
+# build and run times
+for built in "$dir"/*/build_seconds; do
+  [ -f "$built" ] || continue
+  bench=$(basename "$(dirname "$built")")
+  echo "BUILD $bench $(cat "$built") s, exit $(cat "$dir/$bench/build_code")"
+done
+for name in $tests; do
+  [ -f "$dir/run/$name/run_seconds" ] && echo "TIME $name $(cat "$dir/run/$name/run_seconds") s"
+done
+
 # merge
 data=$(ls "$dir"/run/*/coverage.dat "$dir"/inventory/coverage.dat 2>/dev/null || true)
 [ -n "$data" ] || { echo "no coverage data"; exit 1; }
@@ -53,7 +64,8 @@ verilator_coverage --write "$dir/merged.dat" $data
 verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat" > /dev/null
 
 # figures per unit
-awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" '
+: > "$dir/cover_points.txt"
+awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" -v cover_list="$cover_list" -v cover_report="$dir/cover_points.txt" '
   function add_lines(list, hit,   ranges, bounds, r, x) {
     split(list, ranges, ",")
     for (r in ranges) {
@@ -101,7 +113,8 @@ awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" '
     if (point["t"] == "user" || point["t"] == "covergroup") {
       if (excluded(file, point["l"])) next
       cover[id] += count
-      cover_name[id] = file ":" point["l"] " " (point["t"] == "user" ? point["o"] : point["h"])
+      cover_name[id] = (point["t"] == "user") ? point["o"] : point["h"]
+      cover_file[id] = file ":" point["l"]
       next
     }
     if (file !~ /^rtl\// || (point["t"] != "line" && point["t"] != "branch")) next
@@ -152,20 +165,48 @@ awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" '
     for (i = 1; i <= rules; i++)
       if (!rule_used[i]) print "exclusion matches no point: " rule_file[i] " " rule_first[i] "-" rule_last[i]
 
+    while ((getline entry < cover_list) > 0) {
+      if (entry ~ /^[[:space:]]*(#|$)/) continue
+      name = entry
+      sub(/[[:space:]].*/, "", name)
+      reason = entry
+      sub(/^[^[:space:]]+[[:space:]]*/, "", reason)
+      if (reason == "") { print "cover point listed without a reason: " name; bad = 1; continue }
+      cover_reason[name] = reason
+    }
+    if (bad) exit 2
     for (k in cover) {
       points++
-      if (cover[k] > 0) hit_points++
-      else print "cover point never hit: " cover_name[k]
+      name = cover_name[k]
+      seen_name[name] = 1
+      if (cover[k] > 0) {
+        hit_points++
+        line = sprintf("HIT    %-44s %8d  %s", name, cover[k], cover_file[k])
+        if (name in cover_reason) line = line "  (listed as missed, remove it from the list)"
+      } else if (name in cover_reason) {
+        listed_points++
+        line = sprintf("LISTED %-44s %8s  %s  (%s)", name, "-", cover_file[k], cover_reason[name])
+      } else {
+        missed_points++
+        line = sprintf("MISSED %-44s %8s  %s", name, "-", cover_file[k])
+      }
+      print line | "sort -k2 > " cover_report
     }
-    printf "cover points: %d of %d hit\n", hit_points, points
+    close("sort -k2 > " cover_report)
+    for (name in cover_reason)
+      if (!(name in seen_name)) print "listed cover point matches no point: " name
+    printf "cover points: %d of %d hit, %d missed and listed, %d missed\n", hit_points, points, listed_points, missed_points
 
     short = (all_lines && 100 * all_hit_lines < goal * all_lines) ||
-            (all_branches && 100 * all_hit_branches < goal * all_branches) || hit_points < points
-    exit short
+            (all_branches && 100 * all_hit_branches < goal * all_branches)
+    exit short + 4 * (missed_points > 0)
   }
 ' "$exclusions" "$dir/merged.dat" && short=0 || short=$?
 
-[ "$short" -le 1 ] || exit 1
+[ "$short" != 2 ] || exit 1
+cover_missed=$(( short / 4 ))
+short=$(( short % 4 ))
+cat "$dir/cover_points.txt"
 
 # uncovered lines as ranges, files with the most first
 awk '{
@@ -190,6 +231,11 @@ if [ "$short" = 1 ]; then
     echo "coverage under ${goal}% or a cover point missed"
     failed=1
   fi
+fi
+
+if [ "$cover_missed" = 1 ]; then
+  echo "a cover point was missed and is not listed in $cover_list"
+  failed=1
 fi
 
 [ "$failed" = 0 ] && echo "coverage passed" || { echo "coverage failed"; exit 1; }

@@ -1413,44 +1413,60 @@ task automatic test_crc_cost();
   if (cost > 3.0) fail($sformatf("CRC cost %.2f%% exceeds 3%%", cost));
 endtask
 
+// Each test runs as a process of its own. Verilator inlines every task that a process calls,
+// and took about half an hour to build the bench while one process called every test.
+string run_name = "";
+int run_matched = 0;
+bit run_done = 0;
+
+`define MSW_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (run_name == NAME); \
+    run_matched++; \
+    CALL; \
+    run_done = 1; \
+  end
+
+`MSW_TOP_TEST("regs", test_regs())
+`MSW_TOP_TEST("smoke", test_smoke())
+`MSW_TOP_TEST("two_core", test_two_core())
+`MSW_TOP_TEST("one_core", test_one_core())
+`MSW_TOP_TEST("groups", test_groups())
+`MSW_TOP_TEST("modes", test_modes())
+`MSW_TOP_TEST("random", test_random())
+`MSW_TOP_TEST("corner", test_corner())
+`MSW_TOP_TEST("spill_stall", test_spill_stall())
+`MSW_TOP_TEST("query_latency", test_query_latency())
+`MSW_TOP_TEST("err_desc", test_err_desc())
+`MSW_TOP_TEST("err_seq", test_err_seq())
+`MSW_TOP_TEST("err_cigar", test_err_cigar())
+`MSW_TOP_TEST("err_cpl", test_err_cpl())
+`MSW_TOP_TEST("cpl_wait", test_cpl_wait())
+`MSW_TOP_TEST("watchdog", test_watchdog())
+`MSW_TOP_TEST("commit_race", test_commit_race())
+`MSW_TOP_TEST("abort", test_abort())
+`MSW_TOP_TEST("drain", test_drain())
+`MSW_TOP_TEST("reset", test_reset())
+`MSW_TOP_TEST("crc", test_crc())
+`MSW_TOP_TEST("sram_single", test_sram(1))
+`MSW_TOP_TEST("sram_double", test_sram(2))
+`MSW_TOP_TEST("store_double", test_store_double())
+`MSW_TOP_TEST("err_desc_beat", test_err_desc_beat())
+`MSW_TOP_TEST("cigar_poison", test_cigar_poison())
+`MSW_TOP_TEST("watchdog_hold", test_watchdog_hold())
+`MSW_TOP_TEST("corr_once", test_corr_once())
+`MSW_TOP_TEST("abort_restart", test_abort_restart())
+`MSW_TOP_TEST("gap_wrap", test_gap_wrap())
+`MSW_TOP_TEST("wdog_handoff2", test_wdog_handoff(1))
+`MSW_TOP_TEST("wdog_handoff16", test_wdog_handoff($clog2(NUM_CORES)))
+`MSW_TOP_TEST("step_count", test_step_count())
+`MSW_TOP_TEST("perf_score16", test_perf_score16())
+`MSW_TOP_TEST("perf_onecore16", test_perf_onecore16())
+`MSW_TOP_TEST("crc_cost", test_crc_cost())
+
 task automatic run_test(input string name);
-  case (name)
-    "regs": test_regs();
-    "smoke": test_smoke();
-    "two_core": test_two_core();
-    "one_core": test_one_core();
-    "groups": test_groups();
-    "modes": test_modes();
-    "random": test_random();
-    "corner": test_corner();
-    "spill_stall": test_spill_stall();
-    "query_latency": test_query_latency();
-    "err_desc": test_err_desc();
-    "err_seq": test_err_seq();
-    "err_cigar": test_err_cigar();
-    "err_cpl": test_err_cpl();
-    "cpl_wait": test_cpl_wait();
-    "watchdog": test_watchdog();
-    "commit_race": test_commit_race();
-    "abort": test_abort();
-    "drain": test_drain();
-    "reset": test_reset();
-    "crc": test_crc();
-    "sram_single": test_sram(1);
-    "sram_double": test_sram(2);
-    "store_double": test_store_double();
-    "err_desc_beat": test_err_desc_beat();
-    "cigar_poison": test_cigar_poison();
-    "watchdog_hold": test_watchdog_hold();
-    "corr_once": test_corr_once();
-    "abort_restart": test_abort_restart();
-    "gap_wrap": test_gap_wrap();
-    "wdog_handoff2": test_wdog_handoff(1);
-    "wdog_handoff16": test_wdog_handoff($clog2(NUM_CORES));
-    "step_count": test_step_count();
-    "perf_score16": test_perf_score16();
-    "perf_onecore16": test_perf_onecore16();
-    "crc_cost": test_crc_cost();
-    default: fail($sformatf("unknown test %s", name));
-  endcase
+  run_name = name;
+  #1;
+  if (run_matched == 0) fail($sformatf("unknown test %s", name));
+  else wait (run_done);
 endtask
