@@ -1415,16 +1415,21 @@ endtask
 
 // Each test runs as a process of its own. Verilator inlines every task that a process calls,
 // and took about half an hour to build the bench while one process called every test.
+// The name is compared after the wait, because Verilator emits a string literal in a wait
+// condition into C++ unescaped.
 string run_name = "";
+bit run_go = 0;
 int run_matched = 0;
 bit run_done = 0;
 
 `define MSW_TOP_TEST(NAME, CALL) \
   initial begin \
-    wait (run_name == NAME); \
-    run_matched++; \
-    CALL; \
-    run_done = 1; \
+    wait (run_go); \
+    if (run_name == NAME) begin \
+      run_matched++; \
+      CALL; \
+      run_done = 1; \
+    end \
   end
 
 `MSW_TOP_TEST("regs", test_regs())
@@ -1466,6 +1471,7 @@ bit run_done = 0;
 
 task automatic run_test(input string name);
   run_name = name;
+  run_go = 1;
   #1;
   if (run_matched == 0) fail($sformatf("unknown test %s", name));
   else wait (run_done);
