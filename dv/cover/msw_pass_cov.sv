@@ -1,0 +1,62 @@
+module msw_pass_cov
+  import msw_pkg::*;
+#(
+    parameter int PES = 64
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      start,
+    input job_ctx_t  ctx,
+    input logic      evt_valid,
+    input core_evt_t evt
+);
+
+  job_ctx_t job;
+  always_ff @(posedge clk) if (start) job <= ctx;
+
+  // jobs as they start on the group's first core
+  logic first_start;
+  assign first_start = rst_n && start && ctx.group_pos == '0;
+
+  cov_group_one: cover property (@(posedge clk) first_start && ctx.group_log2 == 3'd0);
+  cov_group_two: cover property (@(posedge clk) first_start && ctx.group_log2 == 3'd1);
+  cov_group_four: cover property (@(posedge clk) first_start && ctx.group_log2 == 3'd2);
+  cov_group_eight: cover property (@(posedge clk) first_start && ctx.group_log2 == 3'd3);
+  cov_group_sixteen: cover property (@(posedge clk) first_start && ctx.group_log2 == 3'd4);
+  cov_mode_local: cover property (@(posedge clk) first_start && ctx.mode == MODE_LOCAL);
+  cov_mode_global: cover property (@(posedge clk) first_start && ctx.mode == MODE_GLOBAL);
+  cov_mode_semi: cover property (@(posedge clk) first_start && ctx.mode == MODE_SEMI);
+  cov_job_traceback: cover property (@(posedge clk) first_start && !ctx.score_only);
+  cov_job_score_only: cover property (@(posedge clk) first_start && ctx.score_only);
+
+  // best cell of the result, rows and columns from zero
+  logic         result;
+  row_t         row;
+  col_t         col;
+  logic [31:0]  offset;
+  logic [31:0]  pass_rows;
+
+  assign result = rst_n && evt_valid && evt.kind == CORE_EVT_RESULT && evt.query_end != '0;
+  assign row = row_t'({1'b0, evt.query_end}) - 1;
+  assign col = col_t'({1'b0, evt.target_end}) - 1;
+  assign offset = 32'(col - row - col_t'(job.band_lo));
+  assign pass_rows = 32'(PES) << job.group_log2;
+
+  cov_best_left_edge: cover property (@(posedge clk) result && offset == 0);
+  cov_best_right_edge: cover property (@(posedge clk)
+    result && offset == 32'(job.band_width) - 1);
+  cov_best_spill_row: cover property (@(posedge clk)
+    result && (32'(row) + 1) % pass_rows == 0 && 32'(row) + 1 < 32'(job.query_len));
+
+endmodule
+
+bind msw_pass_ctrl msw_pass_cov #(
+    .PES(PES)
+) u_pass_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .ctx(ctx),
+    .evt_valid(evt_valid),
+    .evt(evt)
+);

@@ -1,0 +1,79 @@
+module msw_pe_cov
+  import msw_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input logic   computed,
+    input score_t h_out
+);
+
+  cov_saturation_floor: cover property (@(posedge clk) rst_n && computed && h_out == SCORE_FLOOR);
+
+endmodule
+
+bind msw_pe msw_pe_cov u_pe_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .computed(computed),
+    .h_out(h_out)
+);
+
+module msw_load_cov
+  import msw_pkg::*;
+  import msw_wave_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      clear,
+    input mode_e     mode,
+    input matrix_t   matrix,
+    input logic      load_valid,
+    input logic      load_active,
+    input logic      load_ready,
+    input row_load_t load_data
+);
+
+  // a row loads the matrix row of its query base, so a base of N is known by
+  // its profile once that row differs from the rows of A, C, G and T
+  profile_t n_profile;
+  logic     n_distinct;
+  logic     loaded;
+  logic     n_row;
+  logic     all_n;
+
+  always_comb begin
+    for (int t = 0; t < NUM_SYMBOLS; t++) n_profile[t] = matrix[BASE_N*NUM_SYMBOLS+t];
+    n_distinct = 1'b1;
+    for (int b = 0; b < 4; b++) begin
+      logic same;
+      same = 1'b1;
+      for (int t = 0; t < NUM_SYMBOLS; t++) same &= (matrix[b*NUM_SYMBOLS+t] == n_profile[t]);
+      if (same) n_distinct = 1'b0;
+    end
+  end
+
+  assign loaded = rst_n && load_valid && (load_active || load_ready) && load_data.row_valid;
+  assign n_row = n_distinct && load_data.profile == n_profile;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) all_n <= 1'b1;
+    else if (loaded && !n_row) all_n <= 1'b0;
+  end
+
+  // every row of the query that this core loads is N, up to the query's last
+  cov_all_n_local: cover property (@(posedge clk)
+    loaded && load_data.row_last && all_n && n_row && mode == MODE_LOCAL);
+
+endmodule
+
+bind msw_pass_load msw_load_cov u_load_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .mode(mode),
+    .matrix(matrix),
+    .load_valid(load_valid),
+    .load_active(load_active),
+    .load_ready(load_ready),
+    .load_data(load_data)
+);

@@ -1,0 +1,57 @@
+module msw_walk_cov
+  import msw_pkg::*;
+  import msw_trace_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      start,
+    input job_ctx_t                  ctx,
+    input logic                      tx_valid,
+    input logic                      tx_ready,
+    input flit_hdr_t                 tx_hdr,
+    input logic [FLIT_PAYLOAD_W-1:0] tx_payload,
+    input logic                      evt_valid,
+    input core_evt_t                 evt
+);
+
+  job_ctx_t         job;
+  handoff_payload_t handoff;
+  logic             sent;
+  logic             wrap;
+
+  always_ff @(posedge clk) if (start) job <= ctx;
+
+  assign handoff = handoff_payload_t'(tx_payload[$bits(handoff_payload_t)-1:0]);
+  assign sent = rst_n && tx_valid && tx_ready && tx_hdr.ftype == FLIT_HANDOFF;
+
+  // the group's first core hands the walk back to the last core of the previous pass
+  assign wrap = job.group_pos == '0;
+
+  cov_handoff_e_wrap: cover property (@(posedge clk) sent && wrap && handoff.state == WALK_E);
+  cov_handoff_f_wrap: cover property (@(posedge clk) sent && wrap && handoff.state == WALK_F);
+
+  // where the finished path starts
+  logic walked;
+  assign walked = rst_n && evt_valid && evt.kind == CORE_EVT_WALK_DONE && !evt.poisoned && !evt.link_error;
+
+  cov_local_start_zero: cover property (@(posedge clk)
+    walked && job.mode == MODE_LOCAL && evt.query_start != '0 && evt.target_start != '0);
+  cov_local_start_column: cover property (@(posedge clk)
+    walked && job.mode == MODE_LOCAL && evt.query_start != '0 && evt.target_start == '0);
+  cov_semi_start_row: cover property (@(posedge clk)
+    walked && job.mode == MODE_SEMI && evt.query_start == '0 && evt.target_start != '0);
+
+endmodule
+
+bind msw_tb_walk msw_walk_cov u_walk_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .ctx(ctx),
+    .tx_valid(ccw_tx.valid),
+    .tx_ready(ccw_tx.ready),
+    .tx_hdr(ccw_tx.hdr),
+    .tx_payload(ccw_tx.payload),
+    .evt_valid(evt_valid),
+    .evt(evt)
+);
