@@ -10,18 +10,21 @@ COVERAGE_KNOWN_MISS ?=
 
 COV_VERILATOR := verilator
 
+# threads of one Verilator build, while the make job count sets how many builds run at once
+COV_BUILD_JOBS ?= $(JOBS)
+
 # Compile the model without optimization. A testbench's initial blocks become one
 # coroutine of up to 100k lines of C++, which builds about nine times slower at -O1,
 # while the tests themselves run for seconds.
 COV_VFLAGS := --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(JOBS) coverage/coverage.vlt \
+  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(COV_BUILD_JOBS) coverage/coverage.vlt \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # the inventory build gives every module of the top level its points, hit or not
 COV_INVENTORY_TOP := msw_top
 COV_INVENTORY_LIST := rtl/top/top.f
 
-# the top-level tests share one bench at a reduced build
+# the top-level tests share one bench at a reduced build, whatever build their arguments set
 COV_TOP_BENCH := tb_top
 COV_TOP_BUILD ?= NUM_CORES=4 PES_PER_CORE=16 TB_STORE_KIB=32
 
@@ -34,7 +37,7 @@ cov_empty :=
 cov_space := $(cov_empty) $(cov_empty)
 cov_args = $(subst -G ,-G,$($(1).args))
 cov_top_params = $(if $(filter $(COV_TOP_BENCH),$($(1).top)),$(addprefix -G,$(COV_TOP_BUILD)))
-cov_params = $(call cov_top_params,$(1)) $(filter -G%,$(call cov_args,$(1)))
+cov_params = $(or $(call cov_top_params,$(1)),$(filter -G%,$(call cov_args,$(1))))
 cov_plusargs = $(filter +%,$(call cov_args,$(1)))
 cov_bench = $(subst $(cov_space),,$($(1).top)$(foreach p,$(strip $(call cov_params,$(1))),_$(subst =,,$(patsubst -G%,%,$(p)))))
 
@@ -54,8 +57,11 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
 
 # benches and tests listed as not covered are not built, their reason is reported instead
 COV_LISTED := $(shell awk '!/^[[:space:]]*\#/ && NF > 1 { print $$1 }' $(COV_UNCOVERED_BENCHES))
-COV_RESULTS := $(foreach t,$(TESTS),$(if $(filter $(t) $(COV_BENCH.$(t)),$(COV_LISTED)),,$(COV_DIR)/run/$(t)/result))
-COV_SKIPS := $(foreach t,$(TESTS),$(if $(filter $(t) $(COV_BENCH.$(t)),$(COV_LISTED)),$(COV_DIR)/run/$(t)/bench))
+COV_RUN := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),,$(t)))
+# the top-level bench builds longest, so its tests go first
+COV_RUN_TOP := $(foreach t,$(COV_RUN),$(if $(filter $(COV_TOP_BENCH),$($(t).top)),$(t)))
+COV_RESULTS := $(foreach t,$(COV_RUN_TOP) $(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DIR)/run/$(t)/result)
+COV_SKIPS := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),$(COV_DIR)/run/$(t)/bench))
 COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
 
 .PHONY: coverage
@@ -71,9 +77,9 @@ $(COV_DIR)/%/built:
 	@mkdir -p $(@D)
 	@echo "coverage build $*"
 	@scripts/filelist.sh $(COV_FILES.$*) $(COV_COVER_LIST) > $(@D)/files.f
-	@start=$$(date +%s); timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/files.f \
-	  --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; \
-	  echo $$? > $(@D)/build_code; echo $$(( $$(date +%s) - start )) > $(@D)/build_seconds
+	@TIMEFORMAT="%R %U %S"; { time timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/files.f \
+	  --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; } 2> $(@D)/build_time; \
+	  echo $$? > $(@D)/build_code
 	@touch $@
 
 $(foreach t,$(TESTS),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/$(COV_BENCH.$(t))/built))
@@ -85,9 +91,8 @@ $(COV_DIR)/run/%/result:
 	@echo $(COV_BENCH.$*) > $(@D)/bench
 	@if [ "$$(cat $(COV_DIR)/$(COV_BENCH.$*)/build_code)" = 0 ]; then \
 	  echo "coverage run $*"; \
-	  cd $(@D) && { start=$$(date +%s); timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim $(call cov_plusargs,$*) \
-	    +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; echo $$? > exit_code; \
-	    echo $$(( $$(date +%s) - start )) > run_seconds; }; \
+	  cd $(@D) && { TIMEFORMAT="%R %U %S"; { time timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim \
+	    $(call cov_plusargs,$*) +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; } 2> run_time; echo $$? > exit_code; }; \
 	else echo build > $(@D)/exit_code; fi
 	@touch $@
 
@@ -95,7 +100,7 @@ $(COV_DIR)/run/%/result:
 $(COV_DIR)/inventory/result:
 	@mkdir -p $(@D)
 	@echo "coverage inventory $(COV_INVENTORY_TOP)"
-	@scripts/filelist.sh $(COV_INVENTORY_LIST) > $(@D)/all.f
+	@scripts/filelist.sh $(COV_INVENTORY_LIST) $(COV_COVER_LIST) > $(@D)/all.f
 	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f $(LINT_MODEL) \
 	  --top-module $(COV_INVENTORY_TOP) $(foreach p,$(BUILD_SMALL),-G$(p)) \
 	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \

@@ -12,7 +12,15 @@ bench_list=$7
 cover_list=$8
 failed=0
 
-listed() { grep -qE "^$1[[:space:]]+[^[:space:]]" "$bench_list" 2>/dev/null; }
+# an entry may hold one % that stands for any text, as in a make pattern
+listed() {
+  awk -v name="$1" '!/^[[:space:]]*#/ && NF > 1 {
+    pattern = $1
+    gsub(/[.]/, "[.]", pattern)
+    sub(/%/, ".*", pattern)
+    if (name ~ "^" pattern "$") found = 1
+  } END { exit !found }' "$bench_list"
+}
 
 # runs
 for name in $tests; do
@@ -47,15 +55,19 @@ if [ -d "$dir/inventory" ] && [ "$(cat "$dir/inventory/exit_code" 2>/dev/null)" 
   failed=1
 fi
 
-# build and run times
-for built in "$dir"/*/build_seconds; do
-  [ -f "$built" ] || continue
-  bench=$(basename "$(dirname "$built")")
-  echo "BUILD $bench $(cat "$built") s, exit $(cat "$dir/$bench/build_code")"
+# build and run times, wall and processor seconds
+times() { read -r wall user system < "$1" && awk -v w="$wall" -v c="$user + $system" \
+  'BEGIN { split(c, t, " + "); printf "%.0f s wall, %.0f s processor", w, t[1] + t[2] }'; }
+for timing in "$dir"/*/build_time; do
+  [ -f "$timing" ] || continue
+  bench=$(basename "$(dirname "$timing")")
+  echo "BUILD $bench $(times "$timing"), exit $(cat "$dir/$bench/build_code")"
 done
 for name in $tests; do
-  [ -f "$dir/run/$name/run_seconds" ] && echo "TIME $name $(cat "$dir/run/$name/run_seconds") s"
+  if [ -f "$dir/run/$name/run_time" ]; then echo "TIME $name $(times "$dir/run/$name/run_time")"; fi
 done
+cat "$dir"/*/build_time "$dir"/run/*/run_time 2>/dev/null | awk '{ wall += $1; cpu += $2 + $3 }
+  END { printf "builds and runs: %.0f processor seconds (%.0f s wall summed over jobs)\n", cpu, wall }'
 
 # merge
 data=$(ls "$dir"/run/*/coverage.dat "$dir"/inventory/coverage.dat 2>/dev/null || true)
