@@ -324,57 +324,114 @@ Unit benches
 Cover points
 ------------
 
-Each cover point names the test meant to hit it. The points are not yet
-written as cover statements, so no run records that they are hit.
+The cover points are cover properties, and one covergroup for the completion
+writer, in modules of ``dv/cover``, bound into the units from outside, so no
+unit or checker file changes. Every coverage bench binds them, and ``make coverage`` counts each
+point from the merged coverage data, because Verilator's ``get_coverage()``
+returns 0. A covergroup bin is named ``group.coverpoint.bin``. A point that is
+not hit fails the step unless ``coverage/cover_points.txt`` lists it with its
+reason. Each point names the test meant to hit it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 38 34 28
 
    * - Cover point
+     - Statement
      - Test
-   * - Local path ending at a ZERO cell and at column -1
-     - ``top_corner``, ``top_random``
-   * - Global leading insertion and leading deletion
-     - ``top_corner``
-   * - Semi-global start in row -1 with a free target start
-     - ``top_corner``, ``top_modes``
-   * - Empty local result, traceback and score-only
-     - ``top_corner``
-   * - Best cell on the band's left and right edge
-     - ``top_corner``
-   * - Best cell in the last row of a pass
-     - ``top_corner``
-   * - Scores at the saturation floor across a pass wrap
-     - ``top_corner``
-   * - Every status code from 0 to 9
+   * - Jobs started on groups of 1, 2, 4, 8 and 16 cores
+     - ``cov_group_one`` to ``cov_group_sixteen`` (pass controller)
+     - ``top_groups``
+   * - Jobs started in each mode, with and without traceback
+     - ``cov_mode_local``, ``cov_mode_global``, ``cov_mode_semi``,
+       ``cov_job_traceback``, ``cov_job_score_only``
+     - ``top_modes``
+   * - Every status code from 0 to 10, OK with and without traceback
+     - ``cg_completion.status``, ``cg_completion.kind`` (completion writer)
      - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``,
        ``top_cigar_poison``
+   * - TB_OVERFLOW and CIGAR_OVERFLOW
+     - ``cg_completion.status.tb_overflow``,
+       ``cg_completion.status.cigar_overflow``
+     - ``top_corner``
    * - ``retried`` set on a good and on a failed completion
+     - ``cov_retried_ok``, ``cov_retried_failed``
      - ``top_err_seq``, ``top_err_cigar``
+   * - Retried run dispatched
+     - ``cov_retry_dispatch`` (scheduler slot)
+     - ``top_err_seq``, ``top_store_double``
+   * - Empty local result, traceback and score-only
+     - ``cov_empty_traceback``, ``cov_empty_score_only``
+     - ``top_corner``
    * - Phase bit after a completion ring wrap
+     - ``cov_phase_wrap``
      - ``top_random``, ``top_err_cpl``
-   * - Descriptor ring wrap
-     - ``top_abort_restart``
-   * - Read data interleaved across IDs, bursts ending at a 4 KiB boundary
-     - ``top_random``, ``top_query_latency``
-   * - Group sizes 1, 2, 4, 8 and 16
-     - ``top_groups``
-   * - Path leaving a core's rows inside an F gap, and next to an E gap,
-       across a pass wrap
-     - ``top_gap_wrap``
-   * - Watchdog expiry while a walker handoff is on the ring
+   * - Host abort while a job runs, walks, writes its CIGAR, waits for the
+       CIGAR responses, stops, waits for its retry and waits for its
+       completion
+     - ``cov_abort_run``, ``cov_abort_walk``, ``cov_abort_flush``,
+       ``cov_abort_flushed``, ``cov_abort_stopping``, ``cov_abort_retry``,
+       ``cov_abort_complete`` (scheduler slot)
+     - ``top_abort``, ``top_abort_restart``, ``top_commit_race``
+   * - Watchdog expiry during the walk
+     - ``cov_watchdog_walk``
      - ``top_wdog_handoff2``, ``top_wdog_handoff16``
-   * - Sequence bases stored as codes 5 to 15
-     - ``top_random``, ``top_corner``
-   * - Ring-link CRC error and replay
-     - ``top_crc``, ``top_crc_cost``
+   * - Drain while a retry waits
+     - ``cov_drain_retry`` (scheduler)
+     - ``top_drain``
+   * - Ring-link CRC error, two corrupted flits in a row, and a corrupted
+       flit that carried a credit return followed by the replay request
+     - ``cov_crc_error``, ``cov_crc_consecutive``,
+       ``cov_crc_credit_return`` (link receiver)
+     - ``top_crc``, ``top_crc_seed3``
+   * - Replay after a NAK and after a time-out
+     - ``cov_replay_nak``, ``cov_replay_timeout`` (link transmitter)
+     - ``top_crc``, ``top_crc_seed3``
+   * - Flits passing an isolated core's ring stop
+     - ``cov_isolated_bypass`` (ring router)
+     - ``top_corner``
+   * - Walk handed back across a pass wrap in the E and in the F state
+     - ``cov_handoff_e_wrap``, ``cov_handoff_f_wrap`` (walker)
+     - ``top_gap_wrap``
+   * - Local path starting at a ZERO cell and at column -1
+     - ``cov_local_start_zero``, ``cov_local_start_column``
+     - ``top_corner``, ``top_random``
+   * - Semi-global path starting in row -1 with a free target start
+     - ``cov_semi_start_row``
+     - ``top_corner``, ``top_modes``
+   * - Best cell on the band's left and right edge
+     - ``cov_best_left_edge``, ``cov_best_right_edge`` (pass controller)
+     - ``top_corner``
+   * - Best cell in the last row of a pass, which is spilled
+     - ``cov_best_spill_row``
+     - ``top_corner``
+   * - H at the saturation floor
+     - ``cov_saturation_floor`` (processing element)
+     - ``top_corner``
+   * - Local query of N bases only, loaded up to its last row
+     - ``cov_all_n_local`` (pass loader)
+     - ``top_corner``
+   * - Descriptor ring wrap
+     - ``cov_descriptor_ring_wrap`` (descriptor fetch)
+     - ``top_abort_restart``
+   * - Read data interleaved across IDs, and a read burst ending at a 4 KiB
+       boundary
+     - ``cov_read_interleaved``, ``cov_read_burst_4k_end`` (top ports)
+     - ``top_random``, ``top_query_latency``
    * - Corrected and uncorrectable shared-buffer errors
+     - ``cov_sbuf_corrected``, ``cov_sbuf_uncorrected`` (RAS manager)
      - ``top_sram_single``, ``top_sram_double``
-   * - Uncorrectable traceback-store error in a multi-core walk
+   * - Uncorrectable traceback-store error
+     - ``cov_store_uncorrected``
      - ``top_store_double``
    * - Register access in the first cycle after reset
+     - ``cov_register_after_reset``
      - ``top_regs``, ``top_reset``
+
+Three points of the plan are checked by the scoreboard but have no cover
+statement: a global path with a leading insertion and with a leading
+deletion, sequence bases stored as codes 5 to 15, and scores at the
+saturation floor across a pass wrap.
 
 Results
 -------
