@@ -77,6 +77,7 @@ verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat
 
 # figures per unit
 : > "$dir/cover_points.txt"
+: > "$dir/uncovered.txt"
 awk -v goal="$goal" -v uncovered="$dir/uncovered.txt" -v cover_list="$cover_list" -v cover_report="$dir/cover_points.txt" '
   function add_lines(list, hit,   ranges, bounds, r, x) {
     split(list, ranges, ",")
