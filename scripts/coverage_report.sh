@@ -66,7 +66,7 @@ done
 for name in $tests; do
   if [ -f "$dir/run/$name/run_time" ]; then echo "TIME $name $(times "$dir/run/$name/run_time")"; fi
 done
-cat "$dir"/*/build_time "$dir"/run/*/run_time 2>/dev/null | awk '{ wall += $1; cpu += $2 + $3 }
+{ cat "$dir"/*/build_time "$dir"/run/*/run_time 2>/dev/null || true; } | awk '{ wall += $1; cpu += $2 + $3 }
   END { printf "builds and runs: %.0f processor seconds (%.0f s wall summed over jobs)\n", cpu, wall }'
 
 # merge
