@@ -1,7 +1,10 @@
 module msw_tb_walk_chk
   import msw_pkg::*;
   import msw_trace_pkg::*;
-(
+#(
+    parameter  int PES   = 64,
+    localparam int AHEAD = (PES <= 16) ? 11 : 8
+) (
     input logic                                             clk,
     input logic                                             rst_n,
     input logic                                             ccw_valid,
@@ -40,7 +43,28 @@ module msw_tb_walk_chk
     input logic                                             row_read_any,
     input logic        [    ROW_SLOT_W-1:0]                 row_read_slot,
     input logic                                             finish,
-    input logic                                             finish_poisoned
+    input logic                                             finish_poisoned,
+    input logic                                             target_valid,
+    input logic                                             target_demand,
+    input logic                                             target_entries,
+    input logic        [      DECODERS-1:0]                 decoder_taking,
+    input logic        [      DECODERS-1:0]                 decoder_room,
+    input logic        [      DECODERS-1:0]                 decoder_free_slot,
+    input logic                                             index_read,
+    input logic        [ BLOCK_INDEX_W-1:0]                 index_block,
+    input logic        [               1:0]                 fetch_valid,
+    input seg_id_t     [               1:0]                 fetch_id,
+    input logic        [               2:0]                 landing_valid,
+    input seg_id_t     [               2:0]                 landing_id,
+    input logic                                             run_end_valid,
+    input seg_id_t                                          run_end_id,
+    input logic                                             single_core,
+    input rel_step_t                                        jump,
+    input rel_step_t                                        here_step,
+    input logic        [   $clog2(PES)-1:0]                 here_pe,
+    input logic                                             ahead_known,
+    input logic        [         AHEAD-1:0]                 ahead_valid,
+    input seg_id_t     [         AHEAD-1:0]                 ahead_id
 );
 
   msw_handshake_chk #(
@@ -166,9 +190,124 @@ module msw_tb_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) !cell_outside)
   else $error("%m: walk needs a cell outside the stored steps");
 
+  // a wanted segment whose index entries are at hand waits only while no decoder can take it
+  logic decoder_able;
+
+  always_comb begin
+    decoder_able = 1'b0;
+    for (int d = 0; d < DECODERS; d++) begin
+      if (!decoder_taking[d] && decoder_room[d] && (decoder_free_slot[d] || target_demand))
+        decoder_able = 1'b1;
+    end
+  end
+
+  segment_issued_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_valid && target_entries && decoder_able |-> alloc)
+  else $error("%m: a decoder could take the first wanted segment, and none was given it");
+
+  // entries read ahead: the blocks of the next two segments to fetch and of the pass landings, the
+  // next block for those that end their block, and the block below the run
+  logic index_block_wanted;
+
+  always_comb begin
+    index_block_wanted = run_end_valid && run_end_id.block != '0 &&
+        index_block == run_end_id.block - 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      if (fetch_valid[n] && (index_block == fetch_id[n].block ||
+          (fetch_id[n].part == PART_W'(SEGMENTS - 1) && index_block == fetch_id[n].block + 1'b1)))
+        index_block_wanted = 1'b1;
+    end
+    for (int n = 0; n < 3; n++) begin
+      if (landing_valid[n] && (index_block == landing_id[n].block ||
+          (landing_id[n].part == PART_W'(SEGMENTS - 1) && index_block == landing_id[n].block + 1'b1)))
+        index_block_wanted = 1'b1;
+    end
+  end
+
+  index_reads_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) index_read |-> index_block_wanted)
+  else $error("%m: index entry of block %0d read, which no wanted segment needs", index_block);
+
+  // segments looked up ahead of a one-core walk: down the diagonal to PE 0, then down the run of
+  // each of three pass landings to PE 0, counted as segments from step 0 of the store
+  function automatic int segment_of(input int step);
+    int block;
+    int offset;
+    block  = (step >= 0) ? step / BLOCK_STEPS : -((BLOCK_STEPS - 1 - step) / BLOCK_STEPS);
+    offset = step - block * BLOCK_STEPS;
+    return block * SEGMENTS + ((offset >= SEG2_FIRST) ? 2 : (offset >= SEG1_FIRST) ? 1 : 0);
+  endfunction
+
+  localparam int LOOKUP_LAG = 5;
+
+  rel_step_t [LOOKUP_LAG-1:0]                  lag_step;
+  logic      [LOOKUP_LAG-1:0][$clog2(PES)-1:0] lag_pe;
+
+  always_ff @(posedge clk) begin
+    lag_step <= {lag_step[LOOKUP_LAG-2:0], here_step};
+    lag_pe   <= {lag_pe[LOOKUP_LAG-2:0], here_pe};
+  end
+
+  logic [AHEAD-1:0] model_valid;
+  int               model_segment        [AHEAD];
+  logic             lookup_in_walk_order;
+
+  always_comb begin
+    int   here;
+    int   pe;
+    int   count;
+    int   slot;
+    int   landing;
+    logic landing_ok;
+    model_valid = '0;
+    model_segment = '{default: -1};
+    here = int'(lag_step[LOOKUP_LAG-1]);
+    pe = int'(lag_pe[LOOKUP_LAG-1]);
+    slot = 0;
+    count = segment_of(here) - segment_of(here - 2 * pe);
+    for (int n = 1; n <= count && slot < AHEAD; n++) begin
+      model_valid[slot]   = segment_of(here) - n >= 0;
+      model_segment[slot] = segment_of(here) - n;
+      slot++;
+    end
+    landing = here - 2 * pe - 2 + int'(jump);
+    landing_ok = 1'b1;
+    for (int l = 0; l < 3; l++) begin
+      landing_ok = landing_ok && landing >= 0 && landing / BLOCK_STEPS < int'(blocks);
+      count = segment_of(landing) - segment_of(landing - 2 * (PES - 1)) + 1;
+      for (int n = 0; n < count && slot < AHEAD; n++) begin
+        model_valid[slot]   = landing_ok && segment_of(landing) - n >= 0;
+        model_segment[slot] = segment_of(landing) - n;
+        slot++;
+      end
+      landing = landing - 2 * PES + int'(jump);
+    end
+    lookup_in_walk_order = 1'b1;
+    for (int n = 0; n < AHEAD; n++) begin
+      if (ahead_valid[n] != model_valid[n]) lookup_in_walk_order = 1'b0;
+      if (model_valid[n] && int'(ahead_id[n].block) * SEGMENTS + int'(ahead_id[n].part) != model_segment[n])
+        lookup_in_walk_order = 1'b0;
+    end
+  end
+
+  segments_looked_up_in_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      single_core && ahead_known |-> lookup_in_walk_order)
+  else
+    $error(
+        "%m: segments looked up ahead of step %0d at PE %0d are %b, expected %b",
+        lag_step[LOOKUP_LAG-1],
+        lag_pe[LOOKUP_LAG-1],
+        ahead_valid,
+        model_valid
+    );
+
 endmodule
 
-bind msw_tb_walk msw_tb_walk_chk u_tb_walk_chk (
+bind msw_tb_walk msw_tb_walk_chk #(
+    .PES(PES)
+) u_tb_walk_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ccw_valid(ccw_tx.valid),
@@ -211,5 +350,30 @@ bind msw_tb_walk msw_tb_walk_chk u_tb_walk_chk (
     .row_read_any(|u_path.read_enable),
     .row_read_slot(u_path.read_slot),
     .finish(u_path.finish),
-    .finish_poisoned(u_path.finish_poisoned)
+    .finish_poisoned(u_path.finish_poisoned),
+    .target_valid(u_fetch.target_valid[0]),
+    .target_demand(u_fetch.target_demand),
+    .target_entries(u_fetch.entries_hit),
+    .decoder_taking(u_fetch.seg_valid),
+    .decoder_room({
+      u_fetch.queue_level[2] < u_fetch.QUEUE,
+      u_fetch.queue_level[1] < u_fetch.QUEUE,
+      u_fetch.queue_level[0] < u_fetch.QUEUE
+    }),
+    .decoder_free_slot(u_fetch.free_valid),
+    .index_read(u_fetch.read_load),
+    .index_block(u_fetch.read_block),
+    .fetch_valid(u_fetch.target_valid),
+    .fetch_id(u_fetch.target_id),
+    .landing_valid(u_fetch.land_valid),
+    .landing_id(u_fetch.land_id),
+    .run_end_valid(u_fetch.ahead_valid[u_fetch.AHEAD-1]),
+    .run_end_id(u_fetch.ahead_id[u_fetch.AHEAD-1]),
+    .single_core(single_core),
+    .jump(jump),
+    .here_step(here_step),
+    .here_pe(here_pe),
+    .ahead_known(u_fetch.ahead_known),
+    .ahead_valid(u_fetch.ahead_valid),
+    .ahead_id(u_fetch.ahead_id)
 );
