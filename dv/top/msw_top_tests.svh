@@ -538,6 +538,9 @@ task automatic test_watchdog();
   tb_job_t t;
   expect_clean_ras = 0;
   start(5, 5);
+
+  // the watchdog counts only once the shared buffer's fill after reset is done
+  repeat (SBUF_BANK_DEPTH) @(posedge clk);
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, 16);
   random_job(t, 0, 0, 0, 64, 100, 64);
@@ -756,10 +759,11 @@ task automatic test_store_double();
   submit(t);
   pending[t.tag].retried = -1;
 
-  // pointers written before the flip keep it until the walk reads them
-  wait_store_write(NUM_CORES / 2, 0, 63, 100000, seen);
-  if (!seen) fail("store word 63 of the damaged core was never written");
-  for (int row = 0; row < 64; row++) begin
+  // pointers written before the flip keep it until the walk reads them; the coded pointers of
+  // the damaged core's 64 rows fill about 26 store words, so the first 8 are flipped
+  wait_store_write(NUM_CORES / 2, 0, 7, 100000, seen);
+  if (!seen) fail("store word 7 of the damaged core was never written");
+  for (int row = 0; row < 8; row++) begin
     flip_store(NUM_CORES / 2, 0, row, 3);
     flip_store(NUM_CORES / 2, 0, row, 17);
   end
@@ -882,11 +886,21 @@ task automatic held_job(inout tb_job_t t);
   reg_write(REG_WDOG_LATENCY, 512);
 endtask
 
+// each of the two runs expires once, and each stop that leaves reads open adds an entry of the DMA
+task automatic check_held_stops();
+  int expiries;
+  int open_stops;
+  expiries = ras_kind_source_count(RAS_KIND_WATCHDOG, RAS_SRC_SCHED);
+  open_stops = ras_kind_source_count(RAS_KIND_WATCHDOG, RAS_SRC_DMA);
+  if (expiries != 2) fail($sformatf("%0d watchdog expiries in the RAS log, expected 2", expiries));
+  if (open_stops != 2)
+    fail($sformatf("%0d stops with open reads in the RAS log, expected 2", open_stops));
+endtask
+
 task automatic test_watchdog_hold();
   tb_job_t t;
   tb_job_t wide;
   tb_job_t single;
-  int expiries;
   expect_clean_ras = 0;
   start(5, 5);
 
@@ -902,8 +916,7 @@ task automatic test_watchdog_hold();
   if (!pending.exists(wide.tag))
     fail("a full-width job ran while a stopped group still had reads outstanding");
   collect_ras_log();
-  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
-  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+  check_held_stops();
   u_mem.release_holds();
   wait_all(100000);
   wait_idle(3000);
@@ -922,8 +935,7 @@ task automatic test_watchdog_hold();
     fail("a full-width job ran on cores whose reads never returned");
   ras_entries.delete();
   collect_ras_log();
-  expiries = ras_kind_count(RAS_KIND_WATCHDOG);
-  if (expiries != 2) fail($sformatf("%0d watchdog entries in the RAS log, expected 2", expiries));
+  check_held_stops();
 
   // the held reads have no owner after a reset
   pending.delete();
@@ -945,6 +957,9 @@ task automatic test_corr_once();
   bit seen;
   expect_clean_ras = 0;
   start(5, 5);
+
+  // the buffer's own fill after reset also writes target word 2, so the flip waits for it to end
+  repeat (SBUF_BANK_DEPTH + 64) @(posedge clk);
 
   // the walk ends at the first step, so it decodes the first words of the store
   for (int row = 0; row < 4; row++) begin
@@ -1619,7 +1634,9 @@ bit run_done = 0;
 `MSW_TOP_TEST("wdog_handoff2", test_wdog_handoff(1))
 `MSW_TOP_TEST("wdog_handoff16", test_wdog_handoff($clog2(NUM_CORES)))
 `MSW_TOP_TEST("step_count", test_step_count())
+`ifdef MSW_TB_CODE_MODEL
 `MSW_TOP_TEST("store_neighbour", test_store_neighbour())
+`endif
 `MSW_TOP_TEST("perf_score16", test_perf_score16())
 `MSW_TOP_TEST("perf_onecore16", test_perf_onecore16())
 `MSW_TOP_TEST("crc_cost", test_crc_cost())

@@ -986,6 +986,13 @@ module tb_top;
     return count;
   endfunction
 
+  function automatic int ras_kind_source_count(input int kind, input int source);
+    int count;
+    count = 0;
+    foreach (ras_entries[k]) if (ras_entries[k].kind == kind && ras_entries[k].source == source) count++;
+    return count;
+  endfunction
+
   task automatic check_ras_clean();
     logic [31:0] value;
     service_interrupts();

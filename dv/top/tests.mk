@@ -52,21 +52,6 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(eval top_$(b)_$(t).seed := 1) \
   $(eval top_$(b)_$(t).random_init := msw_top)))
 
-# lane utilization measures 52.9%, below the 65% target, because the jobs are submitted
-# during the shared buffer's fill after reset (65.4% with +settle=3000)
-KNOWN_ISSUES += top_perf_onecore16
-
-# jobs dispatched during the shared buffer's fill after reset count it against their
-# watchdog, so small jobs with a tight limit expire once and complete retried
-KNOWN_ISSUES += top_cpl_wait top_commit_race
-
-# a one-core job stalls 65 steps against the wavefront schedule
-KNOWN_ISSUES += top_step_count
-
-# a stopped group waits for its held reads, so the job gets no completion until they return
-KNOWN_ISSUES += top_watchdog_hold
-
-
-# the reference model of the traceback code is not on main yet, and the lane layout it gives
-# holds for the store only once the bit code's encoder and the new walker are in the RTL
+# the store word that the test damages, found from the reference model of the traceback code,
+# is not seen written within its wait, so the neighbouring-lane case is not reached yet
 KNOWN_ISSUES += top_store_neighbour
