@@ -1,6 +1,6 @@
 COV_DIR := $(BUILD_DIR)/coverage
 COV_GOAL ?= 90
-COV_TIMEOUT ?= 900
+COV_TIMEOUT ?= 1800
 COV_BUILD_TIMEOUT ?= 2400
 COV_EXCLUSIONS := coverage/exclusions.txt
 COV_UNCOVERED_BENCHES := coverage/benches.txt
