@@ -585,14 +585,15 @@ SS) against the 2,778 ps clock of 360 MHz, with input and output budgets of
 register bits and RAM macros for the default build (16 cores of 64 PEs with
 128 KiB stores) and for 4 cores of 16 PEs with 32 KiB stores, as printed by
 ``make synth-table``. The pass controller contains the lane array, and the
-lane array contains its PEs, so these rows overlap. The walker row stays
-empty until the rebuilt walker is synthesized.
+lane array contains its PEs, so these rows overlap. The walker row comes from
+``make synth-unit UNIT=msw_tb_walk`` at 64 PEs and at 16 PEs, both with a
+128 KiB store. At 16 PEs its decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes but one. The 64-PE lane array on its own misses by 63 ps on paths from
-its gap penalty ports, which fan out to all 64 PEs after the 0.3-period input
-budget. Inside the pass controller the same logic starts at the job registers
-and meets by 47 ps.
+sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
+its ``head_f`` input port into PE 0 after the 0.3-period input budget, since
+its job settings are copied into a register per group of eight PEs. Inside
+the pass controller the same path starts at a register and meets.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
@@ -634,12 +635,12 @@ and meets by 47 ps.
      - 2,560
      - 5
    * - Walker
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 147,871
+     - 19,368
+     - 12
+     - 127,557
+     - 25,947
+     - 0
    * - Ring stop
      - 36,894
      - 10,289

@@ -195,3 +195,73 @@ of the interface specification and the architecture.
        the failed entries.
      - ``dma_cpl``, ``top_err_cpl``
      - already handled
+
+Review of the walker revision
+-----------------------------
+
+The first build kept the walker's decoded blocks in registers, so the full
+build could not be synthesized and the record parse missed the clock. The
+plan was revised so that decoded rows sit in register-file macros, and the
+revised plan was reviewed again by working cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - With a store word narrower than 512 bits the walker's one read a
+       cycle cannot supply two steps a move. At 64 PEs with a 32 KiB store
+       (128-bit word) and a 256-column band a block is about 28 words per 16
+       diagonal moves, at most 0.57 moves a cycle, and a raw record can span
+       four words.
+     - medium
+     - One move a cycle is required with a 512-bit word only. Narrower stores
+       are limited to about the word bits over twice the coded bits per step.
+       Each segment decoder's window holds at least four store words.
+     - ``walk_rate``, ``walk_rate_32``, ``walk_rate_16``, ``walk_rate_64k``
+       and ``walk_rate_32k`` (printed, no threshold), ``walk_raw_32k``,
+       ``segdec_span4_64_32``
+   * - 14
+     - Decoding whole blocks cannot keep up at 16-PE pass jumps. A pass uses
+       31 steps over about two blocks, and decoder 0 alone parses 21 records
+       per 16 moves, at most 0.75 moves a cycle.
+     - high
+     - A pool of three decoders takes any segment of any block, and only the
+       segments the walk can reach are decoded.
+     - ``walk_rate_16``, ``walk_wrap_gaps``
+   * - 15
+     - Fetch ahead filled a four-slot ring with blocks the walker never
+       entered, so an F move across the pass wrap into an unfetched block
+       hung, the decoder waiting for a slot and the walker for the row.
+     - high
+     - Segments fetched ahead are speculative and a demand miss may take the
+       oldest. Only the walker's current segment and the segments being
+       written are pinned.
+     - ``walk_wrap_gaps`` (F gap and left moves from PE 0 across a pass wrap
+       at 16 PEs with the fetch ahead full), ``top_gap_wrap``
+   * - 16
+     - The record paid a full miss mask each step, 41% of raw before any
+       literal at 64 PEs with a 128-column band (56.8% to 59.0% measured) and
+       44% at 16 PEs, so 50% could not be met there.
+     - high
+     - Records cover only the PEs active at the step, which encoder and
+       decoder derive from the step and the band geometry, and short records
+       keep the previous header.
+     - ``make tbcode``: the 27 cases with 1,000-base queries at or under
+       50%, and one-core 1,024-column cases with 500-base queries above it
+       (Known issues)
+   * - 17
+     - A word-wide error flag poisoned a block for an uncorrectable lane of
+       its neighbour in the same store word, so a local walk that never
+       needed the neighbour failed, and so did its retry on a stuck cell.
+     - high
+     - The store returns SECDED status per lane, and a segment is poisoned
+       only by an error in its own lanes.
+     - ``walk_lane_error``, ``segdec_errors_64_32``,
+       ``segdec_errors_16_128``; the top-level ``top_store_neighbour`` does
+       not reach the case yet (Known issues)

@@ -14,20 +14,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_perf_onecore16``
-     - Sixteen one-core jobs reach 64.02% (6,949 cycles) lane utilization against the
-       65% target. Compute and the serial end of each job (walk, CIGAR
-       responses, completion response) take longer than the budget allows.
-   * - ``walk_rate``
-     - The walker makes 0.93 moves a cycle on long diagonal runs at 64 PEs,
-       against one move a cycle. Decoding two 64-PE records a cycle missed
-       the clock by 1.2 ns, so one record a cycle is decoded. Splitting a
-       block into six sub-segments with their starts in a block trailer
-       would let six decoders run in parallel.
-   * - ``walk_rate_16``
-     - At 16 PEs a pass holds only 16 rows, and the fetcher does not refill
-       the decoded blocks fast enough across pass jumps (0.85 moves a
-       cycle).
+   * - ``tbcode_16_1024``, ``tbcode_32_1024``, ``tbcode_64_1024``
+     - With 500-base queries in a 1,024-column band on one core the store
+       holds more than half the raw pointer bits: semi-global 57.8%, 54.6%
+       and 55.1% at 16, 32 and 64 PEs, and local 50.7% at 16 PEs. The first
+       rows right of the path hold about a fifth of such a job's cells, where
+       the free leading gap keeps the scores near zero and the pointers hardly
+       repeat. The same band with 1,000-base queries on a two-core group stays
+       at or under 49.3%. The store contents match the reference encoder.
+   * - ``top_store_neighbour``
+     - The test finds a store word shared by two blocks from the reference
+       model of the traceback code and damages the lane of the block the walk
+       does not need. The word it picks is not seen written within its wait,
+       so the case of a double-bit error in a neighbouring block's lane is
+       reached only in the walker bench (``walk_lane_error``) and not yet at
+       the top level.
 
 Missed targets
 --------------
@@ -39,83 +40,87 @@ Missed targets
    * - Target
      - Best figure
      - Measured by
-   * - 16 one-core jobs, at least 65% lane utilization
-     - 64.02% (6,949 cycles)
-     - ``make test`` (``top_perf_onecore16``)
-   * - Walker at one move a cycle
-     - 0.93 (64 PEs), 0.85 (16 PEs)
-     - ``make test`` (``walk_rate``, ``walk_rate_16``)
    * - Compressed store at most 50% of raw pointer bits
-     - met at 256 columns (``make tbcode``: 46.2% local, 43.5% global,
-       45.1% semi-global); 56.8% to 59.0% for a 128-column band at 64 PEs
-     - the 128-column figures were run by hand with the compression bench,
-       ``make tbcode`` runs the 256-column case
-   * - Line and branch coverage of 90% with the test plan's cover points
-     - 98.9% of lines and 95.5% of branches from the unit benches, with
-       ``msw_core`` at 4 of 11 lines and ``msw_top`` at 3 of 9; no cover
-       point is declared
-     - ``make coverage``
-   * - Timing at 360 MHz, slow corner
-     - 200 ps short by the layout estimate, 4 cores of 16 PEs
-     - ``make synth-unit UNIT=msw_top UNIT_PARAMS="NUM_CORES=4
-       PES_PER_CORE=16 TB_STORE_KIB=32"``
+     - met in all 27 cases with 1,000-base queries (36.6% to 49.3%); missed
+       with 500-base queries at 1,024 columns on one core (up to 57.8%)
+     - ``make tbcode``
+   * - Walker at one move a cycle on gap runs
+     - 0.69 to 0.87 moves a cycle on one-core gap runs at 16 and 32 PEs, and
+       0.92 to 0.98 at 64 PEs, measured by hand with the walker bench.
+       Diagonal runs and pass jumps reach 1.000 at every PE count.
+     - ``walk_rate``, ``walk_rate_32``, ``walk_rate_16`` measure diagonal
+       runs only
+   * - Walker with a narrow store word
+     - 0.623 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
+       band, as the word width allows
+     - ``walk_rate_32k`` (printed, no threshold)
+   * - Place and route at 4 cores of 16 PEs
+     - DMA -48 ps setup at the slow corner (``cfg`` through the descriptor
+       address sum into the descriptor request address); shared buffer
+       -22 ps on port paths, after three attempts, where hold buffers against
+       the 20 ps minimum input delay lengthen the paths on a die with a clock
+       tree about 700 ps deep; the walker was not laid out
+     - ``make pnr-dma``, ``make pnr-sbuf``
+   * - Full default build synthesized and timed
+     - not run: the rebuilt walker reached the main line too late in the
+       work for it. ``make synth-split`` (one core at full size, then the top
+       with the cores as black boxes) is written and has not been run
+     - ``make synth``, ``make synth-split``
+   * - 64-PE lane array on its own at 360 MHz
+     - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
+       0.3-period input budget; inside the pass controller the same logic
+       starts at registers and meets
+     - ``make synth-unit UNIT=msw_lane_array UNIT_PARAMS="PES=64"``
 
 Limitations and weaknesses
 --------------------------
 
-* The top-level checks that a one-core job with a 128-column band and a
-  two-core job with a 256-column band run at their expected step counts are
-  not written. The core bench's ``lane_core_rate`` and ``lane_core_rate16``
-  compare steps with cycles for bands of 32 and 128 columns at every group
-  size instead.
-* CI (lint, test, elaboration, mutants, formal and coverage) took 11 minutes
-  and 50 processor minutes on an 8-core machine, most of it in the coverage
-  builds. On two cores it will take well over the ten minutes it aims at.
-
-* The top-level testbench does not build in Verilator within 20 minutes at
-  the default size, so ``make coverage`` counts the unit benches only, and
-  ``msw_core`` and ``msw_top`` are counted from a build that runs no cycles.
-  ``common_ram`` reads zeros in the coverage build and ``walk_rate`` samples
-  its monitor on the updating edge there. These three are listed in
-  ``coverage/benches.txt``.
-* The test plan's cover points are not yet written as cover statements. The
-  test plan names the test meant to hit each one, which nothing records.
-* From a random initial state, a read of a shared-buffer word that no
-  transfer wrote logs an uncorrectable error and counts it in
-  ``RAS_UNCORR``, although no job uses the damaged lanes and every job
-  completes good. The log can fill and the RAS interrupt can be raised.
-  Writing the unused tail of the target window and query slices would
-  avoid it.
-* The RAS manager counts every corrected read against ``RAS_CORR_THRESH``,
-  so one single-bit upset that a walk reads many times counts many times.
-  Uncorrectable errors already count once per job run.
-* A poisoned CIGAR staging word fails the job with DMA_SLVERR rather than
-  MEM_ERROR.
-* A stopped group waits for every read it has outstanding. A memory that
-  never answers therefore leaves the job without a completion.
-* A descriptor burst that returns an error fails as a whole, so
-  ``DQ_ERROR`` names the first entry of the burst rather than the entry
-  whose beat failed.
-* ``make synth`` of the full default build was stopped by the machine's
-  memory limit (24 GiB) during synthesis. About 59% of its gates come from
-  the walker's decoded block buffers, 36,864 register bits per core read
-  through wide indexed selects, which belong in macros.
-  The 4-core build of 16 PEs with 32 KiB stores synthesizes to 1,441,410
-  cells and misses the 2,778 ps clock by 200 ps by the synthesis tool's
-  layout estimate, on the walker's record parse path (from the parse
-  position register through the buffer select into the parse window),
-  measured by ``make synth-unit UNIT=msw_top UNIT_PARAMS="NUM_CORES=4
-  PES_PER_CORE=16 TB_STORE_KIB=32"``.
-  Place and route (``make pnr``), equivalence checks of routed netlists and
-  the gate-level test are release steps that have not been run, and the
-  ``pnr`` target does not exist yet.
-* ``msw_fifo`` builds every FIFO from registers. The DMA's 16-entry
-  descriptor queue holds 8,448 bits, above the 4,096 bits at which arrays
-  are meant to sit in macros, and synthesis is told to accept it.
-* The pass controller tags its shared-buffer reads with a one-bit job
-  generation, and its tag queue is cleared only by reset. A read still open
-  across two aborts and restarts within about 12 cycles could be taken by
-  the third job as its own. No test reaches this case.
-* ``make formal`` closes eight of its ten proofs unbounded. The shared
-  buffer's proof is bounded at depth 14 and the ring link's at depth 12,
-  and no proof covers the link's progress or the ring router.
+* Each walk start and each handoff spends about 36 cycles loading its first
+  segments before the first move. The rate tests count only the cycles after
+  that load, so a multi-core walk runs well below one move a cycle overall
+  (about 0.31 on a two-core walk at 16 PEs with short core crossings).
+* ``msw_top`` at 4 cores of 16 PEs with 32 KiB stores was not synthesized
+  again after the walker was rebuilt. Its gate-level netlist for
+  ``make gate-test`` and ``make gate-reset`` was made with the earlier
+  walker and missed the clock by 94 ps on that walker's parse path.
+* The scheduler keeps its per-core job contexts (16 × 278 bits) and the
+  information of its 16 slots (16 × 352 bits) in registers. The contexts are
+  16 separate ports driven to their cores every cycle, not an addressed array,
+  but ``make ram-audit`` lists them as one array of 4,448 bits. About 40% of
+  the scheduler's 82,000 cells at 16 cores are the per-slot gathers of every
+  core's event records, which a per-core gather would shrink.
+* The shared buffer has 186,000 cells at 16 cores beside its 64 macros,
+  mostly per-client queues of 4 × 264 bits in 51 copies.
+* One mutant of the walker (m40) is proved equivalent with a SymbiYosys
+  k-induction proof under the walk's reachable states, not with eqy or mcy,
+  because eqy compares the two copies with free inputs. m02 and m22 stay
+  waived with their arguments.
+* ``make formal`` closes ten of its fourteen proofs unbounded. The shared
+  buffer proof is bounded at depth 14 with its fill flag cut, the ring link
+  at depth 12, and link progress at depths 30 and 28 with at most one
+  corrupted flit. A run with two corrupted flits passed at depth 40 in about
+  15 minutes outside ``make formal``. The ring proof holds isolation fixed
+  and covers the clockwise direction.
+* The RAS manager remembers four corrected locations per source and job run,
+  so a run that keeps reading more than four corrected locations of one
+  source counts them again as they are replaced.
+* A shared-buffer scrub waits for a cycle with no request for its bank, and
+  each bank holds one waiting scrub, so under sustained load a corrected word
+  can stay unscrubbed.
+* A stop that leaves reads open keeps their read ID and the group's cores
+  until the memory answers. A job at the head of dispatch that needs those
+  cores waits and holds the jobs behind it.
+* At 64 PEs with a 32 KiB store no top-level test makes the store's space
+  output drop; only the compression bench (``tbcode_64_behind``) does.
+* The benches repeat the AXI memory model (``tb_dma``, ``tb_sbuf`` and the
+  top-level bench), host-side tasks (``tb_dma``, ``tb_host``), the store read
+  harness and the per-test boilerplate of several ``tests.mk`` files.
+* Seven of the test plan's 61 cover points are missed in ``make coverage``
+  and listed with their reasons in ``coverage/cover_points.txt``. One of them,
+  a handoff in state E across a pass wrap, cannot occur. Three cover points
+  of the plan have no cover statement: a global leading insertion or
+  deletion, bases stored as codes 5 to 15, and the saturation floor across a
+  pass wrap.
+* ``top_wdog_handoff2`` and ``top_wdog_handoff16`` are left out of the
+  coverage build (``coverage/benches.txt``), and ``top_wdog_handoff16`` lands
+  only one of its six expiries during a handoff.
