@@ -103,31 +103,29 @@ module msw_tb_rec_parse
 
   // next offsets: the kind picks among sums formed before the masks are counted, and
   // the masks' size is the one add after the counts
-  function automatic logic [ORIGIN_W-1:0] origin_after(input logic [ORIGIN_W-1:0] start);
-    logic [ORIGIN_W-1:0] from_raw;
-    logic [ORIGIN_W-1:0] from_short;
-    logic [ORIGIN_W-1:0] from_full;
-    from_raw   = start + ORIGIN_W'(raw_length);
-    from_short = start + ORIGIN_W'(short_base);
-    from_full  = start + ORIGIN_W'(full_base);
-    if (count == '0) return start;
-    if (kind == KIND_RAW) return from_raw;
-    return ((kind == KIND_FULL) ? from_full : from_short) + ORIGIN_W'(selected_size);
-  endfunction
+  always_comb begin
+    logic [ORIGIN_W-1:0] origin_raw;
+    logic [ORIGIN_W-1:0] origin_short;
+    logic [ORIGIN_W-1:0] origin_full;
+    origin_raw   = origin + ORIGIN_W'(raw_length);
+    origin_short = origin + ORIGIN_W'(short_base);
+    origin_full  = origin + ORIGIN_W'(full_base);
+    if (count == '0) origin_next = origin;
+    else if (kind == KIND_RAW) origin_next = origin_raw;
+    else
+      origin_next = ((kind == KIND_FULL) ? origin_full : origin_short) + ORIGIN_W'(selected_size);
+  end
 
-  function automatic logic [MASK_W-1:0] mask_after(input logic [MASK_W-1:0] start);
-    logic [MASK_W-1:0] from_raw;
-    logic [MASK_W-1:0] from_short;
-    logic [MASK_W-1:0] from_full;
-    from_raw   = start + MASK_W'(raw_length);
-    from_short = start + MASK_W'(short_base);
-    from_full  = start + MASK_W'(full_base);
-    if (count == '0) return start;
-    if (kind == KIND_RAW) return from_raw;
-    return ((kind == KIND_FULL) ? from_full : from_short) + MASK_W'(selected_size);
-  endfunction
-
-  assign origin_next = origin_after(origin);
-  assign mask_next   = mask_after(mask_origin);
+  always_comb begin
+    logic [MASK_W-1:0] mask_raw;
+    logic [MASK_W-1:0] mask_short;
+    logic [MASK_W-1:0] mask_full;
+    mask_raw   = mask_origin + MASK_W'(raw_length);
+    mask_short = mask_origin + MASK_W'(short_base);
+    mask_full  = mask_origin + MASK_W'(full_base);
+    if (count == '0) mask_next = mask_origin;
+    else if (kind == KIND_RAW) mask_next = mask_raw;
+    else mask_next = ((kind == KIND_FULL) ? mask_full : mask_short) + MASK_W'(selected_size);
+  end
 
 endmodule
