@@ -219,7 +219,15 @@ module msw_sched
   assign head_complete = !retry_waiting && check_valid && first_allowed
       && (check_rec.invalid || !alloc_fits);
   assign check_ready = (!retry_any && first_allowed && dispatch) || head_cpl_grant;
-  assign dispatch_epoch = slot_epoch[alloc_first] + epoch_t'(head_retry);
+  // epoch of the dispatched slot
+  epoch_t first_epoch;
+  always_comb begin
+    first_epoch = '0;
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      if (alloc_first == core_id_t'(slot)) first_epoch = slot_epoch[slot];
+    end
+  end
+  assign dispatch_epoch = first_epoch + epoch_t'(head_retry);
 
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot_dispatch
     assign slot_dispatch[slot] = dispatch && (alloc_first == slot_t'(slot));

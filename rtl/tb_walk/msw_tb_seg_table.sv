@@ -160,6 +160,9 @@ module msw_tb_seg_table
   // kept for the walk, because the walk can leave a segment and its slot be given away before the
   // segment's decode reports it
   logic walk_poisoned;
+  logic [(1<<ROW_SLOT_W)-1:0] poisoned_wide;
+
+  assign poisoned_wide = (1 << ROW_SLOT_W)'(poisoned);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || use_clear) begin
@@ -168,7 +171,7 @@ module msw_tb_seg_table
     end else begin
       if (read) used[read_slot] <= 1'b1;
       if (alloc) used[alloc_slot] <= 1'b0;
-      if (read && poisoned[read_slot]) walk_poisoned <= 1'b1;
+      if (read && poisoned_wide[read_slot]) walk_poisoned <= 1'b1;
       for (int d = 0; d < DECODERS; d++) begin
         if (seg_done[d] && seg_poisoned[d] &&
             (used[d*RAM_SLOTS+32'(queue[d][0])] ||
