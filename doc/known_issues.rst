@@ -79,10 +79,9 @@ Limitations and weaknesses
   segments before the first move. The rate tests count only the cycles after
   that load, so a multi-core walk runs well below one move a cycle overall
   (about 0.31 on a two-core walk at 16 PEs with short core crossings).
-* ``msw_top`` at 4 cores of 16 PEs with 32 KiB stores was not synthesized
-  again after the walker was rebuilt. Its gate-level netlist for
-  ``make gate-test`` and ``make gate-reset`` was made with the earlier
-  walker and missed the clock by 94 ps on that walker's parse path.
+* The gate-level netlist of ``make gate-test`` and ``make gate-reset`` (2
+  cores of 16 PEs) was made with the earlier walker and has not been made
+  again since the walker was rebuilt.
 * The scheduler keeps its per-core job contexts (16 × 278 bits) and the
   information of its 16 slots (16 × 352 bits) in registers. The contexts are
   16 separate ports driven to their cores every cycle, not an addressed array,
