@@ -30,6 +30,14 @@ Failing tests
        reached only in the walker bench (``walk_lane_error``) and not yet at
        the top level.
 
+   * - ``top_wdog_handoff16``
+     - The test aims a watchdog expiry at a walker handoff of a 16-core group
+       by cycle offsets measured in earlier trials. A handoff there is on the
+       counter-clockwise ring for about one cycle, and in the run of
+       ``make test`` none of the six trials lands inside one (one of six did
+       in earlier runs). Every retry completes bit-exact. ``top_wdog_handoff2``
+       lands its expiries in two-core handoffs and passes.
+
 Missed targets
 --------------
 
@@ -121,5 +129,4 @@ Limitations and weaknesses
   deletion, bases stored as codes 5 to 15, and the saturation floor across a
   pass wrap.
 * ``top_wdog_handoff2`` and ``top_wdog_handoff16`` are left out of the
-  coverage build (``coverage/benches.txt``), and ``top_wdog_handoff16`` lands
-  only one of its six expiries during a handoff.
+  coverage build (``coverage/benches.txt``).

@@ -55,3 +55,7 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
 # the store word that the test damages, found from the reference model of the traceback code,
 # is not seen written within its wait, so the neighbouring-lane case is not reached yet
 KNOWN_ISSUES += top_store_neighbour
+
+# the expiry is aimed by cycle offsets measured in earlier trials, and at 16 cores each handoff
+# is on the ring for about one cycle, so none of the six trials may land inside one
+KNOWN_ISSUES += top_wdog_handoff16
