@@ -69,10 +69,11 @@ Missed targets
        the 20 ps minimum input delay lengthen the paths on a die with a clock
        tree about 700 ps deep; the walker was not laid out
      - ``make pnr-dma``, ``make pnr-sbuf``
-   * - Full default build synthesized and timed
-     - not run: the rebuilt walker reached the main line too late in the
-       work for it. ``make synth-split`` (one core at full size, then the top
-       with the cores as black boxes) is written and has not been run
+   * - Full default build synthesized and timed as one netlist
+     - not run. ``make synth-split`` synthesizes one core at full size
+       (+4 ps) and the top with the cores as black boxes whose pins are timed
+       by a fixed budget (+1 ps), so paths through a core's pins are timed
+       against that budget rather than the core's own logic
      - ``make synth``, ``make synth-split``
    * - 64-PE lane array on its own at 360 MHz
      - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
