@@ -129,5 +129,11 @@ Limitations and weaknesses
   of the plan have no cover statement: a global leading insertion or
   deletion, bases stored as codes 5 to 15, and the saturation floor across a
   pass wrap.
-* ``top_wdog_handoff2`` and ``top_wdog_handoff16`` are left out of the
-  coverage build (``coverage/benches.txt``).
+* Tests left out of the coverage build, each with its reason in
+  ``coverage/benches.txt``: every segment decoder test, ``dma_fetch_crowded``,
+  ``walk_lane_error``, ``walk_ring``, ``top_abort_restart``,
+  ``top_corr_once`` and ``top_sram_double`` fail in the Verilator build while
+  they pass in the simulator, and the cause has not been found;
+  ``top_watchdog_hold`` and ``top_sram_single`` run for over 15 minutes in it;
+  ``top_wdog_handoff2`` and ``top_wdog_handoff16`` aim their expiries by
+  cycle offsets that the Verilator build does not reproduce.
