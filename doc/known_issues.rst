@@ -137,3 +137,8 @@ Limitations and weaknesses
   ``top_watchdog_hold`` and ``top_sram_single`` run for over 15 minutes in it;
   ``top_wdog_handoff2`` and ``top_wdog_handoff16`` aim their expiries by
   cycle offsets that the Verilator build does not reproduce.
+* CI (lint, test, elaboration, mutants, formal and coverage) ran for about
+  50 minutes on an 8-core machine before its coverage step was cut short for
+  the tests now left out, about nine of them in the default build's lint and
+  most of the rest in the coverage builds and runs. On two cores it will take
+  well over an hour, against the half hour it aims at.
