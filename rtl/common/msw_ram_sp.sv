@@ -102,26 +102,18 @@ module msw_ram_sp #(
 
   // fewest macros, then least area
   function automatic int best_shape();
-    int best = 0;
+    int best;
+    longint macros;
+    longint best_macros;
+    longint cost;
+    longint best_cost;
+    best = 0;
     for (int shape = 1; shape < SHAPES; shape++) begin
-      if (shape_macros(
-              shape
-          ) < shape_macros(
-              best
-          ) || (shape_macros(
-              shape
-          ) == shape_macros(
-              best
-          ) && longint'(shape_macros(
-              shape
-          )) * shape_area(
-              shape
-          ) < longint'(shape_macros(
-              best
-          )) * shape_area(
-              best
-          )))
-        best = shape;
+      macros = longint'(shape_macros(shape));
+      best_macros = longint'(shape_macros(best));
+      cost = macros * shape_area(shape);
+      best_cost = best_macros * shape_area(best);
+      if (macros < best_macros || (macros == best_macros && cost < best_cost)) best = shape;
     end
     return best;
   endfunction
