@@ -71,174 +71,48 @@ module tb_dma;
   endtask
 
   // host memory with latency, back-pressure, interleaved returns and error responses
-  byte unsigned memory[longint];
-  logic [1:0] read_error[longint];
-  logic [1:0] write_error[longint];
-  int write_count[longint];
-  int latency_max = 40;
-  int ready_permille = 700;
+  msw_axi_mem #(
+      .MAX_WRITE_BEATS(2),
+      .ZERO_FILL      (1)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(axi.arvalid),
+      .arready(axi.arready),
+      .arid   (axi.arid),
+      .araddr (axi.araddr),
+      .arlen  (axi.arlen),
+      .arsize (axi.arsize),
+      .arburst(axi.arburst),
+      .rvalid (axi.rvalid),
+      .rready (axi.rready),
+      .rid    (axi.rid),
+      .rdata  (axi.rdata),
+      .rresp  (axi.rresp),
+      .rlast  (axi.rlast),
+      .awvalid(axi.awvalid),
+      .awready(axi.awready),
+      .awid   (axi.awid),
+      .awaddr (axi.awaddr),
+      .awlen  (axi.awlen),
+      .awsize (axi.awsize),
+      .awburst(axi.awburst),
+      .wvalid (axi.wvalid),
+      .wready (axi.wready),
+      .wdata  (axi.wdata),
+      .wstrb  (axi.wstrb),
+      .wlast  (axi.wlast),
+      .bvalid (axi.bvalid),
+      .bready (axi.bready),
+      .bid    (axi.bid),
+      .bresp  (axi.bresp)
+  );
 
-  function automatic longint beat_of(longint address);
-    return address & ~longint'(31);
-  endfunction
-
-  always @(negedge clk) begin
-    axi.arready <= rst_n && ($urandom_range(999) < ready_permille);
-    axi.awready <= rst_n && ($urandom_range(999) < ready_permille);
-    axi.wready  <= rst_n && ($urandom_range(999) < ready_permille);
-  end
-
-  // reads that start in this range are never answered while it is set
-  longint read_hold_lo = -1;
-  longint read_hold_hi = -2;
-
-  // open bursts by id, returned in order within one id and interleaved across ids
-  longint burst_addr        [16] [$];
-  int     burst_beats       [16] [$];
-  int     burst_due         [16] [$];
-  int     burst_sent        [16];
-  int     bursts_open = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && axi.arvalid && axi.arready) begin
-      if (axi.arburst != 2'b01 || axi.arsize != 3'd5) fail("read burst type");
-      if ((axi.araddr & 64'hFFF) + (64'(axi.arlen) + 1) * 32 > 4096) fail("read crosses 4 KiB");
-      if (axi.araddr[4:0] != 0) fail("read not beat aligned");
-      if (bursts_open >= 16) fail("more than 16 reads outstanding");
-      if (burst_addr[axi.arid].size() == 0) burst_sent[axi.arid] = 0;
-      burst_addr[axi.arid].push_back(longint'(axi.araddr));
-      burst_beats[axi.arid].push_back(int'(axi.arlen) + 1);
-      burst_due[axi.arid].push_back(cycle + $urandom_range(latency_max));
-      bursts_open++;
-    end
-  end
-
-  // one beat at a time, from a random burst that is due
   initial begin
-    axi.rvalid = 1'b0;
-    forever begin
-      @(negedge clk);
-      if (axi.rvalid && !axi.rready) continue;
-      axi.rvalid = 1'b0;
-      if ($urandom_range(3) != 0) begin
-        int candidates[$];
-        candidates.delete();
-        for (int id = 0; id < 16; id++) begin
-          if (burst_addr[id].size() != 0 && burst_due[id][0] <= cycle &&
-              !(burst_addr[id][0] >= read_hold_lo && burst_addr[id][0] <= read_hold_hi))
-            candidates.push_back(id);
-        end
-        if (candidates.size() != 0) begin
-          int id;
-          longint address;
-          id = candidates[$urandom_range(candidates.size()-1)];
-          address = burst_addr[id][0] + 32 * burst_sent[id];
-          for (int b = 0; b < 32; b++) begin
-            axi.rdata[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 8'h00;
-          end
-          axi.rresp = read_error.exists(address) ? read_error[address] : AXI_RESP_OKAY;
-          axi.rid   = 4'(id);
-          burst_sent[id]++;
-          axi.rlast  = (burst_sent[id] == burst_beats[id][0]);
-          axi.rvalid = 1'b1;
-          if (burst_sent[id] == burst_beats[id][0]) begin
-            void'(burst_addr[id].pop_front());
-            void'(burst_beats[id].pop_front());
-            void'(burst_due[id].pop_front());
-            burst_sent[id] = 0;
-            bursts_open--;
-          end
-        end
-      end
-    end
-  end
-
-  // writes: address and data may arrive in either order
-  longint aw_queue[$];
-  int aw_beats[$];
-  logic [3:0] aw_ids[$];
-  logic [255:0] w_data[$];
-  logic [31:0] w_strb[$];
-  logic w_last[$];
-  logic [3:0] b_ids[$];
-  logic [1:0] b_codes[$];
-  int b_due[$];
-  byte unsigned written_bytes[longint];
-
-  always @(posedge clk) begin
-    if (rst_n && axi.awvalid && axi.awready) begin
-      if (axi.awlen > 1 || axi.awsize != 3'd5 || axi.awaddr[4:0] != 0) fail("write burst shape");
-      if (axi.awaddr[11:0] + (int'(axi.awlen) + 1) * 32 > 4096) fail("write burst crosses 4 KiB");
-      aw_queue.push_back(longint'(axi.awaddr));
-      aw_beats.push_back(int'(axi.awlen) + 1);
-      aw_ids.push_back(axi.awid);
-    end
-    if (rst_n && axi.wvalid && axi.wready) begin
-      w_data.push_back(axi.wdata);
-      w_strb.push_back(axi.wstrb);
-      w_last.push_back(axi.wlast);
-    end
-    while (aw_queue.size() != 0 && w_data.size() >= aw_beats[0]) begin
-      longint address;
-      int beats;
-      logic [255:0] data;
-      logic [31:0] strobe;
-      logic [1:0] code;
-      address = aw_queue.pop_front();
-      beats = aw_beats.pop_front();
-      code = AXI_RESP_OKAY;
-      for (int n = 0; n < beats; n++) begin
-        if (write_error.exists(address + 32 * n) && code == AXI_RESP_OKAY)
-          code = write_error[address+32*n];
-      end
-      for (int n = 0; n < beats; n++) begin
-        data   = w_data.pop_front();
-        strobe = w_strb.pop_front();
-        if (w_last.pop_front() != (n == beats - 1)) fail("wlast");
-        if (!write_count.exists(address)) write_count[address] = 0;
-        write_count[address]++;
-        if (code == AXI_RESP_OKAY) begin
-          for (int b = 0; b < 32; b++) begin
-            if (strobe[b]) begin
-              memory[address+b] = data[b*8+:8];
-              written_bytes[address+b] = 1;
-            end
-          end
-        end
-        address += 32;
-      end
-      b_ids.push_back(aw_ids.pop_front());
-      b_codes.push_back(code);
-      b_due.push_back(cycle + $urandom_range(latency_max));
-    end
-  end
-
-  // responses leave in random order across ids and in order within one
-  initial begin
-    axi.bvalid = 1'b0;
-    forever begin
-      @(negedge clk);
-      if (axi.bvalid && !axi.bready) continue;
-      axi.bvalid = 1'b0;
-      if (b_ids.size() != 0 && $urandom_range(2) != 0) begin
-        int k;
-        k = $urandom_range(b_ids.size() - 1);
-        for (int m = 0; m < k; m++) begin
-          if (b_ids[m] == b_ids[k]) begin
-            k = m;
-            break;
-          end
-        end
-        if (b_due[k] <= cycle) begin
-          axi.bid = b_ids[k];
-          axi.bresp = b_codes[k];
-          axi.bvalid = 1'b1;
-          b_ids.delete(k);
-          b_codes.delete(k);
-          b_due.delete(k);
-        end
-      end
-    end
+    u_mem.latency_min = 0;
+    u_mem.latency_max = 40;
+    u_mem.ready_permille = 300;
+    u_mem.valid_gap_permille = 250;
   end
 
   // core side of the buffer and the fill interfaces
@@ -394,9 +268,8 @@ module tb_dma;
     bases.delete();
     for (int j = 0; j < length; j++) bases.push_back(byte'($urandom_range(15)));
     for (int j = 0; j < (length + 1) / 2; j++) begin
-      memory[address+j] = {
-        (2 * j + 1 < length) ? bases[2*j+1][3:0] : 4'($urandom), bases[2*j][3:0]
-      };
+      u_mem.poke(address + j, {
+                 (2 * j + 1 < length) ? bases[2*j+1][3:0] : 4'($urandom), bases[2*j][3:0]});
     end
   endtask
 
@@ -507,7 +380,7 @@ module tb_dma;
   // sixteen one-core fetches at once, each window and query straddling a 4 KiB page, so that
   // the sixteen reads are all out and a split fetch waits for its next burst
   task automatic test_fetch_crowded();
-    latency_max = 120;
+    u_mem.latency_max = 120;
     for (int slot = 0; slot < 16; slot++) begin
       automatic int s = slot;
       fork
@@ -516,7 +389,7 @@ module tb_dma;
       join_none
     end
     wait fork;
-    latency_max = 40;
+    u_mem.latency_max = 40;
   endtask
 
   // cores write their spill rows every cycle to hold off the sequence writes
@@ -550,7 +423,7 @@ module tb_dma;
   task automatic test_fetch_error();
     byte unsigned bases[$];
     place_sequence(64'h2_0000_1000, 4000, bases);
-    read_error[64'h2_0000_1400] = AXI_RESP_DECERR;
+    u_mem.add_error(64'h2_0000_1400, 64'h2_0000_141F, 0, AXI_RESP_DECERR, -1);
     // the fixed wait below counts from a filled buffer
     wait (u_sbuf.fill_active == '0);
     dispatch(3, 2, 0, 64'h1_0000_0000, 64, 64'h2_0000_1000, 4000, 64'h0, 0, 1'b1);
@@ -619,8 +492,8 @@ module tb_dma;
           if (written - int'(sts.dq_head) < (1 << size_log2)) begin
             longint address;
             address = base + 64 * (written % (1 << size_log2));
-            for (int b = 0; b < 64; b++) memory[address+b] = entries[written][b*8+:8];
-            if (written == 10) read_error[address+32] = AXI_RESP_SLVERR;
+            for (int b = 0; b < 64; b++) u_mem.poke(address + b, entries[written][b*8+:8]);
+            if (written == 10) u_mem.add_error(address + 32, address + 63, 0, AXI_RESP_SLVERR, -1);
             written++;
             @(negedge clk);
             cfg.dq_tail = 16'(written);
@@ -648,7 +521,8 @@ module tb_dma;
                 || sts.dq_error_resp != AXI_RESP_SLVERR) begin
               fail($sformatf("dq error at %0d index %0d", received, sts.dq_error_index));
             end
-            read_error.delete(base + 64 * (10 % (1 << size_log2)) + 32);
+            u_mem.remove_errors(base + 64 * (10 % (1 << size_log2)) + 32,
+                                base + 64 * (10 % (1 << size_log2)) + 63, 0);
             repeat (10) @(negedge clk);
             cfg.dq_error_clear = 1'b1;
             @(negedge clk);
@@ -736,14 +610,13 @@ module tb_dma;
       longint address;
       int unsigned value;
       address = cigar_addr + 4 * (cap - 1 - w);
-      for (int b = 0; b < 4; b++)
-      value[b*8+:8] = memory.exists(address + b) ? memory[address+b] : 0;
+      for (int b = 0; b < 4; b++) value[b*8+:8] = u_mem.peek(address + b);
       if (value != cigar[w]) begin
         fail($sformatf("cigar word %0d: %h, expected %h", w, value, cigar[w]));
         break;
       end
     end
-    foreach (written_bytes[address]) begin
+    foreach (u_mem.written[address]) begin
       if (address >= cigar_addr - 256 && address < cigar_addr + 4 * cap + 256) begin
         if (address < cigar_addr || address >= cigar_addr + 4 * cap) begin
           fail($sformatf("write outside the buffer at %h", address));
@@ -766,7 +639,7 @@ module tb_dma;
   localparam logic [1:0] FAIL_POISONED = 2'b01;
 
   task automatic test_cigar_error();
-    write_error[64'hA_0000_2100] = AXI_RESP_SLVERR;
+    u_mem.add_error(64'hA_0000_2100, 64'hA_0000_211F, 1, AXI_RESP_SLVERR, -1);
     fork
       run_cigar(2, 0, 64'hA_0000_1FF8, 200, 150, 1, AXI_RESP_SLVERR);
       run_cigar(5, 0, 64'hB_0000_0100, 40, 40, 2, FAIL_POISONED, 1'b1);
@@ -796,8 +669,7 @@ module tb_dma;
     int waited;
     cfg.wdog_latency = 16'd100;
     place_sequence(64'h7_0000_0000, 3000, bases);
-    read_hold_lo = 64'h7_0000_0000;
-    read_hold_hi = 64'h7_0000_01FF;
+    u_mem.add_hold(64'h7_0000_0000, 64'h7_0000_01FF, 0);
     dispatch(9, 1, 0, 64'h3_0000_0000, 100, 64'h7_0000_0000, 3000, 64'h0, 0, 1'b1);
     repeat (300) @(negedge clk);
     stop_slot(9);
@@ -806,8 +678,7 @@ module tb_dma;
     repeat (50) @(negedge clk);
     if (ras_count != 1 || last_ras_kind != RAS_WATCHDOG) fail("no event for the open read");
     if (!job.open_slots[9]) fail("slot not reported open after the stop");
-    read_hold_lo = -1;
-    read_hold_hi = -2;
+    u_mem.release_holds();
     waited = 0;
     while (job.open_slots[9] && waited < 5000) begin
       @(negedge clk);
@@ -860,7 +731,7 @@ module tb_dma;
     cfg.cq_base = base;
     cfg.cq_size_log2 = 5'(size_log2);
     cfg.cq_head = '0;
-    write_error[base+32*5] = AXI_RESP_SLVERR;
+    u_mem.add_error(base + 32 * 5, base + 32 * 5 + 31, 1, AXI_RESP_SLVERR, -1);
 
     for (int n = 0; n < total; n++) begin
       cpl_t entry;
@@ -891,7 +762,7 @@ module tb_dma;
                 || sts.cq_error_resp != AXI_RESP_SLVERR) begin
               fail($sformatf("cq error tail %0d index %0d", sts.cq_tail, sts.cq_error_index));
             end
-            write_error.delete(base + 32 * 5);
+            u_mem.remove_errors(base + 32 * 5, base + 32 * 5 + 31, 1);
             repeat (20) @(negedge clk);
             if (sts.cq_tail != 5) fail("tail moved past the failed entry");
             cfg.cq_error_clear = 1'b1;
@@ -903,7 +774,7 @@ module tb_dma;
             cpl_t   expected;
             longint address;
             address = base + 32 * (consumed % (1 << size_log2));
-            for (int b = 0; b < 32; b++) seen[b*8+:8] = memory[address+b];
+            for (int b = 0; b < 32; b++) seen[b*8+:8] = u_mem.peek(address + b);
             expected = entries[consumed];
             expected.phase = ((consumed >> size_log2) % 2 == 0);
             if (seen != expected) fail($sformatf("completion %0d differs", consumed));
@@ -914,10 +785,10 @@ module tb_dma;
         if (consumed != total) fail($sformatf("published %0d completions", consumed));
       end
     join
-    if (write_count[base+32*5] != 3) begin
-      fail($sformatf("failed entry written %0d times", write_count[base+32*5]));
+    if (u_mem.beat_writes[base+32*5] != 3) begin
+      fail($sformatf("failed entry written %0d times", u_mem.beat_writes[base+32*5]));
     end
-    if (write_count[base+32*4] != 2) fail("a good entry was written again");
+    if (u_mem.beat_writes[base+32*4] != 2) fail("a good entry was written again");
   endtask
 
   initial begin
@@ -941,6 +812,7 @@ module tb_dma;
     endcase
 
     repeat (50) @(negedge clk);
+    errors += u_mem.protocol_errors;
     if (errors == 0) $display("TEST dma_%s PASS", test_name);
     else $display("TEST dma_%s FAIL %0d errors", test_name, errors);
     $finish;

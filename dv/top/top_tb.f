@@ -5,5 +5,5 @@ dv/ref/msw_ref_pkg.sv
 +incdir+dv/top
 +incdir+dv/ref
 dv/top/msw_axil_host.sv
-dv/top/msw_axi_mem.sv
+dv/common/msw_axi_mem.sv
 dv/top/tb_top.sv

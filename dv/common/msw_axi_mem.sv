@@ -1,4 +1,7 @@
-module msw_axi_mem (
+module msw_axi_mem #(
+    parameter int MAX_WRITE_BEATS = 256,
+    parameter bit ZERO_FILL = 0
+) (
     input  logic         clk,
     input  logic         rst_n,
     input  logic         arvalid,
@@ -123,11 +126,14 @@ module msw_axi_mem (
   longint unsigned last_error_addr = 0;
   int last_error_beats = 0;
   longint write_error_count = 0;
+  int beat_writes[longint unsigned];
+  bit written[longint unsigned];
 
   // host-side access
 
   function automatic byte unsigned peek(input longint unsigned addr);
     if (memory.exists(addr)) return memory[addr];
+    if (ZERO_FILL) return 8'h00;
     return byte'(addr * 8'h5B + 8'h3C);
   endfunction
 
@@ -161,6 +167,15 @@ module msw_axi_mem (
     range.resp = resp;
     range.count = count;
     errors_by_range.push_back(range);
+  endfunction
+
+  function automatic void remove_errors(input longint unsigned lo, input longint unsigned hi,
+                                        input bit is_write);
+    for (int k = errors_by_range.size() - 1; k >= 0; k--) begin
+      if (errors_by_range[k].is_write == is_write && errors_by_range[k].lo >= lo &&
+          errors_by_range[k].hi <= hi)
+        errors_by_range.delete(k);
+    end
   endfunction
 
   function automatic void add_hold(input longint unsigned lo, input longint unsigned hi,
@@ -265,6 +280,8 @@ module msw_axi_mem (
     if ((addr >> 12) != ((addr + beats * BEAT_BYTES - 1) >> 12))
       protocol_error($sformatf("%s burst at 0x%0h of %0d beats crosses 4 KiB", channel, addr, beats
                      ));
+    if (channel == "AW" && beats > MAX_WRITE_BEATS)
+      protocol_error($sformatf("AW burst of %0d beats", beats));
   endfunction
 
   function automatic bit write_allowed(input longint unsigned addr);
@@ -318,11 +335,15 @@ module msw_axi_mem (
     longint latest;
     while (writes.size() > 0 && write_beats.size() > 0) begin
       base = writes[0].addr + writes[0].beat * BEAT_BYTES;
+      beat_writes[base] = beat_writes.exists(base) ? beat_writes[base] + 1 : 1;
       for (int k = 0; k < BEAT_BYTES; k++) begin
         if (!write_beats[0].strb[k]) continue;
         if (check_writes && !write_allowed(base + k))
           protocol_error($sformatf("write to 0x%0h outside every buffer", base + k));
-        if (writes[0].resp == 2'b00) memory[base+k] = write_beats[0].data[8*k+:8];
+        if (writes[0].resp == 2'b00) begin
+          memory[base+k]  = write_beats[0].data[8*k+:8];
+          written[base+k] = 1;
+        end
       end
       if (write_beats[0].last != (writes[0].beat == writes[0].beats - 1))
         protocol_error(
@@ -462,7 +483,7 @@ module msw_axi_mem (
 
       arready <= !chance(ready_permille);
       awready <= !stall_writes && !chance(ready_permille);
-      wready  <= !stall_writes && !chance(ready_permille) && write_beats.size() < WRITE_BUFFER_BEATS;
+      wready <= !stall_writes && !chance(ready_permille) && write_beats.size() < WRITE_BUFFER_BEATS;
     end
   end
 
