@@ -23,5 +23,6 @@ dv/checkers/msw_sched_chk.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sched_chk.sv
+dv/common/msw_axil_host.sv
 dv/host/tb_host.sv
 dv/host/tb_host_full.sv

@@ -141,64 +141,40 @@ module tb_host
   endtask
 
   // register access, driven on the falling edge
-  initial begin
-    axil.awvalid = 1'b0;
-    axil.awaddr  = '0;
-    axil.wvalid  = 1'b0;
-    axil.wdata   = '0;
-    axil.wstrb   = '0;
-    axil.bready  = 1'b1;
-    axil.arvalid = 1'b0;
-    axil.araddr  = '0;
-    axil.rready  = 1'b1;
-  end
-
-  task automatic drive_aw(input logic [11:0] addr, input int delay);
-    repeat (delay) @(negedge clk);
-    axil.awvalid = 1'b1;
-    axil.awaddr  = addr;
-    while (!axil.awready) @(negedge clk);
-    @(posedge clk);
-    @(negedge clk);
-    axil.awvalid = 1'b0;
-  endtask
-
-  task automatic drive_w(input logic [31:0] data, input logic [3:0] strb, input int delay);
-    repeat (delay) @(negedge clk);
-    axil.wvalid = 1'b1;
-    axil.wdata  = data;
-    axil.wstrb  = strb;
-    while (!axil.wready) @(negedge clk);
-    @(posedge clk);
-    @(negedge clk);
-    axil.wvalid = 1'b0;
-  endtask
+  msw_axil_host #(
+      .READY_HELD(1)
+  ) u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(axil.awvalid),
+      .awready(axil.awready),
+      .awaddr (axil.awaddr),
+      .wvalid (axil.wvalid),
+      .wready (axil.wready),
+      .wdata  (axil.wdata),
+      .wstrb  (axil.wstrb),
+      .bvalid (axil.bvalid),
+      .bready (axil.bready),
+      .bresp  (axil.bresp),
+      .arvalid(axil.arvalid),
+      .arready(axil.arready),
+      .araddr (axil.araddr),
+      .rvalid (axil.rvalid),
+      .rready (axil.rready),
+      .rdata  (axil.rdata),
+      .rresp  (axil.rresp)
+  );
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF, input int aw_delay = 0,
                            input int w_delay = 0);
     @(negedge clk);
-    fork
-      drive_aw(addr, aw_delay);
-      drive_w(data, strb, w_delay);
-    join
-    while (!axil.bvalid) @(negedge clk);
-    if (axil.bresp != AXI_RESP_OKAY) fail($sformatf("write 0x%03h: bresp %0d", addr, axil.bresp));
-    @(posedge clk);
+    u_axil.write(addr, data, strb, aw_delay, w_delay);
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     @(negedge clk);
-    axil.arvalid = 1'b1;
-    axil.araddr  = addr;
-    while (!axil.arready) @(negedge clk);
-    @(posedge clk);
-    @(negedge clk);
-    axil.arvalid = 1'b0;
-    while (!axil.rvalid) @(negedge clk);
-    data = axil.rdata;
-    if (axil.rresp != AXI_RESP_OKAY) fail($sformatf("read 0x%03h: rresp %0d", addr, axil.rresp));
-    @(posedge clk);
+    u_axil.read(addr, data);
   endtask
 
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
@@ -1055,16 +1031,16 @@ module tb_host
 
     // latency from the handshake to the edge that performs the write
     @(negedge clk);
-    axil.awvalid = 1'b1;
-    axil.awaddr  = 12'h100;
-    axil.wvalid  = 1'b1;
-    axil.wdata   = '0;
-    axil.wstrb   = 4'hF;
+    u_axil.awvalid <= 1'b1;
+    u_axil.awaddr  <= 12'h100;
+    u_axil.wvalid  <= 1'b1;
+    u_axil.wdata   <= '0;
+    u_axil.wstrb   <= 4'hF;
     if (!axil.awready || !axil.wready) fail("write channel not ready");
     @(posedge clk);
     @(negedge clk);
-    axil.awvalid  = 1'b0;
-    axil.wvalid   = 1'b0;
+    u_axil.awvalid <= 1'b0;
+    u_axil.wvalid  <= 1'b0;
     write_latency = 0;
     while (!axil.bvalid) begin
       @(negedge clk);
@@ -1085,15 +1061,15 @@ module tb_host
       fork
         begin
           repeat (2) @(negedge clk);
-          axil.awvalid = 1'b1;
-          axil.awaddr  = A_IRQ_STATUS;
-          axil.wvalid  = 1'b1;
-          axil.wdata   = 32'h1;
-          axil.wstrb   = 4'hF;
+          u_axil.awvalid <= 1'b1;
+          u_axil.awaddr  <= A_IRQ_STATUS;
+          u_axil.wvalid  <= 1'b1;
+          u_axil.wdata   <= 32'h1;
+          u_axil.wstrb   <= 4'hF;
           @(posedge clk);
           @(negedge clk);
-          axil.awvalid = 1'b0;
-          axil.wvalid  = 1'b0;
+          u_axil.awvalid <= 1'b0;
+          u_axil.wvalid  <= 1'b0;
           while (!axil.bvalid) @(negedge clk);
           @(posedge clk);
         end
@@ -1879,12 +1855,12 @@ module tb_host
     repeat (4) @(negedge clk);
     if (axil.awready || axil.wready || axil.arready || desc_bus.ready) fail("port open in reset");
     rst_n = 1'b1;
-    axil.arvalid = 1'b1;
-    axil.araddr = A_WDOG_SCALE;
+    u_axil.arvalid <= 1'b1;
+    u_axil.araddr  <= A_WDOG_SCALE;
     while (!axil.arready) @(negedge clk);
     @(posedge clk);
     @(negedge clk);
-    axil.arvalid = 1'b0;
+    u_axil.arvalid <= 1'b0;
     while (!axil.rvalid) @(negedge clk);
     if (axil.rdata != 32'h2) fail($sformatf("first read after reset 0x%08h", axil.rdata));
     @(posedge clk);
@@ -2071,6 +2047,7 @@ module tb_host
     reset_dut();
     run_test(test_name);
     wait_cycles(20);
+    errors += u_axil.errors;
     if (errors == 0) begin
       $display("TEST %s PASS", report_name);
     end else begin

@@ -4,6 +4,6 @@ dv/ref/msw_ref_pkg.sv
 -f dv/top/top_checkers.f
 +incdir+dv/top
 +incdir+dv/ref
-dv/top/msw_axil_host.sv
+dv/common/msw_axil_host.sv
 dv/common/msw_axi_mem.sv
 dv/top/tb_top.sv

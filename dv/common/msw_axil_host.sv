@@ -1,4 +1,6 @@
-module msw_axil_host (
+module msw_axil_host #(
+    parameter bit READY_HELD = 0
+) (
     input  logic        clk,
     input  logic        rst_n,
     output logic        awvalid,
@@ -34,10 +36,10 @@ module msw_axil_host (
     wvalid  = 0;
     wdata   = 0;
     wstrb   = 0;
-    bready  = 0;
+    bready  = READY_HELD;
     arvalid = 0;
     araddr  = 0;
-    rready  = 0;
+    rready  = READY_HELD;
   end
 
   task automatic random_stall();
@@ -69,11 +71,14 @@ module msw_axil_host (
     ));
   endtask
 
-  task automatic write(input logic [11:0] addr, input logic [31:0] data);
+  task automatic write(input logic [11:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF, input int aw_delay = 0,
+                       input int w_delay = 0);
     write_lock.get();
     fork
       begin
         random_stall();
+        repeat (aw_delay) @(posedge clk);
         awaddr  <= addr;
         awvalid <= 1;
         wait_handshake("AW", addr);
@@ -81,8 +86,9 @@ module msw_axil_host (
       end
       begin
         random_stall();
+        repeat (w_delay) @(posedge clk);
         wdata  <= data;
-        wstrb  <= 4'hF;
+        wstrb  <= strb;
         wvalid <= 1;
         wait_handshake("W", addr);
         wvalid <= 0;
@@ -91,7 +97,7 @@ module msw_axil_host (
     random_stall();
     bready <= 1;
     wait_handshake("B", addr);
-    bready <= 0;
+    bready <= READY_HELD;
     if (bresp != 2'b00) begin
       errors++;
       $error("%m: write to 0x%03h answered %0d", addr, bresp);
@@ -109,7 +115,7 @@ module msw_axil_host (
     random_stall();
     rready <= 1;
     wait_handshake("R", addr);
-    rready <= 0;
+    rready <= READY_HELD;
     data = rdata;
     if (rresp != 2'b00) begin
       errors++;
@@ -122,9 +128,9 @@ module msw_axil_host (
   task automatic reset_channels();
     awvalid <= 0;
     wvalid  <= 0;
-    bready  <= 0;
+    bready  <= READY_HELD;
     arvalid <= 0;
-    rready  <= 0;
+    rready  <= READY_HELD;
     write_lock = new(1);
     read_lock  = new(1);
   endtask
