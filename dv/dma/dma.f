@@ -9,4 +9,5 @@ dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_sbuf_chk.sv
 dv/checkers/msw_dma_chk.sv
 dv/common/msw_axi_mem.sv
++incdir+dv/common
 dv/dma/tb_dma.sv

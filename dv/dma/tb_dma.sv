@@ -569,7 +569,10 @@ module tb_dma;
         lanes[lane] = (w + lane < words);
       end
       buffer_write(slot, region + sbuf_addr_t'(REGION_CIGAR + (w / 8) % ring_words), data, lanes);
-      if (poison && w == 0) flip(region + sbuf_addr_t'(REGION_CIGAR), 0, 2);
+      if (poison && w == 0) begin
+        flip_sbuf(int'(region) + REGION_CIGAR, 0, 2);
+        flip_sbuf(int'(region) + REGION_CIGAR, 0, 3);
+      end
       cigar_staged[slot+$urandom_range((1<<group_log2)-1)] = 16'((w + 8 < words) ? w + 8 : words);
     end
 
@@ -689,34 +692,10 @@ module tb_dma;
     run_fetch(9, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
   endtask
 
-  // double flip in one lane of the buffer
-  int   flip_bank;
-  int   flip_lane;
-  int   flip_row;
-  int   flip_index;
-  event flip_request;
-
-  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_flip
-    for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_lane
-      always @(flip_request) begin
-        if (flip_bank == b && flip_lane == lane) begin
-          u_sbuf.gen_bank[b].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro.flip_bit(
-              flip_row, flip_index);
-          u_sbuf.gen_bank[b].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro.flip_bit(
-              flip_row, flip_index + 1);
-        end
-      end
-    end
-  end
-
-  task automatic flip(sbuf_addr_t address, int lane, int index);
-    flip_bank  = address[2:0];
-    flip_row   = address[13:3];
-    flip_lane  = lane;
-    flip_index = index;
-    ->flip_request;
-    #0;
-  endtask
+  // flips through the buffer's macro models
+  `define MSW_TB_SBUF_MACRO(bank, lane) \
+    u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
+  `include "msw_sbuf_flip.svh"
 
   // completion ring with one failed write
   task automatic test_cpl();

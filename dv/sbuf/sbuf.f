@@ -11,4 +11,5 @@ dv/checkers/msw_sbuf_bank_chk.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sbuf_chk.sv
++incdir+dv/common
 dv/sbuf/tb_sbuf.sv

@@ -421,31 +421,9 @@ module tb_sbuf;
   endtask
 
   // ecc flips through the macro model
-  int   flip_bank;
-  int   flip_lane;
-  int   flip_row;
-  int   flip_index;
-  event flip_request;
-
-  for (genvar b = 0; b < SBUF_BANKS; b++) begin : gen_flip
-    for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_lane
-      always @(flip_request) begin
-        if (flip_bank == b && flip_lane == lane) begin
-          u_dut.gen_bank[b].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro.flip_bit(
-              flip_row, flip_index);
-        end
-      end
-    end
-  end
-
-  task automatic flip(sbuf_addr_t address, int lane, int index);
-    flip_bank  = address[2:0];
-    flip_row   = address[13:3];
-    flip_lane  = lane;
-    flip_index = index;
-    ->flip_request;
-    #0;
-  endtask
+  `define MSW_TB_SBUF_MACRO(bank, lane) \
+    u_dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
+  `include "msw_sbuf_flip.svh"
 
   int corrected_events = 0;
   int uncorrected_events = 0;
@@ -467,7 +445,7 @@ module tb_sbuf;
     write_word(2, address, random_word(), '1, 1'b0);
     wait_idle();
 
-    flip(address, 5, 17);
+    flip_sbuf(address, 5, 17);
     read_word(2, address);
     wait_idle();
     repeat (4) @(negedge clk);
@@ -475,7 +453,7 @@ module tb_sbuf;
     if (last_event_addr != address) fail("event address");
 
     // a check bit flips too
-    flip(address, 0, 36);
+    flip_sbuf(address, 0, 36);
     read_word(2, address);
     wait_idle();
     repeat (4) @(negedge clk);
@@ -488,8 +466,8 @@ module tb_sbuf;
     if (corrected_events != 2 || uncorrected_events != 0) fail("corrected lanes not scrubbed");
 
     // two flips in one lane are reported, and the lane is left as it is
-    flip(address, 5, 3);
-    flip(address, 5, 30);
+    flip_sbuf(address, 5, 3);
+    flip_sbuf(address, 5, 30);
     read_word(2, address, 8'b0010_0000);
     wait_idle();
     repeat (4) @(negedge clk);
@@ -537,7 +515,7 @@ module tb_sbuf;
       lane = $urandom_range(SBUF_LANES - 1);
       if (!flipped.exists(int'(address) * SBUF_LANES + lane)) begin
         flipped[int'(address)*SBUF_LANES+lane] = 1'b1;
-        flip(address, lane, $urandom_range(ECC_CODE_W - 1));
+        flip_sbuf(address, lane, $urandom_range(ECC_CODE_W - 1));
         done_flips++;
       end
     end
@@ -575,7 +553,7 @@ module tb_sbuf;
     address = 14'h0ABC;
     write_word(1, address, random_word(), '1, 1'b0);
     wait_idle();
-    flip(address, 3, 9);
+    flip_sbuf(address, 3, 9);
     read_word(1, address);
     read_word(1, address);
     wait_idle();
@@ -593,7 +571,7 @@ module tb_sbuf;
       word = sbuf_addr_t'(16 * n + 5);
       write_word(2, word, random_word(), '1, 1'b0);
       wait_idle();
-      flip(word, n % SBUF_LANES, n % ECC_CODE_W);
+      flip_sbuf(word, n % SBUF_LANES, n % ECC_CODE_W);
       // the read is taken first and reaches the idle bank ahead of the write
       read_word(2, word);
       repeat (n % 6) @(negedge clk);
@@ -610,8 +588,8 @@ module tb_sbuf;
       word = sbuf_addr_t'(8 * (100 + n) + 6);
       write_word(2, word, random_word(), '1, 1'b0);
       wait_idle();
-      flip(word, n, 3 * n);
-      flip(word, (n + 1) % SBUF_LANES, 3 * n + 1);
+      flip_sbuf(word, n, 3 * n);
+      flip_sbuf(word, (n + 1) % SBUF_LANES, 3 * n + 1);
       hog_on = 1'b1;
       fork
         for (int c = 0; c < CLIENTS; c++) begin

@@ -1,8 +1,8 @@
-int flip_bank;
-int flip_lane;
-int flip_row;
-int flip_index;
-event flip_request;
+`ifndef MSW_TB_SBUF_MACRO
+`define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
+`endif
+`include "msw_sbuf_flip.svh"
+
 logic write_at[SBUF_BANKS][SBUF_LANES];
 logic sbuf_write_seen;
 
@@ -22,17 +22,8 @@ assign store_write_seen = 1'b0;
 assign sbuf_write_seen  = write_at[flip_bank][flip_lane];
 assign store_write_seen = store_write_at[store_core][store_column];
 
-`ifndef MSW_TB_SBUF_MACRO
-`define MSW_TB_SBUF_MACRO(bank, lane) u_top.u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
-`endif
-
-for (genvar bank = 0; bank < SBUF_BANKS; bank++) begin : gen_flip_bank
-  for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_flip_lane
-    always @(flip_request) begin
-      if (flip_bank == bank && flip_lane == lane)
-        `MSW_TB_SBUF_MACRO(bank, lane).flip_bit(flip_row, flip_index);
-    end
-
+for (genvar bank = 0; bank < SBUF_BANKS; bank++) begin : gen_write_bank
+  for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_write_lane
     assign write_at[bank][lane] = `MSW_TB_SBUF_MACRO(bank, lane).ce_in &&
         `MSW_TB_SBUF_MACRO(bank, lane).we_in && `MSW_TB_SBUF_MACRO(bank, lane).addr_in == flip_row;
   end
@@ -60,17 +51,6 @@ task automatic refuse_on_netlist();
 `ifdef MSW_GATE_LEVEL
   fail("bit flips need the RTL's macro hierarchy");
 `endif
-endtask
-
-// word w sits in bank w[2:0] at row w[13:3], lane l in macro l
-task automatic flip_sbuf(input int word, input int lane, input int bit_index);
-  refuse_on_netlist();
-  flip_bank = word % SBUF_BANKS;
-  flip_row = word / SBUF_BANKS;
-  flip_lane = lane;
-  flip_index = bit_index;
-  ->flip_request;
-  #0;
 endtask
 
 task automatic flip_store(input int core, input int column, input int row, input int bit_index);
