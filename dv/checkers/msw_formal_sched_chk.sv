@@ -101,5 +101,5 @@ bind msw_sched msw_formal_sched_chk #(
     .isolated   (isolated),
     .start      (start_q),
     .abort      (abort_q),
-    .ctx        (ctx_q)
+    .ctx        (core_ctx)
 );

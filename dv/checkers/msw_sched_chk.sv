@@ -13,6 +13,9 @@ module msw_sched_chk
     input logic      [NUM_CORES-1:0] isolated,
     input logic      [NUM_CORES-1:0] core_busy,
     input logic      [NUM_CORES-1:0] owned,
+    input slot_t     [NUM_CORES-1:0] owner,
+    input logic      [NUM_CORES-1:0] held,
+    input logic      [NUM_CORES-1:0] alloc_group,
     input job_ctx_t  [NUM_CORES-1:0] ctx,
     input logic                      fetch_valid,
     input logic                      fetch_ready,
@@ -27,8 +30,6 @@ module msw_sched_chk
     input logic                      cpl_ready,
     input cpl_t                      cpl
 );
-
-
 
   msw_handshake_chk #(
       .WIDTH(256)
@@ -104,6 +105,17 @@ module msw_sched_chk
         && (32'(ctx[core].first_core) + (1 << ctx[core].group_log2) <= NUM_CORES))
     else $error("%m: core %0d started outside its group", core);
 
+    // the held-core release looks up the slot of the core's owner
+    owner_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) (owned[core] || held[core])
+        |-> 32'(owner[core]) < NUM_CORES)
+    else $error("%m: core %0d owned by slot %0d outside the build", core, owner[core]);
+
+    held_core_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) held[core] |-> !(dispatch
+        && alloc_group[core]))
+    else $error("%m: held core %0d dispatched", core);
+
     isolation_between_jobs :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         isolated[core]
@@ -130,7 +142,10 @@ bind msw_sched msw_sched_chk #(
     .isolated(isolated),
     .core_busy(core_busy),
     .owned(owned),
-    .ctx(ctx_q),
+    .owner(owner),
+    .held(core_held),
+    .alloc_group(alloc_group),
+    .ctx(core_ctx),
     .fetch_valid(dma.fetch_valid),
     .fetch_ready(dma.fetch_ready),
     .fetch_payload(256'({

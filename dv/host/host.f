@@ -4,6 +4,7 @@ rtl/if/msw_desc_if.sv
 rtl/if/msw_dma_job_if.sv
 rtl/if/msw_job_if.sv
 rtl/common/msw_fifo.sv
+rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_rr_arb.sv
 rtl/host/msw_host_sum.sv
 rtl/host/msw_host_counter.sv
@@ -17,11 +18,13 @@ rtl/ras/msw_ras_repeat.sv
 rtl/ras/msw_ras.sv
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv
+dv/checkers/msw_ram_1r1w_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_host_if_chk.sv
 dv/checkers/msw_sched_chk.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sched_chk.sv
+-f dv/models/models.f
 dv/host/tb_host.sv
 dv/host/tb_host_full.sv

@@ -26,6 +26,7 @@ module msw_sched
   localparam int CPL_SOURCES = NUM_CORES + 1;
   localparam int CORE_INDEX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int HEAD_SOURCE = NUM_CORES;
+  localparam int RECORD_DEPTH = 1 << CORE_INDEX_W;
 
   // descriptor checks
   logic     check_valid;
@@ -51,28 +52,48 @@ module msw_sched
   );
 
   // per-core signals
-  logic      [NUM_CORES-1:0] busy_in;
-  logic      [NUM_CORES-1:0] core_busy;
-  logic      [NUM_CORES-1:0] evt_valid_in;
-  core_evt_t [NUM_CORES-1:0] evt_in;
-  logic      [NUM_CORES-1:0] evt_valid_q;
-  core_evt_t [NUM_CORES-1:0] evt_q;
-  logic      [NUM_CORES-1:0] start_q;
-  logic      [NUM_CORES-1:0] abort_q;
-  job_ctx_t  [NUM_CORES-1:0] ctx_q;
-  logic      [NUM_CORES-1:0] owned;
-  slot_t     [NUM_CORES-1:0] owner;
-  logic      [NUM_CORES-1:0] isolated;
-  logic      [NUM_CORES-1:0] core_held;
-  slot_t     [NUM_CORES-1:0] held_slot;
+  logic      [NUM_CORES-1:0]      busy_in;
+  logic      [NUM_CORES-1:0]      core_busy;
+  logic      [NUM_CORES-1:0]      evt_valid_in;
+  core_evt_t [NUM_CORES-1:0]      evt_in;
+  logic      [NUM_CORES-1:0]      evt_valid_q;
+  core_evt_t [NUM_CORES-1:0]      evt_q;
+  logic      [NUM_CORES-1:0]      start_q;
+  logic      [NUM_CORES-1:0]      abort_q;
+  job_ctx_t                       job_ctx_q;
+  logic      [NUM_CORES-1:0][2:0] core_group_log2;
+  core_id_t  [NUM_CORES-1:0]      core_group_pos;
+  epoch_t    [NUM_CORES-1:0]      core_epoch;
+  // the contexts as the cores see them, for the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t  [NUM_CORES-1:0]      core_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_CORES-1:0]      owned;
+  slot_t     [NUM_CORES-1:0]      owner;
+  logic      [NUM_CORES-1:0]      isolated;
+  logic      [NUM_CORES-1:0]      core_held;
 
+  // a core copies the shared job fields at its start, so only the fields that
+  // differ between the cores of a group, and the slot, are kept per core
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_port
+    job_ctx_t ctx;
+
+    always_comb begin
+      ctx = job_ctx_q;
+      ctx.group_log2 = core_group_log2[core];
+      ctx.first_core = core_id_t'(owner[core]);
+      ctx.group_pos = core_group_pos[core];
+      ctx.slot = owner[core];
+      ctx.epoch = core_epoch[core];
+    end
+
+    assign core_ctx[core] = ctx;
     assign busy_in[core] = job[core].busy;
     assign evt_valid_in[core] = job[core].evt_valid;
     assign evt_in[core] = job[core].evt;
     assign job[core].start = start_q[core];
     assign job[core].abort = abort_q[core];
-    assign job[core].ctx = ctx_q[core];
+    assign job[core].ctx = ctx;
     assign job[core].isolated = isolated[core];
   end
 
@@ -93,7 +114,7 @@ module msw_sched
   // slot state
   slot_state_e [NUM_CORES-1:0]       slot_state;
   epoch_t      [NUM_CORES-1:0]       slot_epoch;
-  job_info_t   [NUM_CORES-1:0]       slot_info;
+  slot_info_t  [NUM_CORES-1:0]       slot_info;
   logic        [NUM_CORES-1:0]       flush_request;
   logic        [NUM_CORES-1:0][15:0] flush_words;
   logic        [NUM_CORES-1:0]       stop_request;
@@ -119,8 +140,9 @@ module msw_sched
   logic                              retry_waiting;
   logic                              retry_held;
   slot_t                             retry_slot;
-  job_info_t                         retry_info;
-  job_ctx_t                          retry_ctx;
+  slot_info_t                        retry_info;
+  retry_rec_t                        retry_rec;
+  retry_rec_t                        dispatch_rec;
   logic        [NUM_CORES-1:0]       retry_group;
   logic                              retry_load;
   slot_t                             retry_pick;
@@ -173,13 +195,34 @@ module msw_sched
 
   always_ff @(posedge clk) begin
     if (retry_load) begin
-      retry_info <= slot_info[retry_pick];
-      retry_ctx  <= ctx_q[retry_pick];
       for (int core = 0; core < NUM_CORES; core++) begin
         retry_group[core] <= owned[core] && (owner[core] == retry_pick);
       end
     end
   end
+
+  // job records for retries, one row per slot
+  assign dispatch_rec.query_addr = head_rec.info.query_addr;
+  assign dispatch_rec.target_addr = head_rec.info.target_addr;
+  assign dispatch_rec.limit = head_rec.info.limit;
+  assign dispatch_rec.ctx = head_rec.ctx;
+
+  // no row is written while a retry reads, because a pending retry holds back
+  // every first-time dispatch and owns the cores of its own slot
+  msw_ram_1r1w #(
+      .DEPTH(RECORD_DEPTH),
+      .WIDTH($bits(retry_rec_t))
+  ) u_records (
+      .clk  (clk),
+      .we   (dispatch),
+      .waddr(CORE_INDEX_W'(alloc_first)),
+      .wdata(dispatch_rec),
+      .re   (retry_load),
+      .raddr(CORE_INDEX_W'(retry_pick)),
+      .rdata(retry_rec)
+  );
+
+  assign retry_info = slot_info[CORE_INDEX_W'(retry_slot)];
 
   assign first_allowed = cfg.enable && !cfg.drain;
   assign head_retry = retry_any;
@@ -189,8 +232,15 @@ module msw_sched
     head_rec = check_rec;
     if (retry_any) begin
       head_rec.invalid = 1'b0;
-      head_rec.info = retry_info;
-      head_rec.ctx = retry_ctx;
+      head_rec.info.tag = retry_info.tag;
+      head_rec.info.desc_index = retry_info.desc_index;
+      head_rec.info.query_addr = retry_rec.query_addr;
+      head_rec.info.target_addr = retry_rec.target_addr;
+      head_rec.info.cigar_addr = retry_info.cigar_addr;
+      head_rec.info.cigar_end = retry_info.cigar_end;
+      head_rec.info.cigar_cap = retry_info.cigar_cap;
+      head_rec.info.limit = retry_rec.limit;
+      head_rec.ctx = retry_rec.ctx;
     end
   end
 
@@ -238,9 +288,12 @@ module msw_sched
   // core ownership and context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owned   <= '0;
-      owner   <= '0;
+      owned <= '0;
+      owner <= '0;
       start_q <= '0;
+      core_group_log2 <= '0;
+      core_group_pos <= '0;
+      core_epoch <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (owned[core] && (cpl_grant[CORE_INDEX_W'(owner[core])] || retry_taken[CORE_INDEX_W'(owner[core])]))
@@ -248,6 +301,9 @@ module msw_sched
         if (dispatch && alloc_group[core]) begin
           owned[core] <= 1'b1;
           owner[core] <= alloc_first;
+          core_group_log2[core] <= head_rec.ctx.group_log2;
+          core_group_pos[core] <= core_id_t'(core) - alloc_first;
+          core_epoch[core] <= dispatch_epoch;
         end
       end
       start_q <= dispatch ? alloc_group : '0;
@@ -255,19 +311,7 @@ module msw_sched
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_q <= '0;
-    end else begin
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (dispatch && alloc_group[core]) begin
-          ctx_q[core] <= head_rec.ctx;
-          ctx_q[core].first_core <= alloc_first;
-          ctx_q[core].group_pos <= core_id_t'(core) - alloc_first;
-          ctx_q[core].slot <= alloc_first;
-          ctx_q[core].epoch <= dispatch_epoch;
-        end
-      end
-    end
+    if (dispatch) job_ctx_q <= head_rec.ctx;
   end
 
   always_ff @(posedge clk) begin
@@ -394,37 +438,60 @@ module msw_sched
     flushed_first_q <= dma.flushed_first;
   end
 
+  // core events of the current epoch of their slot, each merged down its group
+  // to the first core, whose index is the slot's
+  logic      [NUM_CORES-1:0] evt_hit;
+  logic      [NUM_CORES-1:0] result_down;
+  logic      [NUM_CORES-1:0] walk_down;
+  logic      [NUM_CORES-1:0] error_down;
+  logic      [NUM_CORES-1:0] poisoned_down;
+  core_evt_t [NUM_CORES-1:0] result_evt_down;
+  core_evt_t [NUM_CORES-1:0] walk_evt_down;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_evt
+    logic      result_hit;
+    logic      walk_hit;
+    logic      error_hit;
+    core_evt_t result_own;
+    core_evt_t walk_own;
+
+    assign evt_hit[core] = evt_valid_q[core] && owned[core] && (evt_q[core].slot == owner[core])
+        && (evt_q[core].epoch == slot_epoch[CORE_INDEX_W'(owner[core])]);
+    assign result_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_RESULT);
+    assign walk_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_WALK_DONE);
+    assign error_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_ERROR);
+    assign result_own = result_hit ? evt_q[core] : '0;
+    assign walk_own = walk_hit ? evt_q[core] : '0;
+
+    if (core == NUM_CORES - 1) begin : gen_last
+      assign result_down[core] = result_hit;
+      assign walk_down[core] = walk_hit;
+      assign error_down[core] = error_hit;
+      assign poisoned_down[core] = error_hit && evt_q[core].poisoned;
+      assign result_evt_down[core] = result_own;
+      assign walk_evt_down[core] = walk_own;
+    end else begin : gen_chain
+      logic group_link;
+
+      // the next core is in the same group
+      assign group_link = owned[core] && owned[core+1] && (owner[core+1] == owner[core]);
+      assign result_down[core] = result_hit || (group_link && result_down[core+1]);
+      assign walk_down[core] = walk_hit || (group_link && walk_down[core+1]);
+      assign error_down[core] = error_hit || (group_link && error_down[core+1]);
+      assign poisoned_down[core] = (error_hit && evt_q[core].poisoned)
+          || (group_link && poisoned_down[core+1]);
+      assign result_evt_down[core] = result_own | (group_link ? result_evt_down[core+1] : '0);
+      assign walk_evt_down[core] = walk_own | (group_link ? walk_evt_down[core+1] : '0);
+    end
+  end
+
   // slots
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
-    logic      [NUM_CORES-1:0] hit;
-    logic      [NUM_CORES-1:0] result_hit;
-    logic      [NUM_CORES-1:0] walk_hit;
-    logic      [NUM_CORES-1:0] error_hit;
-    core_evt_t                 result_evt;
-    core_evt_t                 walk_evt;
-    logic                      poisoned;
-    logic                      fail_hit;
-    logic                      flushed_hit;
+    logic heads_group;
+    logic fail_hit;
+    logic flushed_hit;
 
-    // events of the current epoch from cores of this group
-    for (genvar core = 0; core < NUM_CORES; core++) begin : gen_hit
-      assign hit[core] = evt_valid_q[core] && owned[core] && (owner[core] == slot_t'(slot))
-          && (evt_q[core].slot == slot_t'(slot)) && (evt_q[core].epoch == slot_epoch[slot]);
-      assign result_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_RESULT);
-      assign walk_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_WALK_DONE);
-      assign error_hit[core] = hit[core] && (evt_q[core].kind == CORE_EVT_ERROR);
-    end
-
-    always_comb begin
-      result_evt = '0;
-      walk_evt   = '0;
-      poisoned   = 1'b0;
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (result_hit[core]) result_evt = result_evt | evt_q[core];
-        if (walk_hit[core]) walk_evt = walk_evt | evt_q[core];
-        if (error_hit[core] && evt_q[core].poisoned) poisoned = 1'b1;
-      end
-    end
+    assign heads_group = owned[slot] && (owner[slot] == slot_t'(slot));
 
     assign fail_hit = fail_valid_q && (fail_slot_q == slot_t'(slot))
         && (fail_epoch_q == slot_epoch[slot]);
@@ -439,12 +506,12 @@ module msw_sched
         .dispatch_info      (head_rec.info),
         .dispatch_mode      (head_rec.ctx.mode),
         .dispatch_score_only(head_rec.ctx.score_only),
-        .result_valid       (|result_hit),
-        .result_evt         (result_evt),
-        .walk_valid         (|walk_hit),
-        .walk_evt           (walk_evt),
-        .error_valid        (|error_hit),
-        .error_poisoned     (poisoned),
+        .result_valid       (heads_group && result_down[slot]),
+        .result_evt         (result_evt_down[slot]),
+        .walk_valid         (heads_group && walk_down[slot]),
+        .walk_evt           (walk_evt_down[slot]),
+        .error_valid        (heads_group && error_down[slot]),
+        .error_poisoned     (poisoned_down[slot]),
         .fail_valid         (fail_hit),
         .fail_resp          (fail_resp_q),
         .flushed_valid      (flushed_hit),
@@ -547,18 +614,22 @@ module msw_sched
     assign stop_done[slot] = stop_valid_q && dma.stop_done && (stop_slot_q == slot_t'(slot));
   end
 
-  // cores held while the transfers that their stop left open are out
+  // cores held while the transfers that their stop left open are out; a held
+  // core is never dispatched, so its owner still names the stopped slot, and
+  // flags past the build's slots read as closed
+  core_mask_t slot_open;
+
+  assign slot_open = dma.open_slots & core_mask_t'((1 << NUM_CORES) - 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       core_held <= '0;
-      held_slot <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (stop_valid_q && dma.stop_done && dma.stop_open && owned[core]
             && (owner[core] == stop_slot_q)) begin
           core_held[core] <= 1'b1;
-          held_slot[core] <= stop_slot_q;
-        end else if (!dma.open_slots[held_slot[core]]) begin
+        end else if (!slot_open[owner[core]]) begin
           core_held[core] <= 1'b0;
         end
       end

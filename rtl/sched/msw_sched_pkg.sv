@@ -1,7 +1,7 @@
 package msw_sched_pkg;
   import msw_pkg::*;
 
-  // what a slot keeps of its job for the completion and a retry
+  // job fields beside the context
   typedef struct packed {
     logic [31:0] tag;
     logic [15:0] desc_index;
@@ -12,6 +12,23 @@ package msw_sched_pkg;
     logic [15:0] cigar_cap;
     logic [31:0] limit;
   } job_info_t;
+
+  // what a slot keeps in registers for its completion and for abort by tag
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [15:0] desc_index;
+    logic [63:0] cigar_addr;
+    logic [63:0] cigar_end;
+    logic [15:0] cigar_cap;
+  } slot_info_t;
+
+  // the rest of a job, read back only when the job is retried
+  typedef struct packed {
+    logic [63:0] query_addr;
+    logic [63:0] target_addr;
+    logic [31:0] limit;
+    job_ctx_t    ctx;
+  } retry_rec_t;
 
   // a checked descriptor waiting at the head of dispatch
   typedef struct packed {

@@ -6,7 +6,10 @@ module msw_sched_slot
     input  logic               rst_n,
     input  logic               dispatch,
     input  logic               dispatch_retry,
+    // the addresses of the sequences stay with the job records for a retry
+    /* verilator lint_off UNUSEDSIGNAL */
     input  job_info_t          dispatch_info,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  mode_e              dispatch_mode,
     input  logic               dispatch_score_only,
     input  logic               result_valid,
@@ -33,7 +36,7 @@ module msw_sched_slot
     input  logic               cpl_grant,
     output slot_state_e        state,
     output epoch_t             epoch,
-    output job_info_t          info,
+    output slot_info_t         info,
     output logic               flush_request,
     output logic        [15:0] flush_words,
     output logic               stop_request,
@@ -207,7 +210,11 @@ module msw_sched_slot
   // job and result fields
   always_ff @(posedge clk) begin
     if (dispatch) begin
-      info <= dispatch_info;
+      info.tag <= dispatch_info.tag;
+      info.desc_index <= dispatch_info.desc_index;
+      info.cigar_addr <= dispatch_info.cigar_addr;
+      info.cigar_end <= dispatch_info.cigar_end;
+      info.cigar_cap <= dispatch_info.cigar_cap;
       mode <= dispatch_mode;
       score_only <= dispatch_score_only;
       score <= '0;
