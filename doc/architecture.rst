@@ -374,6 +374,53 @@ client's writes are performed and acknowledged in order, the count advances
 only over an unbroken run of written cells and does not cover a cell that is
 still waiting on a busy bank.
 
+Job scheduler
+-------------
+
+The scheduler has one job slot per core. A job takes the slot of the first
+core of its group, and the slot follows the job from dispatch to its
+completion entry or its retry. It holds the job's state, epoch, watchdog count
+and result.
+
+Job context
+~~~~~~~~~~~
+
+Every unit of a core copies the job context from ``msw_job_if`` in the cycle
+of ``start``, so the scheduler keeps one copy of the fields that are the same
+for every core of a job and loads it at each dispatch. Per core it keeps only
+the group size, the position in the group, the slot and the epoch. The context
+of a core is therefore complete only in its ``start`` cycle. Outside that cycle
+only ``ctx.group_log2``, ``ctx.group_pos``, ``ctx.first_core``, ``ctx.slot``
+and ``ctx.epoch`` hold the values of the core's current job.
+
+Core events
+~~~~~~~~~~~
+
+An event of a core counts for a slot when the core belongs to the slot's group,
+and the event names that slot and carries its current epoch. The events of a
+group are passed down a chain from each core to the one below it, and the
+chain is cut wherever two neighbouring cores belong to different groups or to
+none. The first core of a group thus hands its slot the events of the whole
+group, and the logic grows with the number of cores and not with cores times
+slots.
+
+Job records
+~~~~~~~~~~~
+
+The fields that only a retry reads back, which are the query and target
+addresses, the watchdog limit and the job context, form a record of 438 bits.
+Each dispatch writes its record into the row of its slot in a ``msw_ram_1r1w``,
+and a retry reads its row when it becomes the pending retry. The read data
+holds until the retry is dispatched or refused. No row is written while a
+retry reads, because a pending retry holds back first-time jobs and its slot
+still owns its cores. The slot keeps in registers only what its completion
+entry and its checks read: the tag, which an abort by tag compares in every
+cycle, the descriptor index, and the CIGAR address, end and capacity.
+
+A core whose stop left DMA transfers open is held until the DMA clears the open
+flag of its slot. A held core is never dispatched, so its owner still names
+that slot, and the flag is looked up by the owner.
+
 Memories
 --------
 
@@ -445,6 +492,10 @@ which its enable is known. A macro is reached at
      - 16 × 528 bits
      - 9 fakeregfile_64x64
      - 9
+   * - Scheduler job records
+     - 16 × 438 bits
+     - 7 fakeregfile_64x64
+     - 7
 
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.
@@ -663,11 +714,11 @@ the pass controller the same path starts at a register and meets.
      - 14,910
      - 9
    * - Scheduler
-     - 82,276
-     - 19,948
-     - 0
-     - 27,415
-     - 8,146
+     - 50,107
+     - 12,841
+     - 7
+     - 28,831
+     - 8,256
      - 0
    * - Host interface
      - 4,558
