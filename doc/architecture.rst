@@ -790,11 +790,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - -48 ps
      - +22 ps
    * - Scheduler (``make pnr-sched``)
-     - 41,889
-     - 5,558
+     - 44,581
+     - 5,804
      - 0
-     - +302 ps
-     - +13 ps
+     - +243 ps
+     - +15 ps
    * - Host interface (``make pnr-host_if``)
      - 4,741
      - 570
