@@ -411,9 +411,9 @@ The fields that only a retry reads back, which are the query and target
 addresses, the watchdog limit and the job context, form a record of 438 bits.
 Each dispatch writes its record into the row of its slot in a ``msw_ram_1r1w``,
 and a retry reads its row when it becomes the pending retry. The read data
-holds until the retry is dispatched or refused. No row is written while a
-retry reads, because a pending retry holds back first-time jobs and its slot
-still owns its cores. The slot keeps in registers only what its completion
+holds until the retry is dispatched, refused or aborted. No row is written
+while a retry waits, because a pending retry holds back first-time jobs and
+its slot still owns its cores. The slot keeps in registers only what its completion
 entry and its checks read: the tag, which an abort by tag compares in every
 cycle, the descriptor index, and the CIGAR address, end and capacity.
 
