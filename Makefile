@@ -24,6 +24,7 @@ JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$
 # tests from every bench
 TESTS :=
 KNOWN_ISSUES :=
+include dv/common/msw_test.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
 # coverage and formal targets

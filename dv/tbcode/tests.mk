@@ -2,18 +2,13 @@
 TBCODE_PES := 16 32 64
 TBCODE_BANDS := 128 256 1024
 TBCODE_TESTS := $(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_BANDS),tbcode_$(p)_$(b)))
-TESTS += $(TBCODE_TESTS)
 
 # a 1,024-column band of 1,000-base queries overflows one core's store, so that band uses 500 bases
 tbcode_query = $(if $(filter 1024,$(1)),500,1000)
 
-define tbcode_test
-tbcode_$(1)_$(2).files := dv/tbcode/tbcode.f
-tbcode_$(1)_$(2).top := tb_tbcode_$(1)
-tbcode_$(1)_$(2).args := +query=$(call tbcode_query,$(2)) +flank=100 +width=$(2) +pairs=2 +name=tbcode_$(1)_$(2)
-tbcode_$(1)_$(2).seed := 1
-endef
-$(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_BANDS),$(eval $(call tbcode_test,$(p),$(b)))))
+$(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_BANDS), \
+  $(call msw_test,tbcode_$(p)_$(b),dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+    +query=$(call tbcode_query,$(b)) +flank=100 +width=$(b) +pairs=2 +name=tbcode_$(p)_$(b),1)))
 
 # One core's 500-base queries in a 1,024-column band stay above half the raw pointer bits in
 # semi-global mode at every PE count (54.6% to 57.8%) and in local mode at 16 PEs (50.7%). The first
@@ -23,15 +18,8 @@ KNOWN_ISSUES += tbcode_16_1024 tbcode_32_1024 tbcode_64_1024
 
 # 1,000-base queries in a 1,024-column band, on the two cores of a group that hold them
 TBCODE_GROUP_TESTS := $(foreach p,$(TBCODE_PES),tbcode_$(p)_1024_two)
-TESTS += $(TBCODE_GROUP_TESTS)
-
-define tbcode_group_test
-tbcode_$(1)_1024_two.files := dv/tbcode/tbcode.f
-tbcode_$(1)_1024_two.top := tb_tbcode_$(1)
-tbcode_$(1)_1024_two.args := +query=1000 +flank=100 +width=1024 +pairs=2 +group_log2=1 +name=tbcode_$(1)_1024_two
-tbcode_$(1)_1024_two.seed := 1
-endef
-$(foreach p,$(TBCODE_PES),$(eval $(call tbcode_group_test,$(p))))
+$(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_$(p)_1024_two,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+  +query=1000 +flank=100 +width=1024 +pairs=2 +group_log2=1 +name=tbcode_$(p)_1024_two,1))
 
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
@@ -41,55 +29,28 @@ tbcode: $(foreach t,$(TBCODE_TESTS) $(TBCODE_GROUP_TESTS),$(TEST_DIR)/$(t)/resul
 	@for t in $(TBCODE_TESTS) $(TBCODE_GROUP_TESTS); do \
 	  grep -hE "^TEST " $(TEST_DIR)/$$t/sim.log || echo "TEST $$t FAIL no pass line"; done
 
-TESTS += tb_active
-tb_active.files := dv/tbcode/tb_active.f
-tb_active.top := tb_tb_active
-tb_active.args := +jobs=40
-tb_active.seed := 1
-
-TESTS += tb_active_16
-tb_active_16.files := dv/tbcode/tb_active.f
-tb_active_16.top := tb_tb_active_16
-tb_active_16.args := +jobs=40 +name=tb_active_16
-tb_active_16.seed := 2
+$(call msw_test,tb_active,dv/tbcode/tb_active.f,tb_tb_active,+jobs=40,1)
+$(call msw_test,tb_active_16,dv/tbcode/tb_active.f,tb_tb_active_16,+jobs=40 +name=tb_active_16,2)
 
 # A 32 KiB store, whose word is narrower than a 64-PE raw record, checked for its contents only
 # (+limit=0 leaves the compression to the cases above), the 16-PE one after a job aborted 700
 # steps into its stream. With 64 PEs the store writes 128 bits a cycle, 2 bits a cell, so the
 # first rows of these 300-base local and semi-global queries hold the lane array back.
-TESTS += tbcode_64_narrow tbcode_16_narrow
-tbcode_64_narrow.files := dv/tbcode/tbcode.f
-tbcode_64_narrow.top := tb_tbcode_64_narrow
-tbcode_64_narrow.args := +query=300 +flank=100 +width=128 +pairs=1 +limit=0 +name=tbcode_64_narrow
-tbcode_64_narrow.seed := 4
-tbcode_16_narrow.files := dv/tbcode/tbcode.f
-tbcode_16_narrow.top := tb_tbcode_16_narrow
-tbcode_16_narrow.args := +query=300 +flank=100 +width=256 +pairs=1 +limit=0 +abort_after=700 +name=tbcode_16_narrow
-tbcode_16_narrow.seed := 5
+$(call msw_test,tbcode_64_narrow,dv/tbcode/tbcode.f,tb_tbcode_64_narrow, \
+  +query=300 +flank=100 +width=128 +pairs=1 +limit=0 +name=tbcode_64_narrow,4)
+$(call msw_test,tbcode_16_narrow,dv/tbcode/tbcode.f,tb_tbcode_16_narrow, \
+  +query=300 +flank=100 +width=256 +pairs=1 +limit=0 +abort_after=700 +name=tbcode_16_narrow,5)
 
 # random geometries, groups of up to four cores included, with random pointer rows
-TESTS += tbcode_random_16 tbcode_random_32 tbcode_random_64
 $(foreach p,16 32 64, \
-  $(eval tbcode_random_$(p).files := dv/tbcode/tbcode.f) \
-  $(eval tbcode_random_$(p).top := tb_tbcode_$(p)) \
-  $(eval tbcode_random_$(p).args := +random=60 +name=tbcode_random_$(p)) \
-  $(eval tbcode_random_$(p).seed := $(p)))
+  $(call msw_test,tbcode_random_$(p),dv/tbcode/tbcode.f,tb_tbcode_$(p),+random=60 +name=tbcode_random_$(p),$(p)))
 
 # random rows that outrun a 32 KiB store's word rate at 64 PEs, on jobs that mostly fit it
-TESTS += tbcode_64_behind
-tbcode_64_behind.files := dv/tbcode/tbcode.f
-tbcode_64_behind.top := tb_tbcode_64_narrow
-tbcode_64_behind.args := +behind=24 +name=tbcode_64_behind
-tbcode_64_behind.seed := 6
+$(call msw_test,tbcode_64_behind,dv/tbcode/tbcode.f,tb_tbcode_64_narrow,+behind=24 +name=tbcode_64_behind,6)
 
 # random geometries and rows through the two other builds with a record queue, the 64 KiB store
 # of 64 PEs and the 32 KiB store of 32 PEs, whose words are a little short of a raw record
-TESTS += tbcode_random_64_store64 tbcode_random_32_narrow
-tbcode_random_64_store64.files := dv/tbcode/tbcode.f
-tbcode_random_64_store64.top := tb_tbcode_64_store64
-tbcode_random_64_store64.args := +random=60 +name=tbcode_random_64_store64
-tbcode_random_64_store64.seed := 7
-tbcode_random_32_narrow.files := dv/tbcode/tbcode.f
-tbcode_random_32_narrow.top := tb_tbcode_32_narrow
-tbcode_random_32_narrow.args := +random=60 +name=tbcode_random_32_narrow
-tbcode_random_32_narrow.seed := 8
+$(call msw_test,tbcode_random_64_store64,dv/tbcode/tbcode.f,tb_tbcode_64_store64, \
+  +random=60 +name=tbcode_random_64_store64,7)
+$(call msw_test,tbcode_random_32_narrow,dv/tbcode/tbcode.f,tb_tbcode_32_narrow, \
+  +random=60 +name=tbcode_random_32_narrow,8)

@@ -6,35 +6,15 @@ TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall
 # the three measured targets run longer
 TOP_TARGETS := perf_score16 perf_onecore16 crc_cost
 
-TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_TARGETS))
-
 $(foreach t,$(TOP_TESTS) $(TOP_TARGETS), \
-  $(eval top_$(t).files := dv/top/top_tb.f) \
-  $(eval top_$(t).top := tb_top) \
-  $(eval top_$(t).args := +test=$(t)) \
-  $(eval top_$(t).seed := 1) \
-  $(eval top_$(t).random_init := msw_top))
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top))
 
 # the random mixes again on other seeds
-TESTS += top_random_seed2 top_crc_seed3
-top_random_seed2.files := dv/top/top_tb.f
-top_random_seed2.top := tb_top
-top_random_seed2.args := +test=random +name=random_seed2
-top_random_seed2.seed := 2
-top_random_seed2.random_init := msw_top
-top_crc_seed3.files := dv/top/top_tb.f
-top_crc_seed3.top := tb_top
-top_crc_seed3.args := +test=crc +name=crc_seed3
-top_crc_seed3.seed := 3
-top_crc_seed3.random_init := msw_top
+$(call msw_test,top_random_seed2,dv/top/top_tb.f,tb_top,+test=random +name=random_seed2,2,msw_top)
+$(call msw_test,top_crc_seed3,dv/top/top_tb.f,tb_top,+test=crc +name=crc_seed3,3,msw_top)
 
 # the store lane layout comes from the reference model of the traceback code
-TESTS += top_store_neighbour
-top_store_neighbour.files := dv/top/top_tb.f
-top_store_neighbour.top := tb_top
-top_store_neighbour.args := +test=store_neighbour +define+MSW_TB_CODE_MODEL
-top_store_neighbour.seed := 1
-top_store_neighbour.random_init := msw_top
+$(call msw_test,top_store_neighbour,dv/top/top_tb.f,tb_top,+test=store_neighbour +define+MSW_TB_CODE_MODEL,1,msw_top)
 
 # the same tests at three more builds, as NUM_CORES PES_PER_CORE TB_STORE_KIB
 TOP_BUILDS := c2p16s32 c4p32s64 c8p64s32
@@ -43,14 +23,8 @@ TOP_BUILD_c4p32s64 := -G NUM_CORES=4 -G PES_PER_CORE=32 -G TB_STORE_KIB=64
 TOP_BUILD_c8p64s32 := -G NUM_CORES=8 -G PES_PER_CORE=64 -G TB_STORE_KIB=32
 TOP_BUILD_TESTS := smoke groups modes random corner err_seq reset
 
-TESTS += $(foreach b,$(TOP_BUILDS),$(addprefix top_$(b)_,$(TOP_BUILD_TESTS)))
-
 $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
-  $(eval top_$(b)_$(t).files := dv/top/top_tb.f) \
-  $(eval top_$(b)_$(t).top := tb_top) \
-  $(eval top_$(b)_$(t).args := +test=$(t) +name=$(b)_$(t) $(TOP_BUILD_$(b))) \
-  $(eval top_$(b)_$(t).seed := 1) \
-  $(eval top_$(b)_$(t).random_init := msw_top)))
+  $(call msw_test,top_$(b)_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=$(b)_$(t) $(TOP_BUILD_$(b)),1,msw_top)))
 
 # the store word that the test damages, found from the reference model of the traceback code,
 # is not seen written within its wait, so the neighbouring-lane case is not reached yet

@@ -1,151 +1,28 @@
-TESTS += walk_one_core
-walk_one_core.files := dv/walk/walk.f
-walk_one_core.top := tb_walk
-walk_one_core.args := +test=one_core +jobs=30 +stall=10
-walk_one_core.seed := 1
-
-TESTS += walk_group2
-walk_group2.files := dv/walk/walk.f
-walk_group2.top := tb_walk
-walk_group2.args := +test=group2 +jobs=15
-walk_group2.seed := 2
-
-TESTS += walk_group4
-walk_group4.files := dv/walk/walk.f
-walk_group4.top := tb_walk
-walk_group4.args := +test=group4 +jobs=12
-walk_group4.seed := 3
-
-TESTS += walk_rate
-walk_rate.files := dv/walk/walk.f
-walk_rate.top := tb_walk
-walk_rate.args := +test=rate -G PES=64
-walk_rate.seed := 1
-
-TESTS += walk_rate_16
-walk_rate_16.files := dv/walk/walk.f
-walk_rate_16.top := tb_walk
-walk_rate_16.args := +test=rate +name=walk_rate_16
-walk_rate_16.seed := 1
-
-TESTS += walk_gaps
-walk_gaps.files := dv/walk/walk.f
-walk_gaps.top := tb_walk
-walk_gaps.args := +test=gaps
-walk_gaps.seed := 9
-
-TESTS += walk_flip1
-walk_flip1.files := dv/walk/walk.f
-walk_flip1.top := tb_walk
-walk_flip1.args := +test=flip1 +jobs=15
-walk_flip1.seed := 4
-
-TESTS += walk_flip2
-walk_flip2.files := dv/walk/walk.f
-walk_flip2.top := tb_walk
-walk_flip2.args := +test=flip2 +jobs=15
-walk_flip2.seed := 5
-
-TESTS += walk_narrow
-walk_narrow.files := dv/walk/walk.f
-walk_narrow.top := tb_walk
-walk_narrow.args := +test=narrow +jobs=20 -G PES=64 +name=walk_narrow
-walk_narrow.seed := 20
-
-TESTS += walk_flip_index
-walk_flip_index.files := dv/walk/walk.f
-walk_flip_index.top := tb_walk
-walk_flip_index.args := +test=flip_index +jobs=10
-walk_flip_index.seed := 19
-
-TESTS += walk_abort
-walk_abort.files := dv/walk/walk.f
-walk_abort.top := tb_walk
-walk_abort.args := +test=abort +jobs=10
-walk_abort.seed := 6
-
-TESTS += walk_overflow
-walk_overflow.files := dv/walk/walk.f
-walk_overflow.top := tb_walk
-walk_overflow.args := +test=overflow
-walk_overflow.seed := 7
-
-TESTS += walk_index_full
-walk_index_full.files := dv/walk/walk.f
-walk_index_full.top := tb_walk
-walk_index_full.args := +test=index_full
-walk_index_full.seed := 8
-
-TESTS += walk_one_core_64
-walk_one_core_64.files := dv/walk/walk.f
-walk_one_core_64.top := tb_walk
-walk_one_core_64.args := +test=one_core +jobs=12 -G PES=64 +name=walk_one_core_64
-walk_one_core_64.seed := 10
-
-TESTS += walk_ring
-walk_ring.files := dv/walk/walk.f
-walk_ring.top := tb_walk
-walk_ring.args := +test=ring +jobs=12
-walk_ring.seed := 11
-
-TESTS += walk_stale
-walk_stale.files := dv/walk/walk.f
-walk_stale.top := tb_walk
-walk_stale.args := +test=stale
-walk_stale.seed := 12
-
-TESTS += walk_rate_32
-walk_rate_32.files := dv/walk/walk.f
-walk_rate_32.top := tb_walk
-walk_rate_32.args := +test=rate -G PES=32 +name=walk_rate_32
-walk_rate_32.seed := 1
+$(call msw_test,walk_one_core,dv/walk/walk.f,tb_walk,+test=one_core +jobs=30 +stall=10,1)
+$(call msw_test,walk_group2,dv/walk/walk.f,tb_walk,+test=group2 +jobs=15,2)
+$(call msw_test,walk_group4,dv/walk/walk.f,tb_walk,+test=group4 +jobs=12,3)
+$(call msw_test,walk_rate,dv/walk/walk.f,tb_walk,+test=rate -G PES=64,1)
+$(call msw_test,walk_rate_16,dv/walk/walk.f,tb_walk,+test=rate +name=walk_rate_16,1)
+$(call msw_test,walk_gaps,dv/walk/walk.f,tb_walk,+test=gaps,9)
+$(call msw_test,walk_flip1,dv/walk/walk.f,tb_walk,+test=flip1 +jobs=15,4)
+$(call msw_test,walk_flip2,dv/walk/walk.f,tb_walk,+test=flip2 +jobs=15,5)
+$(call msw_test,walk_narrow,dv/walk/walk.f,tb_walk,+test=narrow +jobs=20 -G PES=64 +name=walk_narrow,20)
+$(call msw_test,walk_flip_index,dv/walk/walk.f,tb_walk,+test=flip_index +jobs=10,19)
+$(call msw_test,walk_abort,dv/walk/walk.f,tb_walk,+test=abort +jobs=10,6)
+$(call msw_test,walk_overflow,dv/walk/walk.f,tb_walk,+test=overflow,7)
+$(call msw_test,walk_index_full,dv/walk/walk.f,tb_walk,+test=index_full,8)
+$(call msw_test,walk_one_core_64,dv/walk/walk.f,tb_walk,+test=one_core +jobs=12 -G PES=64 +name=walk_one_core_64,10)
+$(call msw_test,walk_ring,dv/walk/walk.f,tb_walk,+test=ring +jobs=12,11)
+$(call msw_test,walk_stale,dv/walk/walk.f,tb_walk,+test=stale,12)
+$(call msw_test,walk_rate_32,dv/walk/walk.f,tb_walk,+test=rate -G PES=32 +name=walk_rate_32,1)
 
 # narrower store words limit the rate, which is printed without a threshold
-TESTS += walk_rate_64k
-walk_rate_64k.files := dv/walk/walk.f
-walk_rate_64k.top := tb_walk_64
-walk_rate_64k.args := +test=rate +no_threshold -G TB_STORE_KIB=64 +name=walk_rate_64k
-walk_rate_64k.seed := 1
-
-TESTS += walk_rate_32k
-walk_rate_32k.files := dv/walk/walk.f
-walk_rate_32k.top := tb_walk_64
-walk_rate_32k.args := +test=rate +no_threshold -G TB_STORE_KIB=32 +name=walk_rate_32k
-walk_rate_32k.seed := 1
-
-TESTS += walk_raw_32k
-walk_raw_32k.files := dv/walk/walk.f
-walk_raw_32k.top := tb_walk_64
-walk_raw_32k.args := +test=raw +jobs=4 +stall=65 -G TB_STORE_KIB=32 +name=walk_raw_32k
-walk_raw_32k.seed := 13
-
-TESTS += walk_short_last
-walk_short_last.files := dv/walk/walk.f
-walk_short_last.top := tb_walk
-walk_short_last.args := +test=short_last +jobs=8
-walk_short_last.seed := 14
-
-TESTS += walk_short_last_64
-walk_short_last_64.files := dv/walk/walk.f
-walk_short_last_64.top := tb_walk
-walk_short_last_64.args := +test=short_last +jobs=6 -G PES=64 +name=walk_short_last_64
-walk_short_last_64.seed := 15
-
-TESTS += walk_wrap_gaps
-walk_wrap_gaps.files := dv/walk/walk.f
-walk_wrap_gaps.top := tb_walk
-walk_wrap_gaps.args := +test=wrap_gaps +jobs=8
-walk_wrap_gaps.seed := 16
-
-TESTS += walk_lane_error
-walk_lane_error.files := dv/walk/walk.f
-walk_lane_error.top := tb_walk
-walk_lane_error.args := +test=lane_error +jobs=4
-walk_lane_error.seed := 17
-
-TESTS += walk_abort_restart
-walk_abort_restart.files := dv/walk/walk.f
-walk_abort_restart.top := tb_walk
-walk_abort_restart.args := +test=abort_restart +jobs=8
-walk_abort_restart.seed := 18
+$(call msw_test,walk_rate_64k,dv/walk/walk.f,tb_walk_64,+test=rate +no_threshold -G TB_STORE_KIB=64 +name=walk_rate_64k,1)
+$(call msw_test,walk_rate_32k,dv/walk/walk.f,tb_walk_64,+test=rate +no_threshold -G TB_STORE_KIB=32 +name=walk_rate_32k,1)
+$(call msw_test,walk_raw_32k,dv/walk/walk.f,tb_walk_64,+test=raw +jobs=4 +stall=65 -G TB_STORE_KIB=32 +name=walk_raw_32k,13)
+$(call msw_test,walk_short_last,dv/walk/walk.f,tb_walk,+test=short_last +jobs=8,14)
+$(call msw_test,walk_short_last_64,dv/walk/walk.f,tb_walk,+test=short_last +jobs=6 -G PES=64 +name=walk_short_last_64,15)
+$(call msw_test,walk_wrap_gaps,dv/walk/walk.f,tb_walk,+test=wrap_gaps +jobs=8,16)
+$(call msw_test,walk_lane_error,dv/walk/walk.f,tb_walk,+test=lane_error +jobs=4,17)
+$(call msw_test,walk_abort_restart,dv/walk/walk.f,tb_walk,+test=abort_restart +jobs=8,18)
 
