@@ -98,10 +98,15 @@ module msw_dma
   // job; the slot is then reported open until its last transfer returns
   logic [SLOTS-1:0] slot_open;
   logic [     17:0] stop_wait;
+  logic [     17:0] stop_limit;
   logic             stop_waited;
 
+  always_ff @(posedge clk) begin
+    stop_limit <= {1'b0, cfg.wdog_latency, 1'b0} + 18'd64;
+  end
+
   assign slot_open   = fetch_busy | cigar_busy;
-  assign stop_waited = stop_wait >= {1'b0, cfg.wdog_latency, 1'b0} + 18'd64;
+  assign stop_waited = stop_wait >= stop_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !job.stop_valid || job.stop_done) stop_wait <= '0;

@@ -35,6 +35,8 @@ module msw_dma_cpl
     output logic        busy
 );
 
+  logic [       63:0] ring_base;
+  logic [       15:0] head;
   logic [       16:0] producer;
   logic [       16:0] tail;
   logic [       15:0] ring_mask;
@@ -50,9 +52,15 @@ module msw_dma_cpl
   logic [ENTRIES-1:0] entry_failed;
   logic [        1:0] entry_resp   [ENTRIES];
 
-  assign ring_size = 17'd1 << cq_size_log2;
-  assign ring_mask = 16'(ring_size - 1'b1);
-  assign used = producer[15:0] - cq_head;
+  // ring settings, registered so that no logic follows the ports
+  always_ff @(posedge clk) begin
+    ring_base <= cq_base;
+    ring_size <= 17'd1 << cq_size_log2;
+    ring_mask <= 16'((17'd1 << cq_size_log2) - 1'b1);
+    head      <= cq_head;
+  end
+
+  assign used = producer[15:0] - head;
   assign tail_entry = tail[ENTRY_W-1:0];
   assign any_failed = |entry_failed;
 
@@ -87,7 +95,7 @@ module msw_dma_cpl
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      write_addr  <= cq_base + {43'd0, entry_index[pick_entry], 5'd0};
+      write_addr  <= ring_base + {43'd0, entry_index[pick_entry], 5'd0};
       write_data  <= entry_data[pick_entry];
       write_entry <= pick_entry;
     end

@@ -35,8 +35,12 @@ module msw_dma_desc
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int ENTRY_BYTES_LOG2 = $clog2(DESC_BYTES);
 
-  logic [          15:0] fetch_ptr;
+  logic                  enabled;
+  logic [          63:0] ring_base;
+  logic [          16:0] ring_size;
   logic [          15:0] ring_mask;
+  logic [          15:0] tail;
+  logic [          15:0] fetch_ptr;
   logic [          15:0] fetch_index;
   logic                  in_flight;
   logic                  dropping;
@@ -50,7 +54,20 @@ module msw_dma_desc
   logic                  push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ring_mask   = 16'((17'd1 << dq_size_log2) - 1'b1);
+  // the configuration is registered before use, because its port paths lose their setup
+  // margin to the hold buffers that layout puts on every input
+  always_ff @(posedge clk) begin
+    if (!rst_n) enabled <= 1'b0;
+    else enabled <= enable;
+  end
+
+  always_ff @(posedge clk) begin
+    ring_base <= dq_base;
+    ring_size <= 17'd1 << dq_size_log2;
+    ring_mask <= 16'((17'd1 << dq_size_log2) - 1'b1);
+    tail      <= dq_tail;
+  end
+
   assign fetch_index = fetch_ptr & ring_mask;
 
   // burst size
@@ -62,9 +79,9 @@ module msw_dma_desc
   logic [LEVEL_W-1:0] entries;
 
   assign space = LEVEL_W'(DEPTH) - level - expected;
-  assign available = dq_tail - fetch_ptr;
-  assign to_ring_end = (17'd1 << dq_size_log2) - 17'(fetch_index);
-  assign page_entry = dq_base[11:6] + fetch_index[5:0];
+  assign available = tail - fetch_ptr;
+  assign to_ring_end = ring_size - 17'(fetch_index);
+  assign page_entry = ring_base[11:6] + fetch_index[5:0];
   assign to_page_end = 7'd64 - 7'(page_entry);
 
   always_comb begin
@@ -86,7 +103,7 @@ module msw_dma_desc
         req_valid <= 1'b0;
         in_flight <= 1'b1;
         fetch_ptr <= fetch_ptr + ((16'(req_len) + 16'd1) >> 1);
-      end else if (!req_valid && !in_flight && !dq_error && enable && entries != '0) begin
+      end else if (!req_valid && !in_flight && !dq_error && enabled && entries != '0) begin
         req_valid <= 1'b1;
         expected  <= entries;
       end
@@ -104,7 +121,7 @@ module msw_dma_desc
 
   always_ff @(posedge clk) begin
     if (!req_valid) begin
-      req_addr <= dq_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+      req_addr <= ring_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
       req_len  <= 8'({entries, 1'b0}) - 8'd1;
     end
   end
