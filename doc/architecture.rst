@@ -733,11 +733,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - -22 ps
      - +20 ps
    * - DMA (``make pnr-dma``)
-     - 94,441
-     - 11,640
+     - 95,199
+     - 12,240
      - 9
-     - -48 ps
-     - +22 ps
+     - +154 ps
+     - +13 ps
    * - Scheduler (``make pnr-sched``)
      - 41,889
      - 5,558
@@ -757,14 +757,19 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +314 ps
      - +14 ps
 
-Two runs miss setup at the slow corner, so the layout is not closed. The DMA
-misses by 48 ps on the descriptor address path, from the configuration port
-through the address sum to ``u_desc.req_addr``. The shared buffer misses by
-22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
-Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
-router pads each port path with hold buffers until it covers the tree against
-the 20 ps minimum input delay, and the padding then eats the setup budget of
-the same path.
+One run misses setup at the slow corner, so the layout is not closed. The
+shared buffer misses by 22 ps on input paths such as ``core_wr[2].req_valid``
+into its write queues. Its 64 macros give a die of 0.58 mm² and a clock tree
+of about 700 ps, so the router pads each port path with hold buffers until it
+covers the tree against the 20 ps minimum input delay, and the padding then
+eats the setup budget of the same path.
 
-The routed netlist of every run, the two that miss included, is proved equal
+The DMA registers the ring settings of the descriptor and completion queues
+and its stop wait limit before use, so a register write takes effect in the
+DMA one cycle after it reaches the configuration port. The descriptor request
+address, the burst size, the completion address and the completion ring space
+then start at registers. With the sum taken straight from the port, the same
+hold padding left the descriptor address path 48 ps short.
+
+The routed netlist of every run, the one that misses included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
