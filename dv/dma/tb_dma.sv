@@ -662,6 +662,51 @@ module tb_dma;
     if (ras_count != 1 || last_ras_kind != RAS_DMA_SLVERR) fail("descriptor error event");
   endtask
 
+  // a full ring written before the queue is set up, then base, size, tail and enable in one
+  // cycle, with the ring starting one entry below a page end
+  task automatic test_desc_preloaded();
+    logic [511:0] entries[$];
+    longint base;
+    int size_log2;
+    int total;
+    int received;
+    int waited;
+    base = 64'h3_0000_1FC0;
+    size_log2 = 5;
+    total = 1 << size_log2;
+
+    for (int n = 0; n < total; n++) begin
+      logic [511:0] entry;
+      for (int k = 0; k < 16; k++) entry[k*32+:32] = $urandom;
+      entries.push_back(entry);
+      for (int b = 0; b < 64; b++) memory[base+64*n+b] = entry[b*8+:8];
+    end
+
+    @(negedge clk);
+    cfg.dq_base = base;
+    cfg.dq_size_log2 = 5'(size_log2);
+    cfg.dq_tail = 16'(total);
+    cfg.enable = 1'b1;
+
+    received = 0;
+    waited = 0;
+    while (received < total && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (desc.valid && desc.ready) begin
+        if (desc.desc != entries[received]) fail($sformatf("descriptor %0d differs", received));
+        if (desc.index != 16'(received)) fail("descriptor index");
+        received++;
+      end
+      @(negedge clk);
+      desc.ready = ($urandom_range(2) != 0);
+    end
+    desc.ready = 1'b0;
+    if (received != total) fail($sformatf("received %0d descriptors", received));
+    if (sts.dq_error || ras_count != 0) fail("descriptor error reported");
+    if (sts.dq_head != 16'(total)) fail($sformatf("head %0d", sts.dq_head));
+  endtask
+
   // staged CIGAR drained into the host buffer
   task automatic run_cigar(int slot, int group_log2, longint cigar_addr, int cap, int words,
                            int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0);
@@ -931,6 +976,7 @@ module tb_dma;
       "fetch_error": test_fetch_error();
       "fetch_busy": test_fetch_busy();
       "desc": test_desc();
+      "desc_preloaded": test_desc_preloaded();
       "cigar": test_cigar();
       "cpl": test_cpl();
       "cigar_error": test_cigar_error();

@@ -4,6 +4,12 @@ dma_desc.top := tb_dma
 dma_desc.args := +test=desc
 dma_desc.seed := 1
 
+TESTS += dma_desc_preloaded
+dma_desc_preloaded.files := dv/dma/dma.f
+dma_desc_preloaded.top := tb_dma
+dma_desc_preloaded.args := +test=desc_preloaded
+dma_desc_preloaded.seed := 10
+
 TESTS += dma_fetch
 dma_fetch.files := dv/dma/dma.f
 dma_fetch.top := tb_dma

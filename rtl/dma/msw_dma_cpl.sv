@@ -93,13 +93,18 @@ module msw_dma_cpl
     end
   end
 
+  // the address sum follows the picked index register, so it is not in series with the pick
+  logic [15:0] write_index;
+
   always_ff @(posedge clk) begin
     if (pick) begin
-      write_addr  <= ring_base + {43'd0, entry_index[pick_entry], 5'd0};
+      write_index <= entry_index[pick_entry];
       write_data  <= entry_data[pick_entry];
       write_entry <= pick_entry;
     end
   end
+
+  assign write_addr = ring_base + {43'd0, write_index, 5'd0};
 
   // ring order publication
   always_ff @(posedge clk) begin

@@ -35,13 +35,16 @@ module msw_dma_desc
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int ENTRY_BYTES_LOG2 = $clog2(DESC_BYTES);
 
+  logic                  enable_seen;
   logic                  enabled;
   logic [          63:0] ring_base;
   logic [          16:0] ring_size;
   logic [          15:0] ring_mask;
+  logic [          15:0] tail_seen;
   logic [          15:0] tail;
   logic [          15:0] fetch_ptr;
   logic [          15:0] fetch_index;
+  logic [          63:0] next_addr;
   logic                  in_flight;
   logic                  dropping;
   logic [   LEVEL_W-1:0] expected;
@@ -57,15 +60,26 @@ module msw_dma_desc
   // the configuration is registered before use, because its port paths lose their setup
   // margin to the hold buffers that layout puts on every input
   always_ff @(posedge clk) begin
-    if (!rst_n) enabled <= 1'b0;
-    else enabled <= enable;
-  end
-
-  always_ff @(posedge clk) begin
     ring_base <= dq_base;
     ring_size <= 17'd1 << dq_size_log2;
     ring_mask <= 16'((17'd1 << dq_size_log2) - 1'b1);
-    tail      <= dq_tail;
+  end
+
+  // the enable and the tail wait a second cycle, so that a burst they start finds the next
+  // address of the settings written with them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_seen <= 1'b0;
+      enabled <= 1'b0;
+    end else begin
+      enable_seen <= enable;
+      enabled <= enable_seen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tail_seen <= dq_tail;
+    tail      <= tail_seen;
   end
 
   assign fetch_index = fetch_ptr & ring_mask;
@@ -119,9 +133,15 @@ module msw_dma_desc
     end
   end
 
+  // the next address trails the pointer by a cycle, which no burst sees, since the pointer
+  // moves only while in_flight or dq_error holds the next burst back
+  always_ff @(posedge clk) begin
+    next_addr <= ring_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+  end
+
   always_ff @(posedge clk) begin
     if (!req_valid) begin
-      req_addr <= ring_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+      req_addr <= next_addr;
       req_len  <= 8'({entries, 1'b0}) - 8'd1;
     end
   end
