@@ -656,11 +656,11 @@ the pass controller the same path starts at a register and meets.
      - 18,269
      - 64
    * - DMA
-     - 124,914
-     - 29,200
+     - 112,497
+     - 25,619
      - 9
-     - 59,457
-     - 14,910
+     - 67,840
+     - 17,329
      - 9
    * - Scheduler
      - 82,276
@@ -733,11 +733,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - -22 ps
      - +20 ps
    * - DMA (``make pnr-dma``)
-     - 95,199
-     - 12,240
+     - 98,052
+     - 12,480
      - 9
-     - +154 ps
-     - +13 ps
+     - +375 ps
+     - +9 ps
    * - Scheduler (``make pnr-sched``)
      - 41,889
      - 5,558
@@ -765,11 +765,14 @@ covers the tree against the 20 ps minimum input delay, and the padding then
 eats the setup budget of the same path.
 
 The DMA registers the ring settings of the descriptor and completion queues
-and its stop wait limit before use, so a register write takes effect in the
-DMA one cycle after it reaches the configuration port. The descriptor request
-address, the burst size, the completion address and the completion ring space
-then start at registers. With the sum taken straight from the port, the same
-hold padding left the descriptor address path 48 ps short.
+and its stop wait limit before use, so the burst size, the completion ring
+space and both address sums start at registers. A register write takes effect
+in the DMA one cycle after it reaches the configuration port, except the
+descriptor enable and tail, which take two. The descriptor request address is
+loaded from a next-address register, and the second cycle of the enable and
+the tail lets that register follow a base or size written in the same cycle.
+With the address sum taken straight from the port, the same hold padding had
+left the descriptor address path 48 ps short.
 
 The routed netlist of every run, the one that misses included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
