@@ -35,9 +35,16 @@ module msw_dma_desc
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int ENTRY_BYTES_LOG2 = $clog2(DESC_BYTES);
 
-  logic [          15:0] fetch_ptr;
+  logic                  enable_seen;
+  logic                  enabled;
+  logic [          63:0] ring_base;
+  logic [          16:0] ring_size;
   logic [          15:0] ring_mask;
+  logic [          15:0] tail_seen;
+  logic [          15:0] tail;
+  logic [          15:0] fetch_ptr;
   logic [          15:0] fetch_index;
+  logic [          63:0] next_addr;
   logic                  in_flight;
   logic                  dropping;
   logic [   LEVEL_W-1:0] expected;
@@ -50,7 +57,31 @@ module msw_dma_desc
   logic                  push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ring_mask   = 16'((17'd1 << dq_size_log2) - 1'b1);
+  // the configuration is registered before use, because its port paths lose their setup
+  // margin to the hold buffers that layout puts on every input
+  always_ff @(posedge clk) begin
+    ring_base <= dq_base;
+    ring_size <= 17'd1 << dq_size_log2;
+    ring_mask <= 16'((17'd1 << dq_size_log2) - 1'b1);
+  end
+
+  // the enable and the tail wait a second cycle, so that a burst they start finds the next
+  // address of the settings written with them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_seen <= 1'b0;
+      enabled <= 1'b0;
+    end else begin
+      enable_seen <= enable;
+      enabled <= enable_seen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tail_seen <= dq_tail;
+    tail      <= tail_seen;
+  end
+
   assign fetch_index = fetch_ptr & ring_mask;
 
   // burst size
@@ -62,9 +93,9 @@ module msw_dma_desc
   logic [LEVEL_W-1:0] entries;
 
   assign space = LEVEL_W'(DEPTH) - level - expected;
-  assign available = dq_tail - fetch_ptr;
-  assign to_ring_end = (17'd1 << dq_size_log2) - 17'(fetch_index);
-  assign page_entry = dq_base[11:6] + fetch_index[5:0];
+  assign available = tail - fetch_ptr;
+  assign to_ring_end = ring_size - 17'(fetch_index);
+  assign page_entry = ring_base[11:6] + fetch_index[5:0];
   assign to_page_end = 7'd64 - 7'(page_entry);
 
   always_comb begin
@@ -86,7 +117,7 @@ module msw_dma_desc
         req_valid <= 1'b0;
         in_flight <= 1'b1;
         fetch_ptr <= fetch_ptr + ((16'(req_len) + 16'd1) >> 1);
-      end else if (!req_valid && !in_flight && !dq_error && enable && entries != '0) begin
+      end else if (!req_valid && !in_flight && !dq_error && enabled && entries != '0) begin
         req_valid <= 1'b1;
         expected  <= entries;
       end
@@ -102,9 +133,15 @@ module msw_dma_desc
     end
   end
 
+  // the next address trails the pointer by a cycle, which no burst sees, since the pointer
+  // moves only while in_flight or dq_error holds the next burst back
+  always_ff @(posedge clk) begin
+    next_addr <= ring_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+  end
+
   always_ff @(posedge clk) begin
     if (!req_valid) begin
-      req_addr <= dq_base + 64'({fetch_index, ENTRY_BYTES_LOG2'(0)});
+      req_addr <= next_addr;
       req_len  <= 8'({entries, 1'b0}) - 8'd1;
     end
   end
