@@ -1,4 +1,5 @@
 $(call msw_test,dma_desc,dv/dma/dma.f,tb_dma,+test=desc,1)
+$(call msw_test,dma_desc_preloaded,dv/dma/dma.f,tb_dma,+test=desc_preloaded,10)
 $(call msw_test,dma_fetch,dv/dma/dma.f,tb_dma,+test=fetch,2)
 $(call msw_test,dma_fetch_error,dv/dma/dma.f,tb_dma,+test=fetch_error,3)
 $(call msw_test,dma_fetch_busy,dv/dma/dma.f,tb_dma,+test=fetch_busy,2)
