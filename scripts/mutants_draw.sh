@@ -15,7 +15,7 @@ trap 'rm -f "$candidates"' EXIT
 
 pick_test() {
   local unit=$1 file=$2 tests word name suffix
-  tests=$(grep -h -E '^TESTS \+=' "dv/$unit/tests.mk" | sed 's/TESTS +=//' | xargs)
+  tests=$(grep -ohE 'msw_test,[A-Za-z0-9_]+,' "dv/$unit/tests.mk" | sed 's/^msw_test,//; s/,$//' | xargs)
   for word in $(basename "$file" .sv | sed 's/^msw_//' | tr '_' ' '); do
     for name in $tests; do
       suffix=${name#"${unit}"_}
