@@ -117,8 +117,8 @@ gate-reset: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
 gate-test: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
 	@mkdir -p $(GATE_DIR)/test
 	@printf "%s\n" rtl/pkg/msw_pkg.sv -f $(GATE_DIR)/cells.f $(LINT_MODEL) $(GATE_DIR)/synth/netlist.v \
-	  dv/ref/msw_ref_pkg.sv +incdir+dv/top +incdir+dv/common dv/common/msw_axil_host.sv \
-	  dv/common/msw_axi_mem.sv dv/top/tb_top.sv > $(GATE_DIR)/test/files.f
+	  dv/ref/msw_ref_pkg.sv +incdir+dv/top +incdir+dv/common dv/common/msw_reg_map_pkg.sv \
+	  dv/common/msw_axil_host.sv dv/common/msw_axi_mem.sv dv/top/tb_top.sv > $(GATE_DIR)/test/files.f
 	@failed=""; for test in $(GATE_TESTS); do \
 	  $(call gate_sim_cmd,$(GATE_DIR)/test/files.f,tb_top,$(BUILD_SMALL),MSW_GATE_LEVEL,+test=$$test) \
 	    > $(GATE_DIR)/test/$$test.log 2>&1 && grep -q "^TEST top_$$test PASS" $(GATE_DIR)/test/$$test.log \

@@ -6,49 +6,9 @@ module tb_host
     parameter int TB_STORE_KIB = 32
 );
 
-  localparam int TIMEOUT_CYCLES = 200000;
+  import msw_reg_map_pkg::*;
 
-  // register addresses
-  localparam logic [11:0] A_ID = 12'h000;
-  localparam logic [11:0] A_VERSION = 12'h004;
-  localparam logic [11:0] A_BUILD = 12'h008;
-  localparam logic [11:0] A_CTRL = 12'h010;
-  localparam logic [11:0] A_STATUS = 12'h014;
-  localparam logic [11:0] A_ABORT = 12'h018;
-  localparam logic [11:0] A_ABORT_ALL = 12'h01C;
-  localparam logic [11:0] A_DQ_BASE_LO = 12'h020;
-  localparam logic [11:0] A_DQ_BASE_HI = 12'h024;
-  localparam logic [11:0] A_DQ_SIZE_LOG2 = 12'h028;
-  localparam logic [11:0] A_DQ_TAIL = 12'h02C;
-  localparam logic [11:0] A_DQ_HEAD = 12'h030;
-  localparam logic [11:0] A_DQ_ERROR = 12'h034;
-  localparam logic [11:0] A_CQ_BASE_LO = 12'h040;
-  localparam logic [11:0] A_CQ_BASE_HI = 12'h044;
-  localparam logic [11:0] A_CQ_SIZE_LOG2 = 12'h048;
-  localparam logic [11:0] A_CQ_HEAD = 12'h04C;
-  localparam logic [11:0] A_CQ_TAIL = 12'h050;
-  localparam logic [11:0] A_CQ_ERROR = 12'h054;
-  localparam logic [11:0] A_IRQ_ENABLE = 12'h060;
-  localparam logic [11:0] A_IRQ_STATUS = 12'h064;
-  localparam logic [11:0] A_WDOG_SCALE = 12'h070;
-  localparam logic [11:0] A_WDOG_LATENCY = 12'h074;
-  localparam logic [11:0] A_RAS_CORR = 12'h080;
-  localparam logic [11:0] A_RAS_UNCORR = 12'h084;
-  localparam logic [11:0] A_RAS_CORR_THRESH = 12'h088;
-  localparam logic [11:0] A_RAS_ISOLATE = 12'h08C;
-  localparam logic [11:0] A_RAS_ISOLATED = 12'h090;
-  localparam logic [11:0] A_RAS_LOG_COUNT = 12'h094;
-  localparam logic [11:0] A_RAS_LOG_POP = 12'h098;
-  localparam logic [11:0] A_RAS_LOG_W0 = 12'h0A0;
-  localparam logic [11:0] A_RAS_LOG_W1 = 12'h0A4;
-  localparam logic [11:0] A_PERF_CTRL = 12'h0C0;
-  localparam logic [11:0] A_PERF_CYCLES_LO = 12'h0C4;
-  localparam logic [11:0] A_PERF_CYCLES_HI = 12'h0C8;
-  localparam logic [11:0] A_PERF_CELLS_LO = 12'h0CC;
-  localparam logic [11:0] A_PERF_CELLS_HI = 12'h0D0;
-  localparam logic [11:0] A_PERF_ACTIVE_LO = 12'h0D4;
-  localparam logic [11:0] A_PERF_ACTIVE_HI = 12'h0D8;
-  localparam logic [11:0] A_PERF_JOBS = 12'h0DC;
+  localparam int TIMEOUT_CYCLES = 200000;
 
   logic  clk = 1'b0;
   logic  rst_n;
@@ -840,9 +800,9 @@ module tb_host
   endtask
 
   task automatic enable_host(input int scale = 2, input int latency = 512);
-    reg_write(A_WDOG_SCALE, 32'(scale));
-    reg_write(A_WDOG_LATENCY, 32'(latency));
-    reg_write(A_CTRL, 32'h1);
+    reg_write(REG_WDOG_SCALE, 32'(scale));
+    reg_write(REG_WDOG_LATENCY, 32'(latency));
+    reg_write(REG_CTRL, 32'h1);
   endtask
 
   // command pulses seen on the configuration
@@ -895,46 +855,46 @@ module tb_host
     int              write_latency;
 
     rows = '{
-        '{A_ID, 32'h4D53_5741, 32'h0},
-        '{A_VERSION, 32'h0001_0000, 32'h0},
-        '{A_BUILD, {8'd0, 8'(TB_STORE_KIB), 8'(PES_PER_CORE), 8'(NUM_CORES)}, 32'h0},
-        '{A_CTRL, 32'h0, 32'h3},
-        '{A_STATUS, 32'h1, 32'h0},
-        '{A_ABORT, 32'h0, 32'h0},
-        '{A_ABORT_ALL, 32'h0, 32'h0},
-        '{A_DQ_BASE_LO, 32'h0, 32'hFFFF_FFC0},
-        '{A_DQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
-        '{A_DQ_SIZE_LOG2, 32'h0, 32'h1F},
-        '{A_DQ_TAIL, 32'h0, 32'hFFFF},
-        '{A_DQ_HEAD, 32'h0, 32'h0},
-        '{A_DQ_ERROR, 32'h0, 32'h0},
-        '{A_CQ_BASE_LO, 32'h0, 32'hFFFF_FFE0},
-        '{A_CQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
-        '{A_CQ_SIZE_LOG2, 32'h0, 32'h1F},
-        '{A_CQ_HEAD, 32'h0, 32'hFFFF},
-        '{A_CQ_TAIL, 32'h0, 32'h0},
-        '{A_CQ_ERROR, 32'h0, 32'h0},
-        '{A_IRQ_ENABLE, 32'h0, 32'h1F},
-        '{A_IRQ_STATUS, 32'h0, 32'h0},
-        '{A_WDOG_SCALE, 32'h2, 32'h7},
-        '{A_WDOG_LATENCY, 32'd512, 32'hFFFF},
-        '{A_RAS_CORR, 32'h0, 32'h0},
-        '{A_RAS_UNCORR, 32'h0, 32'h0},
-        '{A_RAS_CORR_THRESH, 32'hFFFF, 32'hFFFF},
-        '{A_RAS_ISOLATE, 32'h0, 32'((1 << NUM_CORES) - 1)},
-        '{A_RAS_ISOLATED, 32'h0, 32'h0},
-        '{A_RAS_LOG_COUNT, 32'h0, 32'h0},
-        '{A_RAS_LOG_POP, 32'h0, 32'h0},
-        '{A_RAS_LOG_W0, 32'h0, 32'h0},
-        '{A_RAS_LOG_W1, 32'h0, 32'h0},
-        '{A_PERF_CTRL, 32'h0, 32'h1},
-        '{A_PERF_CYCLES_LO, 32'h0, 32'h0},
-        '{A_PERF_CYCLES_HI, 32'h0, 32'h0},
-        '{A_PERF_CELLS_LO, 32'h0, 32'h0},
-        '{A_PERF_CELLS_HI, 32'h0, 32'h0},
-        '{A_PERF_ACTIVE_LO, 32'h0, 32'h0},
-        '{A_PERF_ACTIVE_HI, 32'h0, 32'h0},
-        '{A_PERF_JOBS, 32'h0, 32'h0}
+        '{REG_ID, 32'h4D53_5741, 32'h0},
+        '{REG_VERSION, 32'h0001_0000, 32'h0},
+        '{REG_BUILD, {8'd0, 8'(TB_STORE_KIB), 8'(PES_PER_CORE), 8'(NUM_CORES)}, 32'h0},
+        '{REG_CTRL, 32'h0, 32'h3},
+        '{REG_STATUS, 32'h1, 32'h0},
+        '{REG_ABORT, 32'h0, 32'h0},
+        '{REG_ABORT_ALL, 32'h0, 32'h0},
+        '{REG_DQ_BASE_LO, 32'h0, 32'hFFFF_FFC0},
+        '{REG_DQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
+        '{REG_DQ_SIZE_LOG2, 32'h0, 32'h1F},
+        '{REG_DQ_TAIL, 32'h0, 32'hFFFF},
+        '{REG_DQ_HEAD, 32'h0, 32'h0},
+        '{REG_DQ_ERROR, 32'h0, 32'h0},
+        '{REG_CQ_BASE_LO, 32'h0, 32'hFFFF_FFE0},
+        '{REG_CQ_BASE_HI, 32'h0, 32'hFFFF_FFFF},
+        '{REG_CQ_SIZE_LOG2, 32'h0, 32'h1F},
+        '{REG_CQ_HEAD, 32'h0, 32'hFFFF},
+        '{REG_CQ_TAIL, 32'h0, 32'h0},
+        '{REG_CQ_ERROR, 32'h0, 32'h0},
+        '{REG_IRQ_ENABLE, 32'h0, 32'h1F},
+        '{REG_IRQ_STATUS, 32'h0, 32'h0},
+        '{REG_WDOG_SCALE, 32'h2, 32'h7},
+        '{REG_WDOG_LATENCY, 32'd512, 32'hFFFF},
+        '{REG_RAS_CORR, 32'h0, 32'h0},
+        '{REG_RAS_UNCORR, 32'h0, 32'h0},
+        '{REG_RAS_CORR_THRESH, 32'hFFFF, 32'hFFFF},
+        '{REG_RAS_ISOLATE, 32'h0, 32'((1 << NUM_CORES) - 1)},
+        '{REG_RAS_ISOLATED, 32'h0, 32'h0},
+        '{REG_RAS_LOG_COUNT, 32'h0, 32'h0},
+        '{REG_RAS_LOG_POP, 32'h0, 32'h0},
+        '{REG_RAS_LOG_W0, 32'h0, 32'h0},
+        '{REG_RAS_LOG_W1, 32'h0, 32'h0},
+        '{REG_PERF_CTRL, 32'h0, 32'h1},
+        '{REG_PERF_CYCLES_LO, 32'h0, 32'h0},
+        '{REG_PERF_CYCLES_HI, 32'h0, 32'h0},
+        '{REG_PERF_CELLS_LO, 32'h0, 32'h0},
+        '{REG_PERF_CELLS_HI, 32'h0, 32'h0},
+        '{REG_PERF_ACTIVE_LO, 32'h0, 32'h0},
+        '{REG_PERF_ACTIVE_HI, 32'h0, 32'h0},
+        '{REG_PERF_JOBS, 32'h0, 32'h0}
     };
 
     foreach (rows[row]) reg_expect(rows[row].addr, rows[row].reset_value, "after reset");
@@ -950,8 +910,8 @@ module tb_host
     foreach (rows[row]) begin
       logic [11:0] addr;
       addr = rows[row].addr;
-      if (addr inside {A_CTRL, A_ABORT, A_ABORT_ALL, A_DQ_ERROR, A_CQ_ERROR, A_IRQ_STATUS,
-                       A_RAS_CORR, A_RAS_UNCORR, A_RAS_LOG_POP, A_PERF_CTRL, A_RAS_ISOLATE}) begin
+      if (addr inside {REG_CTRL, REG_ABORT, REG_ABORT_ALL, REG_DQ_ERROR, REG_CQ_ERROR, REG_IRQ_STATUS,
+                       REG_RAS_CORR, REG_RAS_UNCORR, REG_RAS_LOG_POP, REG_PERF_CTRL, REG_RAS_ISOLATE}) begin
         continue;
       end
       reg_write(addr, 32'hFFFF_FFFF);
@@ -963,13 +923,13 @@ module tb_host
     end
 
     // byte strobes and independent address and data
-    reg_write(A_DQ_BASE_HI, 32'h1122_3344);
-    reg_write(A_DQ_BASE_HI, 32'hAABB_CCDD, 4'b0101);
-    reg_expect(A_DQ_BASE_HI, 32'h11BB_33DD, "strobes");
-    reg_write(A_CQ_BASE_HI, 32'h0000_1234, 4'hF, 4, 0);
-    reg_expect(A_CQ_BASE_HI, 32'h0000_1234, "address late");
-    reg_write(A_CQ_BASE_HI, 32'h0000_5678, 4'hF, 0, 5);
-    reg_expect(A_CQ_BASE_HI, 32'h0000_5678, "data late");
+    reg_write(REG_DQ_BASE_HI, 32'h1122_3344);
+    reg_write(REG_DQ_BASE_HI, 32'hAABB_CCDD, 4'b0101);
+    reg_expect(REG_DQ_BASE_HI, 32'h11BB_33DD, "strobes");
+    reg_write(REG_CQ_BASE_HI, 32'h0000_1234, 4'hF, 4, 0);
+    reg_expect(REG_CQ_BASE_HI, 32'h0000_1234, "address late");
+    reg_write(REG_CQ_BASE_HI, 32'h0000_5678, 4'hF, 0, 5);
+    reg_expect(REG_CQ_BASE_HI, 32'h0000_5678, "data late");
     if (cfg.dq_base != 64'h11BB_33DD_0000_0000) fail("dq_base not on the configuration");
     if (cfg.cq_base != 64'h0000_5678_0000_0000) fail("cq_base not on the configuration");
 
@@ -983,32 +943,32 @@ module tb_host
     dma_sts_drive.cq_error = 1'b1;
     dma_sts_drive.cq_error_resp = 2'b11;
     dma_sts_drive.cq_error_index = 16'h00CD;
-    reg_expect(A_DQ_HEAD, 32'h1234);
-    reg_expect(A_CQ_TAIL, 32'h4321);
-    reg_expect(A_DQ_ERROR, 32'h00AB_0005);
-    reg_expect(A_CQ_ERROR, 32'h00CD_0007);
-    reg_expect(A_STATUS, 32'hD);
-    reg_expect(A_IRQ_STATUS, 32'h6, "error edges");
+    reg_expect(REG_DQ_HEAD, 32'h1234);
+    reg_expect(REG_CQ_TAIL, 32'h4321);
+    reg_expect(REG_DQ_ERROR, 32'h00AB_0005);
+    reg_expect(REG_CQ_ERROR, 32'h00CD_0007);
+    reg_expect(REG_STATUS, 32'hD);
+    reg_expect(REG_IRQ_STATUS, 32'h6, "error edges");
 
     // W1C of the queue errors pulses their clears
-    reg_write(A_DQ_ERROR, 32'h0);
-    reg_write(A_DQ_ERROR, 32'h1);
-    reg_write(A_CQ_ERROR, 32'h1);
+    reg_write(REG_DQ_ERROR, 32'h0);
+    reg_write(REG_DQ_ERROR, 32'h1);
+    reg_write(REG_CQ_ERROR, 32'h1);
     wait_cycles(2);
     if (dq_clear_pulses != 1 || cq_clear_pulses != 1) begin
       fail($sformatf("clear pulses dq %0d cq %0d", dq_clear_pulses, cq_clear_pulses));
     end
     @(negedge clk);
     dma_sts_drive = '0;
-    reg_write(A_IRQ_STATUS, 32'h6);
-    reg_expect(A_IRQ_STATUS, 32'h0, "cleared");
+    reg_write(REG_IRQ_STATUS, 32'h6);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "cleared");
 
     // command registers
-    reg_write(A_ABORT, 32'hCAFE_0042);
-    reg_write(A_ABORT_ALL, 32'h0);
-    reg_write(A_ABORT_ALL, 32'h1);
-    reg_write(A_RAS_LOG_POP, 32'h0);
-    reg_write(A_RAS_CORR, 32'h0);
+    reg_write(REG_ABORT, 32'hCAFE_0042);
+    reg_write(REG_ABORT_ALL, 32'h0);
+    reg_write(REG_ABORT_ALL, 32'h1);
+    reg_write(REG_RAS_LOG_POP, 32'h0);
+    reg_write(REG_RAS_CORR, 32'h0);
     wait_cycles(2);
     if (abort_pulses != 1 || abort_pulse_tag != 32'hCAFE_0042) fail("abort by tag pulse");
     if (abort_all_pulses != 1) fail($sformatf("abort_all pulses %0d", abort_all_pulses));
@@ -1016,18 +976,18 @@ module tb_host
     if (corr_clear_pulses != 1) fail("corrected count clear pulse");
 
     // interrupt follows status and enable
-    reg_write(A_IRQ_ENABLE, 32'h1);
+    reg_write(REG_IRQ_ENABLE, 32'h1);
     @(negedge clk);
     race_pulse = 1'b1;
     @(negedge clk);
     race_pulse = 1'b0;
     wait_cycles(3);
     if (irq !== 1'b1) fail("irq not raised");
-    reg_write(A_IRQ_ENABLE, 32'h0);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
     wait_cycles(3);
     if (irq !== 1'b0) fail("irq not masked");
-    reg_write(A_IRQ_STATUS, 32'h1);
-    reg_expect(A_IRQ_STATUS, 32'h0);
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_expect(REG_IRQ_STATUS, 32'h0);
 
     // latency from the handshake to the edge that performs the write
     @(negedge clk);
@@ -1056,13 +1016,13 @@ module tb_host
       race_pulse = 1'b1;
       @(negedge clk);
       race_pulse = 1'b0;
-      reg_expect(A_IRQ_STATUS, 32'h1, "before the race");
+      reg_expect(REG_IRQ_STATUS, 32'h1, "before the race");
       @(negedge clk);
       fork
         begin
           repeat (2) @(negedge clk);
           u_axil.awvalid <= 1'b1;
-          u_axil.awaddr  <= A_IRQ_STATUS;
+          u_axil.awaddr  <= REG_IRQ_STATUS;
           u_axil.wvalid  <= 1'b1;
           u_axil.wdata   <= 32'h1;
           u_axil.wstrb   <= 4'hF;
@@ -1081,11 +1041,11 @@ module tb_host
         end
       join
       wait_cycles(2);
-      reg_read(A_IRQ_STATUS, status);
+      reg_read(REG_IRQ_STATUS, status);
       if (status[0] !== (offset >= 0)) begin
         fail($sformatf("set %0d cycles after the clear: completion bit %0d", offset, status[0]));
       end
-      if (status[0]) reg_write(A_IRQ_STATUS, 32'h1);
+      if (status[0]) reg_write(REG_IRQ_STATUS, 32'h1);
     end
   endtask
 
@@ -1102,26 +1062,26 @@ module tb_host
     perf_active = '0;
     wait_cycles(8);
     cells_total = 100 * NUM_CORES * (NUM_CORES + 1) / 2;
-    reg_expect(A_PERF_CELLS_LO, 32'(cells_total), "cells");
-    reg_expect(A_PERF_CELLS_HI, 32'h0, "cells high");
-    reg_expect(A_PERF_ACTIVE_LO, 32'(200 * NUM_CORES), "active");
-    reg_expect(A_PERF_ACTIVE_HI, 32'h0, "active high");
-    reg_expect(A_PERF_CYCLES_LO, 32'h0, "cycles without jobs");
+    reg_expect(REG_PERF_CELLS_LO, 32'(cells_total), "cells");
+    reg_expect(REG_PERF_CELLS_HI, 32'h0, "cells high");
+    reg_expect(REG_PERF_ACTIVE_LO, 32'(200 * NUM_CORES), "active");
+    reg_expect(REG_PERF_ACTIVE_HI, 32'h0, "active high");
+    reg_expect(REG_PERF_CYCLES_LO, 32'h0, "cycles without jobs");
 
-    reg_write(A_PERF_CTRL, 32'h1);
+    reg_write(REG_PERF_CTRL, 32'h1);
     @(negedge clk);
     perf_cells = '1;
     repeat (50) @(negedge clk);
     perf_cells = '0;
     wait_cycles(8);
-    reg_expect(A_PERF_CELLS_LO, 32'(cells_total), "frozen");
-    reg_expect(A_PERF_CTRL, 32'h1, "freeze bit");
+    reg_expect(REG_PERF_CELLS_LO, 32'(cells_total), "frozen");
+    reg_expect(REG_PERF_CTRL, 32'h1, "freeze bit");
 
-    reg_write(A_PERF_CTRL, 32'h2);
+    reg_write(REG_PERF_CTRL, 32'h2);
     wait_cycles(2);
-    reg_expect(A_PERF_CTRL, 32'h0, "clear is self-clearing");
-    reg_expect(A_PERF_CELLS_LO, 32'h0, "cleared");
-    reg_expect(A_PERF_ACTIVE_LO, 32'h0, "cleared");
+    reg_expect(REG_PERF_CTRL, 32'h0, "clear is self-clearing");
+    reg_expect(REG_PERF_CELLS_LO, 32'h0, "cleared");
+    reg_expect(REG_PERF_ACTIVE_LO, 32'h0, "cleared");
   endtask
 
   // descriptor rules
@@ -1226,7 +1186,7 @@ module tb_host
         fail($sformatf("tag %0d started", cases[index].desc.tag));
       end
     end
-    reg_expect(A_PERF_JOBS, 32'(cases.size()), "jobs completed");
+    reg_expect(REG_PERF_JOBS, 32'(cases.size()), "jobs completed");
   endtask
 
   // first run of healthy idle cores, no wrap, in order
@@ -1280,7 +1240,7 @@ module tb_host
     logic   [31:0] value;
 
     enable_host(1, 3);
-    reg_write(A_IRQ_ENABLE, 32'h8);
+    reg_write(REG_IRQ_ENABLE, 32'h8);
 
     plan = default_plan();
     plan.hang_mask = 1;
@@ -1304,10 +1264,10 @@ module tb_host
 
     // one stop per expiry, and each expiry logged
     if (stop_count[0] != 3) fail($sformatf("%0d stops on slot 0, expected 3", stop_count[0]));
-    reg_expect(A_RAS_LOG_COUNT, 32'h3, "watchdog entries");
-    reg_expect(A_RAS_LOG_W0, {16'd11, 4'd0, 4'd0, 4'(RAS_SRC_SCHED), 4'(RAS_WATCHDOG)},
+    reg_expect(REG_RAS_LOG_COUNT, 32'h3, "watchdog entries");
+    reg_expect(REG_RAS_LOG_W0, {16'd11, 4'd0, 4'd0, 4'(RAS_SRC_SCHED), 4'(RAS_WATCHDOG)},
                "first entry");
-    reg_read(A_IRQ_STATUS, value);
+    reg_read(REG_IRQ_STATUS, value);
     if (!value[3] || irq !== 1'b1) fail("RAS interrupt not raised");
   endtask
 
@@ -1393,7 +1353,7 @@ module tb_host
     wait_completions(10);
     wait_cycles(50);
     check_all();
-    reg_expect(A_PERF_JOBS, 32'd10, "jobs completed");
+    reg_expect(REG_PERF_JOBS, 32'd10, "jobs completed");
   endtask
 
   // drain blocks first-time dispatch but not a pending retry
@@ -1403,15 +1363,15 @@ module tb_host
     longint retry_done;
 
     enable_host(0, 1);
-    reg_write(A_IRQ_ENABLE, 32'h10);
+    reg_write(REG_IRQ_ENABLE, 32'h10);
     plan = default_plan();
     plan.hang_mask = 1;
     plan.run_cycles = 100;
     submit(make_desc(41), plan);
     while (!start_count.exists(41)) @(posedge clk);
-    reg_write(A_CTRL, 32'h3);
+    reg_write(REG_CTRL, 32'h3);
     submit(make_desc(42), default_plan());
-    reg_expect(A_STATUS, 32'h2, "draining");
+    reg_expect(REG_STATUS, 32'h2, "draining");
 
     wait_completions(1);
     retry_done = cycle;
@@ -1420,12 +1380,12 @@ module tb_host
     if (start_count[41] != 2) fail("retry not dispatched during drain");
     if (drain_done_pulses != 1) fail($sformatf("%0d drain done pulses", drain_done_pulses));
     if (drain_done_cycle < retry_done - 2) fail("drain done before the retry completed");
-    reg_read(A_IRQ_STATUS, value);
+    reg_read(REG_IRQ_STATUS, value);
     if (!value[4]) fail("drain done interrupt not set");
-    reg_read(A_STATUS, value);
+    reg_read(REG_STATUS, value);
     if (value[1]) fail("still draining");
 
-    reg_write(A_CTRL, 32'h1);
+    reg_write(REG_CTRL, 32'h1);
     wait_completions(2);
     wait_cycles(50);
     check_all();
@@ -1450,7 +1410,7 @@ module tb_host
     expected[51].target_end = 0;
     while (!start_count.exists(51)) @(posedge clk);
     wait_cycles(20);
-    reg_write(A_ABORT, 32'd51);
+    reg_write(REG_ABORT, 32'd51);
     wait_completions(1);
     if (start_count[51] != 1) fail("aborted job restarted");
 
@@ -1461,14 +1421,14 @@ module tb_host
     submit(make_desc(53), plan);
     while (!(dma_bus.cpl_valid && dma_bus.cpl.tag == 52)) @(posedge clk);
     stops = stop_count[0] + stop_count[1];
-    reg_write(A_ABORT, 32'd52);
-    reg_write(A_ABORT, 32'd53);
+    reg_write(REG_ABORT, 32'd52);
+    reg_write(REG_ABORT, 32'd53);
     wait_cycles(2 * 32'(watchdog_limit(descs[53], 0, 1)));
     cpl_ready_percent = 100;
     wait_completions(3);
     wait_cycles(20);
     if (stop_count[0] + stop_count[1] != stops) fail("a finished job was stopped");
-    reg_write(A_ABORT, 32'd52);
+    reg_write(REG_ABORT, 32'd52);
     wait_cycles(50);
     if (cpl_order.size() != 3) fail("abort of a committed job completed it again");
 
@@ -1483,7 +1443,7 @@ module tb_host
       expected[tag].target_end = 0;
     end
     while (!start_count.exists(56)) @(posedge clk);
-    reg_write(A_ABORT_ALL, 32'h1);
+    reg_write(REG_ABORT_ALL, 32'h1);
     wait_completions(6);
     wait_cycles(50);
     check_all();
@@ -1505,13 +1465,13 @@ module tb_host
 
     submit(make_desc(61, MODE_GLOBAL, 0, 2), plan);
     while (!start_count.exists(61)) @(posedge clk);
-    reg_write(A_RAS_ISOLATE, 32'h2);
+    reg_write(REG_RAS_ISOLATE, 32'h2);
     wait_cycles(20);
-    reg_expect(A_RAS_ISOLATED, 32'h0, "core busy");
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "core busy");
     if (core_isolated[1]) fail("core isolated during its job");
     wait_completions(1);
     wait_cycles(10);
-    reg_expect(A_RAS_ISOLATED, 32'h2, "after the job");
+    reg_expect(REG_RAS_ISOLATED, 32'h2, "after the job");
     if (!core_isolated[1]) fail("job.isolated not set");
 
     submit(make_desc(62, MODE_GLOBAL, 0, 2), plan);
@@ -1550,16 +1510,16 @@ module tb_host
     store_evt[7] = '0;
     wait_cycles(5);
     if (!ras_sts.isolate_request[7]) fail("error in a second job run did not request isolation");
-    reg_expect(A_RAS_ISOLATED, 32'h2, "core 7 still running");
+    reg_expect(REG_RAS_ISOLATED, 32'h2, "core 7 still running");
     wait_completions(4);
     wait_cycles(10);
-    reg_expect(A_RAS_ISOLATED, 32'h82, "core 7 after its job");
+    reg_expect(REG_RAS_ISOLATED, 32'h82, "core 7 after its job");
 
     // host restores both
-    reg_write(A_RAS_ISOLATE, 32'h0);
-    reg_write(A_RAS_UNCORR, 32'h0);
+    reg_write(REG_RAS_ISOLATE, 32'h0);
+    reg_write(REG_RAS_UNCORR, 32'h0);
     wait_cycles(10);
-    reg_expect(A_RAS_ISOLATED, 32'h0, "restored");
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "restored");
     submit(make_desc(65, MODE_GLOBAL, 0, 3), short_plan);
     wait_completions(5);
     wait_cycles(50);
@@ -1574,7 +1534,7 @@ module tb_host
     ras_evt_t    evt;
 
     enable_host();
-    reg_write(A_IRQ_ENABLE, 32'h8);
+    reg_write(REG_IRQ_ENABLE, 32'h8);
 
     // three corrected and one uncorrectable in one cycle
     @(negedge clk);
@@ -1620,10 +1580,10 @@ module tb_host
     @(negedge clk);
     dma_evt = '0;
     wait_cycles(10);
-    reg_expect(A_RAS_CORR, 32'd3, "corrected count");
-    reg_expect(A_RAS_UNCORR, 32'd1, "uncorrectable count");
-    reg_expect(A_RAS_LOG_COUNT, 32'd5, "log count");
-    reg_read(A_IRQ_STATUS, value);
+    reg_expect(REG_RAS_CORR, 32'd3, "corrected count");
+    reg_expect(REG_RAS_UNCORR, 32'd1, "uncorrectable count");
+    reg_expect(REG_RAS_LOG_COUNT, 32'd5, "log count");
+    reg_read(REG_IRQ_STATUS, value);
     if (!value[3]) fail("RAS interrupt not set");
 
     // oldest first, same-cycle events in source order
@@ -1631,19 +1591,19 @@ module tb_host
     foreach (infos[index]) begin
       logic [15:0] info;
       info = infos[index];
-      reg_read(A_RAS_LOG_W0, value);
+      reg_read(REG_RAS_LOG_W0, value);
       if (value[31:16] != info)
         fail($sformatf("log entry %0d info 0x%04h, expected 0x%04h", index, value[31:16], info));
       if (info == 16'h0404 && value[15:0] != {4'd0, 4'd5, 4'(RAS_SRC_RING), 4'(RAS_UNCORRECTED)}) begin
         fail($sformatf("log entry fields 0x%04h", value[15:0]));
       end
-      reg_read(A_RAS_LOG_W1, value);
+      reg_read(REG_RAS_LOG_W1, value);
       if (index > 0 && value < stamp) fail("stamps out of order");
       stamp = value;
-      reg_write(A_RAS_LOG_POP, 32'h0);
+      reg_write(REG_RAS_LOG_POP, 32'h0);
     end
-    reg_expect(A_RAS_LOG_COUNT, 32'd0, "log empty");
-    reg_expect(A_RAS_LOG_W0, 32'd0, "empty log reads 0");
+    reg_expect(REG_RAS_LOG_COUNT, 32'd0, "log empty");
+    reg_expect(REG_RAS_LOG_W0, 32'd0, "empty log reads 0");
 
     // overflow
     for (int index = 0; index < 20; index++) begin
@@ -1659,21 +1619,21 @@ module tb_host
       dma_evt = '0;
     end
     wait_cycles(5);
-    reg_expect(A_RAS_LOG_COUNT, 32'h110, "full with overflow");
-    reg_read(A_RAS_LOG_W0, value);
+    reg_expect(REG_RAS_LOG_COUNT, 32'h110, "full with overflow");
+    reg_read(REG_RAS_LOG_W0, value);
     if (value[31:16] != 16'd0) fail("oldest entry lost on overflow");
-    reg_write(A_RAS_LOG_POP, 32'h0);
-    reg_expect(A_RAS_LOG_COUNT, 32'h00F, "pop clears overflow");
+    reg_write(REG_RAS_LOG_POP, 32'h0);
+    reg_expect(REG_RAS_LOG_COUNT, 32'h00F, "pop clears overflow");
 
     // counter clear
-    reg_write(A_RAS_CORR, 32'h0);
-    reg_write(A_RAS_UNCORR, 32'h0);
-    reg_expect(A_RAS_CORR, 32'd0);
-    reg_expect(A_RAS_UNCORR, 32'd0);
+    reg_write(REG_RAS_CORR, 32'h0);
+    reg_write(REG_RAS_UNCORR, 32'h0);
+    reg_expect(REG_RAS_CORR, 32'd0);
+    reg_expect(REG_RAS_UNCORR, 32'd0);
 
     // a location corrected again in one job run counts and logs once
-    for (int index = 0; index < 15; index++) reg_write(A_RAS_LOG_POP, 32'h0);
-    reg_expect(A_RAS_LOG_COUNT, 32'd0, "log emptied");
+    for (int index = 0; index < 15; index++) reg_write(REG_RAS_LOG_POP, 32'h0);
+    reg_expect(REG_RAS_LOG_COUNT, 32'd0, "log emptied");
     evt = '{
         valid: 1'b1,
         kind: RAS_CORRECTED,
@@ -1700,8 +1660,8 @@ module tb_host
     @(negedge clk);
     sbuf_evt = '0;
     wait_cycles(5);
-    reg_expect(A_RAS_CORR, 32'd2, "repeated locations");
-    reg_expect(A_RAS_LOG_COUNT, 32'd2, "repeated locations logged once");
+    reg_expect(REG_RAS_CORR, 32'd2, "repeated locations");
+    reg_expect(REG_RAS_LOG_COUNT, 32'd2, "repeated locations logged once");
 
     // the same location in another job run of the core counts again
     @(negedge clk);
@@ -1720,12 +1680,12 @@ module tb_host
     @(negedge clk);
     sbuf_evt = '0;
     wait_cycles(5);
-    reg_expect(A_RAS_CORR, 32'd3, "new job run of core 3 only");
-    reg_write(A_RAS_CORR, 32'h0);
-    for (int index = 0; index < 3; index++) reg_write(A_RAS_LOG_POP, 32'h0);
+    reg_expect(REG_RAS_CORR, 32'd3, "new job run of core 3 only");
+    reg_write(REG_RAS_CORR, 32'h0);
+    for (int index = 0; index < 3; index++) reg_write(REG_RAS_LOG_POP, 32'h0);
 
     // corrected threshold per core, counted over distinct locations
-    reg_write(A_RAS_CORR_THRESH, 32'd2);
+    reg_write(REG_RAS_CORR_THRESH, 32'd2);
     evt = '{
         valid: 1'b1,
         kind: RAS_CORRECTED,
@@ -1744,7 +1704,7 @@ module tb_host
         fail($sformatf("threshold after %0d events", index + 1));
     end
     wait_cycles(5);
-    reg_expect(A_RAS_ISOLATED, 32'h10, "idle core isolated at once");
+    reg_expect(REG_RAS_ISOLATED, 32'h10, "idle core isolated at once");
   endtask
 
   // a host abort while the group is being stopped for its retry
@@ -1767,7 +1727,7 @@ module tb_host
     expected[71].cigar_first = 0;
     while (!abort_cycle.exists(71)) @(posedge clk);
     wait_cycles(20);
-    reg_write(A_ABORT, 32'd71);
+    reg_write(REG_ABORT, 32'd71);
     wait_completions(1);
     wait_cycles(300);
     if (start_count[71] != 1) fail("aborted job was retried");
@@ -1830,10 +1790,10 @@ module tb_host
     wait_completions(jobs);
     wait_cycles(100);
     check_all();
-    reg_expect(A_PERF_JOBS, 32'(jobs), "jobs completed");
-    reg_read(A_PERF_CYCLES_LO, value);
+    reg_expect(REG_PERF_JOBS, 32'(jobs), "jobs completed");
+    reg_read(REG_PERF_CYCLES_LO, value);
     if (value == 0 || 64'(value) > cycle) fail($sformatf("busy cycles %0d", value));
-    reg_expect(A_STATUS, 32'h1, "idle at the end");
+    reg_expect(REG_STATUS, 32'h1, "idle at the end");
   endtask
 
   // reset in mid-traffic, then an access in the first cycle after it
@@ -1841,7 +1801,7 @@ module tb_host
     plan_t plan;
 
     enable_host(1, 8);
-    reg_write(A_IRQ_ENABLE, 32'h1F);
+    reg_write(REG_IRQ_ENABLE, 32'h1F);
     plan = default_plan();
     plan.run_cycles = 500;
     for (int unsigned tag = 81; tag < 89; tag++)
@@ -1856,7 +1816,7 @@ module tb_host
     if (axil.awready || axil.wready || axil.arready || desc_bus.ready) fail("port open in reset");
     rst_n = 1'b1;
     u_axil.arvalid <= 1'b1;
-    u_axil.araddr  <= A_WDOG_SCALE;
+    u_axil.araddr  <= REG_WDOG_SCALE;
     while (!axil.arready) @(negedge clk);
     @(posedge clk);
     @(negedge clk);
@@ -1866,11 +1826,11 @@ module tb_host
     @(posedge clk);
     if (irq !== 1'b0) fail("irq after reset");
 
-    reg_expect(A_STATUS, 32'h1, "idle after reset");
-    reg_expect(A_CTRL, 32'h0, "disabled after reset");
-    reg_expect(A_PERF_JOBS, 32'h0, "jobs after reset");
-    reg_expect(A_RAS_LOG_COUNT, 32'h0, "log after reset");
-    reg_expect(A_IRQ_STATUS, 32'h0, "interrupts after reset");
+    reg_expect(REG_STATUS, 32'h1, "idle after reset");
+    reg_expect(REG_CTRL, 32'h0, "disabled after reset");
+    reg_expect(REG_PERF_JOBS, 32'h0, "jobs after reset");
+    reg_expect(REG_RAS_LOG_COUNT, 32'h0, "log after reset");
+    reg_expect(REG_IRQ_STATUS, 32'h0, "interrupts after reset");
     if (dma_bus.fetch_valid || dma_bus.cpl_valid || dma_bus.stop_valid || dma_bus.flush_valid) begin
       fail("DMA requests after reset");
     end
@@ -1899,7 +1859,7 @@ module tb_host
     plan.poison_mask = 1;
     submit(make_desc(75, MODE_GLOBAL, 0, 3), plan);
     while (!start_count.exists(75)) @(posedge clk);
-    reg_write(A_RAS_ISOLATE, 32'h1);
+    reg_write(REG_RAS_ISOLATE, 32'h1);
     wait_completions(1);
     wait_cycles(20);
     if (start_count[75] != 1) fail("retry dispatched onto an isolated core");
@@ -1912,7 +1872,7 @@ module tb_host
     expected[75].target_end = 0;
     expected[75].cigar_words = 0;
     expected[75].cigar_first = 0;
-    reg_write(A_RAS_ISOLATE, 32'h0);
+    reg_write(REG_RAS_ISOLATE, 32'h0);
     submit(make_desc(76, MODE_GLOBAL, 0, 3), default_plan());
     wait_completions(2);
     wait_cycles(20);
@@ -1974,11 +1934,11 @@ module tb_host
     submit(make_desc(78, MODE_GLOBAL, 0, 2), long_plan);
     submit(make_desc(79, MODE_GLOBAL, 0, 1), long_plan);
     while (!start_count.exists(79)) @(posedge clk);
-    reg_write(A_RAS_ISOLATE, 32'h2);
+    reg_write(REG_RAS_ISOLATE, 32'h2);
     while (!abort_cycle.exists(77)) @(posedge clk);
     wait_cycles(100);
     if (cpl_order.size() != 0) fail("a job completed early");
-    reg_write(A_ABORT, 32'd77);
+    reg_write(REG_ABORT, 32'd77);
     wait_completions(1);
     if (cpl_order[0].tag != 77) fail("the waiting retry did not complete first");
     if (start_count[77] != 1) fail("aborted retry dispatched");

@@ -6,6 +6,7 @@
 module tb_top;
   import msw_pkg::*;
   import msw_ref_pkg::*;
+  import msw_reg_map_pkg::*;
 `ifdef MSW_TB_CODE_MODEL
   import msw_ref_code_pkg::*;
 `endif
@@ -13,48 +14,6 @@ module tb_top;
   parameter int NUM_CORES = 16;
   parameter int PES_PER_CORE = 64;
   parameter int TB_STORE_KIB = 128;
-
-  // registers
-  localparam logic [11:0] REG_ID = 12'h000;
-  localparam logic [11:0] REG_VERSION = 12'h004;
-  localparam logic [11:0] REG_BUILD = 12'h008;
-  localparam logic [11:0] REG_CTRL = 12'h010;
-  localparam logic [11:0] REG_STATUS = 12'h014;
-  localparam logic [11:0] REG_ABORT = 12'h018;
-  localparam logic [11:0] REG_ABORT_ALL = 12'h01C;
-  localparam logic [11:0] REG_DQ_BASE_LO = 12'h020;
-  localparam logic [11:0] REG_DQ_BASE_HI = 12'h024;
-  localparam logic [11:0] REG_DQ_SIZE_LOG2 = 12'h028;
-  localparam logic [11:0] REG_DQ_TAIL = 12'h02C;
-  localparam logic [11:0] REG_DQ_HEAD = 12'h030;
-  localparam logic [11:0] REG_DQ_ERROR = 12'h034;
-  localparam logic [11:0] REG_CQ_BASE_LO = 12'h040;
-  localparam logic [11:0] REG_CQ_BASE_HI = 12'h044;
-  localparam logic [11:0] REG_CQ_SIZE_LOG2 = 12'h048;
-  localparam logic [11:0] REG_CQ_HEAD = 12'h04C;
-  localparam logic [11:0] REG_CQ_TAIL = 12'h050;
-  localparam logic [11:0] REG_CQ_ERROR = 12'h054;
-  localparam logic [11:0] REG_IRQ_ENABLE = 12'h060;
-  localparam logic [11:0] REG_IRQ_STATUS = 12'h064;
-  localparam logic [11:0] REG_WDOG_SCALE = 12'h070;
-  localparam logic [11:0] REG_WDOG_LATENCY = 12'h074;
-  localparam logic [11:0] REG_RAS_CORR = 12'h080;
-  localparam logic [11:0] REG_RAS_UNCORR = 12'h084;
-  localparam logic [11:0] REG_RAS_CORR_THRESH = 12'h088;
-  localparam logic [11:0] REG_RAS_ISOLATE = 12'h08C;
-  localparam logic [11:0] REG_RAS_ISOLATED = 12'h090;
-  localparam logic [11:0] REG_RAS_LOG_COUNT = 12'h094;
-  localparam logic [11:0] REG_RAS_LOG_POP = 12'h098;
-  localparam logic [11:0] REG_RAS_LOG_W0 = 12'h0A0;
-  localparam logic [11:0] REG_RAS_LOG_W1 = 12'h0A4;
-  localparam logic [11:0] REG_PERF_CTRL = 12'h0C0;
-  localparam logic [11:0] REG_PERF_CYCLES_LO = 12'h0C4;
-  localparam logic [11:0] REG_PERF_CYCLES_HI = 12'h0C8;
-  localparam logic [11:0] REG_PERF_CELLS_LO = 12'h0CC;
-  localparam logic [11:0] REG_PERF_CELLS_HI = 12'h0D0;
-  localparam logic [11:0] REG_PERF_ACTIVE_LO = 12'h0D4;
-  localparam logic [11:0] REG_PERF_ACTIVE_HI = 12'h0D8;
-  localparam logic [11:0] REG_PERF_JOBS = 12'h0DC;
 
   localparam int IRQ_COMPLETION = 0;
   localparam int IRQ_DQ_ERROR = 1;

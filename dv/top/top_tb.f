@@ -5,6 +5,7 @@ dv/ref/msw_ref_pkg.sv
 +incdir+dv/top
 +incdir+dv/common
 +incdir+dv/ref
+dv/common/msw_reg_map_pkg.sv
 dv/common/msw_axil_host.sv
 dv/common/msw_axi_mem.sv
 dv/top/tb_top.sv
