@@ -1285,84 +1285,59 @@ endtask
 // a double-bit error in a store lane of a block that the walk never needs, sharing its word
 // with a lane the walk does need
 
-// store lane layout of a one-core job, from the reference code
-task automatic model_store(input tb_job_t t, output code_pack_t pack, output longint first_step);
-  ref_dp_t dp;
-  code_geom_t geom;
-  code_active_t active;
-  code_active_t previous;
-  code_row_t row;
-  int cells[$];
-  longint last;
-  ref_fill(t.job, dp);
-  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
-                       t.job.query.size(), t.job.target.size(), 0, 0);
-  first_step = code_first_step(geom);
-  last = code_last_step(geom);
-  code_pack_start(pack, first_step);
-  previous = code_active(geom, first_step - 1);
-  for (longint step = first_step; step <= last; step++) begin
-    active = code_active(geom, step);
-    row = code_dp_row(geom, step, dp.ptr, t.job.band_width);
-    code_cells(geom, active, row, cells);
-    code_pack_step(pack, PES_PER_CORE, cells, code_row_step(active, previous));
-    previous = active;
-  end
-  code_pack_end(pack);
-endtask
-
 function automatic longint cell_step(input tb_job_t t, input int row, input int col);
   longint pass;
   pass = row / PES_PER_CORE;
   return pass * plan_period(t) + 2 * (row % PES_PER_CORE) + col - row - t.job.band_lo;
 endfunction
 
-// side 0 damages the last lane of the block before the walk's first block, side 1 the first
-// lane of the block after its last; returns the lane, or -1 when the job does not fit
-task automatic neighbour_lane(input tb_job_t t, input int side, output int lane);
-  code_pack_t pack;
+// side 0 picks the walk's first block, whose segment 0 the walk reads from its first lane,
+// and side 1 its last block, whose segment 2 the walk decodes to the end because its end
+// cell is the block's last step; returns the block, or -1 when the job does not fit
+function automatic int neighbour_block(input tb_job_t t, input int side);
+  code_geom_t geom;
   longint first_step;
+  longint last_step;
   longint low;
   longint high;
-  int block;
-  int lanes;
-  lanes = TB_STORE_KIB / 8;
-  lane = -1;
-  model_store(t, pack, first_step);
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
+  first_step = code_first_step(geom);
+  last_step = code_last_step(geom);
 
   // the walk looks up to four steps past its stop cell
   low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - first_step;
   high = cell_step(t, t.expected.end_row, t.expected.end_col) - first_step;
-  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return;
+  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return -1;
   if (side == 0) begin
-    block = low / CODE_BLOCK_STEPS;
-    if (block == 0 || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return;
-    if (pack.index[block].seg0_lane % lanes == 0) return;
-    lane = pack.index[block].seg0_lane - 1;
-  end else begin
-    block = high / CODE_BLOCK_STEPS;
-    if (block + 1 >= pack.index.size() || high % CODE_BLOCK_STEPS < CODE_SEG_FIRST[2]) return;
-    if (pack.index[block+1].seg0_lane % lanes == 0) return;
-    lane = pack.index[block+1].seg0_lane;
+    if (low < CODE_BLOCK_STEPS || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return -1;
+    return int'(low / CODE_BLOCK_STEPS);
   end
-endtask
+  if (high % CODE_BLOCK_STEPS != CODE_BLOCK_STEPS - 1) return -1;
+  if (last_step - first_step < high + 2 * CODE_BLOCK_STEPS) return -1;
+  return int'(high / CODE_BLOCK_STEPS);
+endfunction
 
+// The lane layout is read from the block index as the store writes it, because the
+// model's stream differs from the store's a few records into the job.
 task automatic test_store_neighbour();
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
+  int block;
+  int lanes;
   int lane;
-  int found;
+  int damaged;
   bit seen;
   expect_clean_ras = 0;
+  lanes = TB_STORE_KIB / 8;
   start(5, 5);
-  found = 0;
   for (int side = 0; side < 2; side++) begin
-    for (int job = 0; job < 3; job++) begin
-      lane = -1;
-      // the query aligns from about row 40 on, so the walk's first block is block 1 and
-      // its stop lies in segment 0
-      for (int attempt = 0; attempt < 200 && lane < 0; attempt++) begin
+    damaged = 0;
+    for (int job = 0; job < 8 && damaged < 3; job++) begin
+      block = -1;
+      // the query aligns from about row 40 on and ends 50 rows before its end
+      for (int attempt = 0; attempt < 400 && block < 0; attempt++) begin
         byte unsigned flank[$];
         ref_random_pair(180, 300, 40, 10, q, s);
         random_bases(38 + $urandom_range(0, 6), flank);
@@ -1372,27 +1347,59 @@ task automatic test_store_neighbour();
         t = new_job(0, 0, 0, q, s, -50 - 80 + $urandom_range(0, 20), 160);
         t.expected.cigar.delete();
         ref_align(t.job, t.expected);
-        if (!t.expected.empty) neighbour_lane(t, side, lane);
+        if (!t.expected.empty) block = neighbour_block(t, side);
       end
-      if (lane < 0) begin
-        fail($sformatf("no job found with a shared store word on side %0d", side));
-        continue;
+      if (block < 0) begin
+        fail($sformatf("no job found whose walk ends on side %0d of a block", side));
+        break;
       end
-      found++;
+      reg_expect(REG_RAS_ISOLATED, 32'hFFFF, 0, "RAS_ISOLATED before the job");
+      watch_store(0);
       place_job(t, -1);
       submit(t);
 
-      // damage the lane as soon as its word is written, long before the walk
-      wait_store_write(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 20000, seen);
-      if (!seen) fail($sformatf("store word %0d was never written", lane / (TB_STORE_KIB / 8)));
-      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 2);
-      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 30);
-      $display("side %0d: lane %0d damaged, in store word %0d", side, lane,
-               lane / (TB_STORE_KIB / 8));
+      // the neighbour's lane next to segment 0 of the walk's first block or of the block after
+      // its last, damaged as soon as its word is written, long before the walk
+      wait_index_entry(block + side, 20000, lane);
+      if (lane < 0) fail($sformatf("index entry %0d was never written", block + side));
+      else if (lane % lanes == 0) begin
+        $display("side %0d: block %0d starts a store word, so no lane is shared", side,
+                 block + side);
+        lane = -1;
+      end else begin
+        if (side == 0) lane--;
+        wait_store_row(lane / lanes, 20000, seen);
+        if (!seen) fail($sformatf("store word %0d was never written", lane / lanes));
+        flip_store(0, lane % lanes, lane / lanes, 2);
+        flip_store(0, lane % lanes, lane / lanes, 30);
+        $display("side %0d: walk block %0d, lane %0d damaged, in store word %0d", side, block,
+                 lane, lane / lanes);
+        damaged++;
+      end
       wait_all(200000);
+      wait_idle(3000);
+      check_neighbour_ras(lane >= 0);
     end
+    if (damaged < 3) fail($sformatf("%0d jobs damaged on side %0d, expected 3", damaged, side));
   end
-  wait_idle(3000);
+endtask
+
+// the walk reads the damaged word in its one run and reports it once
+task automatic check_neighbour_ras(input bit damaged);
+  service_interrupts();
+  reg_expect(REG_RAS_UNCORR, 32'hFFFF_FFFF, damaged, "RAS_UNCORR after the job");
+  reg_expect(REG_RAS_CORR, 32'hFFFF_FFFF, 0, "RAS_CORR after the job");
+  ras_entries.delete();
+  collect_ras_log();
+  if (ras_entries.size() != damaged ||
+      ras_kind_source_count(RAS_KIND_UNCORRECTED, RAS_SRC_TB_STORE) != damaged ||
+      (damaged && ras_entries[0].core != 0))
+    fail($sformatf("%0d RAS log entries, expected %0d uncorrectable errors of core 0's store",
+                   ras_entries.size(), damaged));
+
+  // uncorrectable errors in two runs would isolate core 0
+  reg_write(REG_RAS_UNCORR, 0);
+  repeat (4) @(posedge clk);
 endtask
 `endif
 

@@ -1069,6 +1069,9 @@ module tb_top;
   // shared-buffer bit flips through the macro models
   `include "msw_top_flip.svh"
 
+  // traceback store writes and block index entries of one core
+  `include "msw_top_store_watch.svh"
+
   // tests
   `include "msw_top_tests.svh"
 

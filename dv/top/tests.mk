@@ -28,7 +28,8 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
-# the store lane layout comes from the reference model of the traceback code
+# the walk's blocks come from the reference model of the traceback code and the store's lane
+# layout from its block index
 TESTS += top_store_neighbour
 top_store_neighbour.files := dv/top/top_tb.f
 top_store_neighbour.top := tb_top
@@ -52,8 +53,8 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(eval top_$(b)_$(t).seed := 1) \
   $(eval top_$(b)_$(t).random_init := msw_top)))
 
-# the store word that the test damages, found from the reference model of the traceback code,
-# is not seen written within its wait, so the neighbouring-lane case is not reached yet
+# a double-bit error in the first lanes of the next block, in the word that ends a walk's
+# last segment, fails the walk and the job is retried, although the walk never needs that block
 KNOWN_ISSUES += top_store_neighbour
 
 # the expiry is aimed by cycle offsets measured in earlier trials, and at 16 cores each handoff
