@@ -1134,9 +1134,10 @@ function automatic void handoff_windows(input longint wire_cycles[$], output lon
   end
 endfunction
 
-// the first run waits for a held query read and so repeats the calibration run's timing up
-// to its expiry, while the retry reads at once and commits well before the same limit
-task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
+// The first run waits for a held query read, which is released a given number of cycles after
+// the first fetch. The walk and its handoffs follow the release at a fixed distance, so moving
+// the release moves them cycle by cycle, while the expiry stays at its distance from dispatch.
+task automatic delayed_run(input tb_job_t t, input longint release_delay, output longint dispatch_cycle);
   bit seen;
   u_mem.add_hold(t.query_addr, t.query_addr + t.job.query.size() / 2, 0);
   handoff_wire.delete();
@@ -1144,28 +1145,36 @@ task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
   submit(t);
   wait_read(t.target_addr, t.target_addr + 31, 100000, seen);
   dispatch_cycle = cycle;
-  repeat (1500) @(posedge clk);
+  repeat (release_delay) @(posedge clk);
   u_mem.release_holds();
 endtask
 
-task automatic handoff_trial(input tb_job_t job, inout longint limit,
+// watchdog limit of the job for a latency register value, and the value whose limit comes
+// closest to a goal
+function automatic longint handoff_limit(input tb_job_t t, input longint latency);
+  return t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t) +
+      latency * (8 + plan_passes(t));
+endfunction
+
+function automatic longint handoff_latency(input tb_job_t t, input longint goal);
+  longint step;
+  longint latency;
+  step = 8 + plan_passes(t);
+  latency = (goal - handoff_limit(t, 0) + step / 2) / step;
+  return latency < 0 ? 0 : latency;
+endfunction
+
+task automatic handoff_trial(input tb_job_t job, input longint latency, input longint release_delay,
                              output longint dispatch_cycle, output longint expiry_cycle,
                              output longint first[$], output longint last[$]);
   tb_job_t t;
-  longint base;
-  longint step;
-  longint latency;
   bit seen;
   t = job;
   t.tag = 32'h5A00_0000 + serial++;
-  base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
-  step = 8 + plan_passes(t);
-  latency = (limit - base + step / 2) / step;
-  limit = base + latency * step;
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, latency);
   ras_entries.delete();
-  delayed_run(t, dispatch_cycle);
+  delayed_run(t, release_delay, dispatch_cycle);
 
   // a run that commits before its limit is a miss, and its completion is still checked
   pending[t.tag].retried = -1;
@@ -1183,6 +1192,11 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
     if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
   if (expiry_cycle < 0 && seen) fail("no watchdog entry in the RAS log");
   handoff_windows(handoff_wire, first, last);
+  foreach (first[k]) begin
+    first[k] -= dispatch_cycle;
+    last[k]  -= dispatch_cycle;
+  end
+  if (expiry_cycle >= 0) expiry_cycle -= dispatch_cycle;
 endtask
 
 function automatic longint plan_passes(input tb_job_t t);
@@ -1198,6 +1212,9 @@ function automatic longint plan_period(input tb_job_t t);
 endfunction
 
 task automatic test_wdog_handoff(input int group_log2);
+  localparam longint RELEASE = 1500;
+  localparam int TRIALS = 6;
+  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0, -1};
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
@@ -1207,13 +1224,16 @@ task automatic test_wdog_handoff(input int group_log2);
   longint last[$];
   longint calibration_first[$];
   longint calibration_last[$];
-  longint offset;
-  longint target;
+  longint shifted_first[$];
+  longint shifted_last[$];
+  longint latency;
+  longint expiry_offset;
+  longint aim;
+  longint shift;
+  int window;
   int hits;
   int rows;
-  bit tried[int];
-  longint limit_base;
-  longint limit_step;
+  bit landed;
   expect_clean_ras = 0;
   start(5, 5);
   u_mem.set_fixed_latency(4);
@@ -1223,61 +1243,65 @@ task automatic test_wdog_handoff(input int group_log2);
   ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
   t = new_job(1, group_log2, 0, q, s, -20, 96);
   place_job(t, -1);
-  limit_base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
-  limit_step = 8 + plan_passes(t);
 
-  // calibration run with the reset limit, after a first run that takes any start-up delay
-  for (int run = 0; run < 2; run++) begin
+  // calibration run with the reset limit, after a first run that takes any start-up delay, and
+  // one more with the release 7 cycles later, whose handoffs must follow by exactly 7 cycles
+  for (int run = 0; run < 3; run++) begin
     t.tag = 32'h5A00_0000 + serial++;
-    delayed_run(t, dispatch_cycle);
+    delayed_run(t, RELEASE + ((run == 2) ? 7 : 0), dispatch_cycle);
     wait_all(400000);
-  end
-  handoff_watch = 0;
-  handoff_windows(handoff_wire, calibration_first, calibration_last);
-  foreach (calibration_first[k]) begin
-    calibration_first[k] -= dispatch_cycle;
-    calibration_last[k] -= dispatch_cycle;
+    handoff_watch = 0;
+    foreach (handoff_wire[k]) handoff_wire[k] -= dispatch_cycle;
+    if (run == 1) handoff_windows(handoff_wire, calibration_first, calibration_last);
+    if (run == 2) handoff_windows(handoff_wire, shifted_first, shifted_last);
   end
   $display("%0d handoffs after the first fetch, the last from cycle %0d to %0d",
            calibration_first.size(), calibration_first[$], calibration_last[$]);
   if (calibration_first.size() < 2) fail("the walk made fewer than two handoffs");
+  if (shifted_first.size() != calibration_first.size())
+    fail("a later release changed the number of handoffs");
+  else
+    foreach (shifted_first[k])
+      if (shifted_first[k] != calibration_first[k] + 7 || shifted_last[k] != calibration_last[k] + 7)
+        fail($sformatf("handoff %0d at %0d..%0d after a release 7 cycles later, expected %0d..%0d",
+                       k, shifted_first[k], shifted_last[k], calibration_first[k] + 7,
+                       calibration_last[k] + 7));
 
-  // aim at the middle of the later handoffs, with the offset from the count's start to the
-  // first fetch measured in each trial
-  offset = 0;
+  // Trial 0 aims the limit at the last handoff and measures the expiry's distance from the
+  // limit. Every later trial takes the limit closest to another handoff and moves the release so
+  // that the handoff's first wire cycle comes 0 to 3 cycles before the expiry. A handoff aimed
+  // one cycle after the expiry never reaches the wire.
+  expiry_offset = 0;
   hits = 0;
-  for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
-    int window;
-    longint error;
-    longint best;
-
-    // among the later handoffs not yet tried, the one that the limit's step lands closest to
-    window = calibration_first.size() - 1;
-    best = -1;
-    for (int k = calibration_first.size() - 1; k >= 0 && k >= calibration_first.size() - 12; k--) begin
-      if (tried.exists(k)) continue;
-      error = ((calibration_first[k] + calibration_last[k]) / 2 + offset - limit_base) % limit_step;
-      if (error > limit_step / 2) error = limit_step - error;
-      if (trial == 0) error = 0;
-      if (best < 0 || error < best) begin
-        best = error;
-        window = k;
-      end
-    end
-    tried[window] = 1;
-    target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
-    handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    window = calibration_first.size() - 1 - trial % calibration_first.size();
+    latency = handoff_latency(t, calibration_first[window] - expiry_offset);
+    aim = handoff_limit(t, latency) + expiry_offset + AIM_OFFSET[trial];
+    shift = (trial == 0) ? 0 : aim - calibration_first[window];
+    handoff_trial(t, latency, RELEASE + shift, dispatch_cycle, expiry_cycle, first, last);
     if (expiry_cycle < 0) begin
-      $display("trial %0d: limit %0d, the job committed first", trial, target);
+      $display("trial %0d: limit %0d, the job committed first", trial, handoff_limit(t, latency));
       continue;
     end
-    offset = target - (expiry_cycle - dispatch_cycle);
-    foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
-    $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
-             expiry_cycle - dispatch_cycle);
+    if (trial == 0) expiry_offset = expiry_cycle - handoff_limit(t, latency);
+    else if (expiry_cycle != handoff_limit(t, latency) + expiry_offset)
+      fail($sformatf("trial %0d: expiry %0d cycles after the first fetch, expected %0d", trial,
+                     expiry_cycle, handoff_limit(t, latency) + expiry_offset));
+    $display("trial %0d: limit %0d, release moved by %0d, handoff %0d aimed at %0d, expiry at %0d",
+             trial, handoff_limit(t, latency), shift, window, calibration_first[window] + shift,
+             expiry_cycle);
+    landed = 0;
+    foreach (first[k]) begin
+      if (!landed && expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) begin
+        landed = 1;
+        $display("trial %0d: expiry %0d cycles after the first wire cycle of a handoff", trial,
+                 expiry_cycle - first[k]);
+      end
+    end
+    if (landed) hits++;
+    else if (trial > 0) fail($sformatf("trial %0d: the aimed expiry missed the handoffs", trial));
   end
-  $display("%0d of 6 expiries landed while a handoff was on the ring", hits);
-  if (hits == 0) fail("no watchdog expiry landed while a handoff was on the ring");
+  $display("%0d of %0d expiries landed while a handoff was on the ring", hits, TRIALS);
   wait_idle(3000);
 endtask
 

@@ -56,7 +56,3 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
 # a double-bit error in the first lanes of the next block, in the word that ends a walk's
 # last segment, fails the walk and the job is retried, although the walk never needs that block
 KNOWN_ISSUES += top_store_neighbour
-
-# the expiry is aimed by cycle offsets measured in earlier trials, and at 16 cores each handoff
-# is on the ring for about one cycle, so none of the six trials may land inside one
-KNOWN_ISSUES += top_wdog_handoff16
