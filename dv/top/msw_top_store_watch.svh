@@ -2,7 +2,17 @@ int watch_core;
 int watch_last_row;
 int watch_index[int];
 
+longint space_low_cycles[NUM_CORES];
+
 `ifndef MSW_GATE_LEVEL
+// cycles in which a store holds its lane array back
+for (genvar core = 0; core < NUM_CORES; core++) begin : gen_space_core
+  initial space_low_cycles[core] = 0;
+
+  always @(posedge clk)
+    if (rst_n && !u_top.gen_core[core].u_core.u_tb_store.ptr_space) space_low_cycles[core]++;
+end
+
 `ifndef MSW_TB_INDEX_MACRO
 `define MSW_TB_INDEX_MACRO(core) u_top.gen_core[core].u_core.u_tb_store.u_index.gen_macros.gen_row[0].gen_col[0].u_macro
 `endif

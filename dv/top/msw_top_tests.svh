@@ -1427,6 +1427,52 @@ task automatic check_neighbour_ras(input bit damaged);
 endtask
 `endif
 
+// unrelated sequences, whose pointers code poorly, so that a store whose word is narrower than a
+// raw record falls behind the lane array
+
+task automatic test_store_behind();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int band_lo;
+  int band_width;
+  int rows;
+  longint low_before;
+  longint low_after;
+  int behind;
+  int ok_before;
+  start(5, 5);
+  behind = 0;
+  for (int job = 0; job < plusarg_int("jobs", 6); job++) begin
+    int group_log2;
+    int mode;
+    group_log2 = job % 2;
+    mode = (job / 2) % 3;
+    rows = $urandom_range(PES_PER_CORE << group_log2, 4 * (PES_PER_CORE << group_log2));
+    random_bases(rows, q);
+    random_bases(rows + $urandom_range(0, 100), s);
+    random_band(q.size(), s.size(), mode, 300, band_lo, band_width);
+    if (band_width < 130) band_width = $urandom_range(130, 300);
+    t = new_job(mode, group_log2, 0, q, s, band_lo, band_width);
+    t.job.gap_open = $urandom_range(0, 3);
+    t.job.gap_extend = $urandom_range(0, 2);
+    place_job(t, -1);
+    low_before = 0;
+    foreach (space_low_cycles[c]) low_before += space_low_cycles[c];
+    ok_before = status_count[STATUS_OK];
+    submit(t);
+    wait_all(400000);
+    low_after = 0;
+    foreach (space_low_cycles[c]) low_after += space_low_cycles[c];
+    $display("job %0d: %s, %0d cycles without store space", job, describe(t), low_after - low_before);
+    if (low_after > low_before) behind++;
+    if (status_count[STATUS_OK] != ok_before + 1) fail($sformatf("job %0d did not complete OK", job));
+  end
+  wait_idle(3000);
+  $display("%0d jobs held the lane array back", behind);
+  if (behind == 0) fail("no store held its lane array back");
+endtask
+
 // targets
 
 task automatic read_perf(output longint unsigned cycles, output longint unsigned cells,
@@ -1668,6 +1714,7 @@ bit run_done = 0;
 `ifdef MSW_TB_CODE_MODEL
 `MSW_TOP_TEST("store_neighbour", test_store_neighbour())
 `endif
+`MSW_TOP_TEST("store_behind", test_store_behind())
 `MSW_TOP_TEST("perf_score16", test_perf_score16())
 `MSW_TOP_TEST("perf_onecore16", test_perf_onecore16())
 `MSW_TOP_TEST("crc_cost", test_crc_cost())

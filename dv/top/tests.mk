@@ -53,6 +53,15 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(eval top_$(b)_$(t).seed := 1) \
   $(eval top_$(b)_$(t).random_init := msw_top)))
 
+# jobs of unrelated sequences whose stores fall behind, only where a raw record is wider than
+# a store word
+TESTS += top_c8p64s32_store_behind
+top_c8p64s32_store_behind.files := dv/top/top_tb.f
+top_c8p64s32_store_behind.top := tb_top
+top_c8p64s32_store_behind.args := +test=store_behind +name=c8p64s32_store_behind $(TOP_BUILD_c8p64s32)
+top_c8p64s32_store_behind.seed := 1
+top_c8p64s32_store_behind.random_init := msw_top
+
 # a double-bit error in the first lanes of the next block, in the word that ends a walk's
 # last segment, fails the walk and the job is retried, although the walk never needs that block
 KNOWN_ISSUES += top_store_neighbour
