@@ -1,14 +1,13 @@
 int watch_core;
 int watch_last_row;
 int watch_index[int];
+longint watch_origin;
 
-longint space_low_cycles[NUM_CORES];
+longint space_low_cycles[NUM_CORES] = '{default: 0};
 
 `ifndef MSW_GATE_LEVEL
 // cycles in which a store holds its lane array back
 for (genvar core = 0; core < NUM_CORES; core++) begin : gen_space_core
-  initial space_low_cycles[core] = 0;
-
   always @(posedge clk)
     if (rst_n && !u_top.gen_core[core].u_core.u_tb_store.ptr_space) space_low_cycles[core]++;
 end
@@ -34,8 +33,11 @@ for (genvar core = 0; core < NUM_CORES; core++) begin : gen_watch_core
     if (watch_core == core && `MSW_TB_STORE_MACRO(core, 0).ce_in &&
         `MSW_TB_STORE_MACRO(core, 0).we_in)
       watch_last_row <= `MSW_TB_STORE_MACRO(core, 0).addr_in;
-    if (watch_core == core && `MSW_TB_INDEX_MACRO(core).ce_in && `MSW_TB_INDEX_MACRO(core).we_in)
+    if (watch_core == core && `MSW_TB_INDEX_MACRO(core).ce_in && `MSW_TB_INDEX_MACRO(core).we_in) begin
       watch_index[`MSW_TB_INDEX_MACRO(core).addr_in] = entry;
+      if (`MSW_TB_INDEX_MACRO(core).addr_in == 0)
+        watch_origin = u_top.gen_core[core].u_core.u_tb_store.info_first_step;
+    end
   end
 end
 `endif
@@ -44,6 +46,7 @@ task automatic watch_store(input int core);
   refuse_on_netlist();
   watch_core = core;
   watch_last_row = -1;
+  watch_origin = -1;
   watch_index.delete();
 endtask
 

@@ -1315,39 +1315,45 @@ function automatic longint cell_step(input tb_job_t t, input int row, input int 
   return pass * plan_period(t) + 2 * (row % PES_PER_CORE) + col - row - t.job.band_lo;
 endfunction
 
-// side 0 picks the walk's first block, whose segment 0 the walk reads from its first lane,
-// and side 1 its last block, whose segment 2 the walk decodes to the end because its end
-// cell is the block's last step; returns the block, or -1 when the job does not fit
-function automatic int neighbour_block(input tb_job_t t, input int side);
+// Side 0 picks the walk's first block, whose segment 0 the walk reads from its first lane, and
+// side 1 its last block, whose segment 2 the walk decodes to the end because its end cell is
+// the block's last step. Blocks count from the first step the store takes, which may come
+// before the first step with a cell. Returns the block, or -1 when the job does not fit.
+function automatic int neighbour_block(input tb_job_t t, input int side, input longint origin);
   code_geom_t geom;
-  longint first_step;
-  longint last_step;
   longint low;
   longint high;
   geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
                        t.job.query.size(), t.job.target.size(), 0, 0);
-  first_step = code_first_step(geom);
-  last_step = code_last_step(geom);
 
   // the walk looks up to four steps past its stop cell
-  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - first_step;
-  high = cell_step(t, t.expected.end_row, t.expected.end_col) - first_step;
+  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - origin;
+  high = cell_step(t, t.expected.end_row, t.expected.end_col) - origin;
   if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return -1;
   if (side == 0) begin
     if (low < CODE_BLOCK_STEPS || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return -1;
     return int'(low / CODE_BLOCK_STEPS);
   end
   if (high % CODE_BLOCK_STEPS != CODE_BLOCK_STEPS - 1) return -1;
-  if (last_step - first_step < high + 2 * CODE_BLOCK_STEPS) return -1;
+  if (code_last_step(geom) - origin < high + 2 * CODE_BLOCK_STEPS) return -1;
   return int'(high / CODE_BLOCK_STEPS);
 endfunction
 
-// The lane layout is read from the block index as the store writes it, because the
-// model's stream differs from the store's a few records into the job.
+function automatic longint first_cell_step(input tb_job_t t);
+  code_geom_t geom;
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
+  return code_first_step(geom);
+endfunction
+
+// The lane layout is read from the block index as the store writes it, and the origin of
+// block numbers from the store's info_first_step. A job is picked with the origin's distance
+// from the first step with a cell seen in the job before.
 task automatic test_store_neighbour();
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
+  longint lead;
   int block;
   int lanes;
   int lane;
@@ -1355,6 +1361,7 @@ task automatic test_store_neighbour();
   bit seen;
   expect_clean_ras = 0;
   lanes = TB_STORE_KIB / 8;
+  lead = 0;
   start(5, 5);
   for (int side = 0; side < 2; side++) begin
     damaged = 0;
@@ -1371,7 +1378,7 @@ task automatic test_store_neighbour();
         t = new_job(0, 0, 0, q, s, -50 - 80 + $urandom_range(0, 20), 160);
         t.expected.cigar.delete();
         ref_align(t.job, t.expected);
-        if (!t.expected.empty) block = neighbour_block(t, side);
+        if (!t.expected.empty) block = neighbour_block(t, side, first_cell_step(t) - lead);
       end
       if (block < 0) begin
         fail($sformatf("no job found whose walk ends on side %0d of a block", side));
@@ -1384,8 +1391,18 @@ task automatic test_store_neighbour();
 
       // the neighbour's lane next to segment 0 of the walk's first block or of the block after
       // its last, damaged as soon as its word is written, long before the walk
-      wait_index_entry(block + side, 20000, lane);
-      if (lane < 0) fail($sformatf("index entry %0d was never written", block + side));
+      lane = -1;
+      wait_index_entry(0, 20000, lane);
+      if (lane < 0) fail("index entry 0 was never written");
+      else begin
+        lead = first_cell_step(t) - watch_origin;
+        block = neighbour_block(t, side, watch_origin);
+        if (block < 0) $display("side %0d: the store's first step %0d moves the walk off the block's edge",
+                                side, watch_origin);
+        else wait_index_entry(block + side, 20000, lane);
+      end
+      if (block < 0) lane = -1;
+      else if (lane < 0) fail($sformatf("index entry %0d was never written", block + side));
       else if (lane % lanes == 0) begin
         $display("side %0d: block %0d starts a store word, so no lane is shared", side,
                  block + side);
@@ -1441,6 +1458,8 @@ task automatic test_store_behind();
   longint low_after;
   int behind;
   int ok_before;
+  if (2 + 4 * PES_PER_CORE + 31 <= TB_STORE_KIB / 8 * 32)
+    fail("a store word of this build holds a raw record, so the store never falls behind");
   start(5, 5);
   behind = 0;
   for (int job = 0; job < plusarg_int("jobs", 6); job++) begin

@@ -28,7 +28,7 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
-# the walk's blocks come from the reference model of the traceback code and the store's lane
+# the walk's steps come from the reference model of the traceback code, and the store's lane
 # layout from its block index
 TESTS += top_store_neighbour
 top_store_neighbour.files := dv/top/top_tb.f
@@ -61,7 +61,3 @@ top_c8p64s32_store_behind.top := tb_top
 top_c8p64s32_store_behind.args := +test=store_behind +name=c8p64s32_store_behind $(TOP_BUILD_c8p64s32)
 top_c8p64s32_store_behind.seed := 1
 top_c8p64s32_store_behind.random_init := msw_top
-
-# a double-bit error in the first lanes of the next block, in the word that ends a walk's
-# last segment, fails the walk and the job is retried, although the walk never needs that block
-KNOWN_ISSUES += top_store_neighbour
