@@ -1,4 +1,4 @@
-int watch_core;
+int watch_core = -1;
 int watch_last_row;
 int watch_index[int];
 longint watch_origin;
@@ -33,7 +33,8 @@ for (genvar core = 0; core < NUM_CORES; core++) begin : gen_watch_core
     if (watch_core == core && `MSW_TB_STORE_MACRO(core, 0).ce_in &&
         `MSW_TB_STORE_MACRO(core, 0).we_in)
       watch_last_row <= `MSW_TB_STORE_MACRO(core, 0).addr_in;
-    if (watch_core == core && `MSW_TB_INDEX_MACRO(core).ce_in && `MSW_TB_INDEX_MACRO(core).we_in) begin
+    if (watch_core == core && `MSW_TB_INDEX_MACRO(core).ce_in &&
+        `MSW_TB_INDEX_MACRO(core).we_in) begin
       watch_index[`MSW_TB_INDEX_MACRO(core).addr_in] = entry;
       if (`MSW_TB_INDEX_MACRO(core).addr_in == 0)
         watch_origin = u_top.gen_core[core].u_core.u_tb_store.info_first_step;

@@ -1137,7 +1137,8 @@ endfunction
 // The first run waits for a held query read, which is released a given number of cycles after
 // the first fetch. The walk and its handoffs follow the release at a fixed distance, so moving
 // the release moves them cycle by cycle, while the expiry stays at its distance from dispatch.
-task automatic delayed_run(input tb_job_t t, input longint release_delay, output longint dispatch_cycle);
+task automatic delayed_run(input tb_job_t t, input longint release_delay,
+                           output longint dispatch_cycle);
   bit seen;
   u_mem.add_hold(t.query_addr, t.query_addr + t.job.query.size() / 2, 0);
   handoff_wire.delete();
@@ -1262,7 +1263,8 @@ task automatic test_wdog_handoff(input int group_log2);
     fail("a later release changed the number of handoffs");
   else
     foreach (shifted_first[k])
-      if (shifted_first[k] != calibration_first[k] + 7 || shifted_last[k] != calibration_last[k] + 7)
+      if (shifted_first[k] != calibration_first[k] + 7 ||
+          shifted_last[k] != calibration_last[k] + 7)
         fail($sformatf("handoff %0d at %0d..%0d after a release 7 cycles later, expected %0d..%0d",
                        k, shifted_first[k], shifted_last[k], calibration_first[k] + 7,
                        calibration_last[k] + 7));
@@ -1397,8 +1399,9 @@ task automatic test_store_neighbour();
       else begin
         lead = first_cell_step(t) - watch_origin;
         block = neighbour_block(t, side, watch_origin);
-        if (block < 0) $display("side %0d: the store's first step %0d moves the walk off the block's edge",
-                                side, watch_origin);
+        if (block < 0)
+          $display("side %0d: the store's first step %0d moves the walk off the block's edge",
+                   side, watch_origin);
         else wait_index_entry(block + side, 20000, lane);
       end
       if (block < 0) lane = -1;
@@ -1483,9 +1486,11 @@ task automatic test_store_behind();
     wait_all(400000);
     low_after = 0;
     foreach (space_low_cycles[c]) low_after += space_low_cycles[c];
-    $display("job %0d: %s, %0d cycles without store space", job, describe(t), low_after - low_before);
+    $display("job %0d: %s, %0d cycles without store space", job, describe(t),
+             low_after - low_before);
     if (low_after > low_before) behind++;
-    if (status_count[STATUS_OK] != ok_before + 1) fail($sformatf("job %0d did not complete OK", job));
+    if (status_count[STATUS_OK] != ok_before + 1)
+      fail($sformatf("job %0d did not complete OK", job));
   end
   wait_idle(3000);
   $display("%0d jobs held the lane array back", behind);

@@ -1069,7 +1069,7 @@ module tb_top;
   // shared-buffer bit flips through the macro models
   `include "msw_top_flip.svh"
 
-  // traceback store writes and block index entries of one core
+  // traceback store writes, block index entries and space
   `include "msw_top_store_watch.svh"
 
   // tests
