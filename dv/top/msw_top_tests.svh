@@ -1369,10 +1369,11 @@ task automatic test_store_neighbour();
     damaged = 0;
     for (int job = 0; job < 8 && damaged < 3; job++) begin
       block = -1;
-      // the query aligns from about row 40 on and ends 50 rows before its end
+      // the query aligns from about row 40 on and ends 50 rows before its end, and its length
+      // varies so that the walk's end step does
       for (int attempt = 0; attempt < 400 && block < 0; attempt++) begin
         byte unsigned flank[$];
-        ref_random_pair(180, 300, 40, 10, q, s);
+        ref_random_pair($urandom_range(150, 210), 300, 40, 10, q, s);
         random_bases(38 + $urandom_range(0, 6), flank);
         q = {flank, q};
         random_bases(50, flank);
