@@ -62,6 +62,7 @@ module msw_tb_walk_chk
     input rel_step_t                                        jump,
     input rel_step_t                                        here_step,
     input logic        [   $clog2(PES)-1:0]                 here_pe,
+    input walk_state_e                                      here_state,
     input logic                                             ahead_known,
     input logic        [         AHEAD-1:0]                 ahead_valid,
     input seg_id_t     [         AHEAD-1:0]                 ahead_id
@@ -229,8 +230,9 @@ module msw_tb_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) index_read |-> index_block_wanted)
   else $error("%m: index entry of block %0d read, which no wanted segment needs", index_block);
 
-  // segments looked up ahead of a one-core walk: down the diagonal to PE 0, then down the run of
-  // each of three pass landings to PE 0, counted as segments from step 0 of the store
+  // segments looked up ahead of a one-core walk: down the diagonal to PE 0 (at least three in a
+  // left run), then each of three pass landings from the up run's landing down to where the
+  // diagonal run meets PE 0 again, counted as segments from step 0 of the store
   function automatic int segment_of(input int step);
     int block;
     int offset;
@@ -241,12 +243,16 @@ module msw_tb_walk_chk
 
   localparam int LOOKUP_LAG = 5;
 
-  rel_step_t [LOOKUP_LAG-1:0]                  lag_step;
-  logic      [LOOKUP_LAG-1:0][$clog2(PES)-1:0] lag_pe;
+  localparam int LEFT_RUN = 3;
+
+  rel_step_t   [LOOKUP_LAG-1:0]                  lag_step;
+  logic        [LOOKUP_LAG-1:0][$clog2(PES)-1:0] lag_pe;
+  walk_state_e [LOOKUP_LAG-1:0]                  lag_state;
 
   always_ff @(posedge clk) begin
-    lag_step <= {lag_step[LOOKUP_LAG-2:0], here_step};
-    lag_pe   <= {lag_pe[LOOKUP_LAG-2:0], here_pe};
+    lag_step  <= {lag_step[LOOKUP_LAG-2:0], here_step};
+    lag_pe    <= {lag_pe[LOOKUP_LAG-2:0], here_pe};
+    lag_state <= {lag_state[LOOKUP_LAG-2:0], here_state};
   end
 
   logic [AHEAD-1:0] model_valid;
@@ -259,6 +265,7 @@ module msw_tb_walk_chk
     int   count;
     int   slot;
     int   landing;
+    int   floor;
     logic landing_ok;
     model_valid = '0;
     model_segment = '{default: -1};
@@ -266,22 +273,26 @@ module msw_tb_walk_chk
     pe = int'(lag_pe[LOOKUP_LAG-1]);
     slot = 0;
     count = segment_of(here) - segment_of(here - 2 * pe);
+    if (lag_state[LOOKUP_LAG-1] == WALK_E && count < LEFT_RUN) count = LEFT_RUN;
     for (int n = 1; n <= count && slot < AHEAD; n++) begin
       model_valid[slot]   = segment_of(here) - n >= 0;
       model_segment[slot] = segment_of(here) - n;
       slot++;
     end
-    landing = here - 2 * pe - 2 + int'(jump);
+    landing = (lag_state[LOOKUP_LAG-1] == WALK_F) ? here - pe - 1 + int'(jump) : here - 2 * pe - 2 + int'(jump);
+    floor = here - 2 * pe - 2 * PES + int'(jump);
     landing_ok = 1'b1;
     for (int l = 0; l < 3; l++) begin
-      landing_ok = landing_ok && landing >= 0 && landing / BLOCK_STEPS < int'(blocks);
-      count = segment_of(landing) - segment_of(landing - 2 * (PES - 1)) + 1;
+      landing_ok = landing_ok && landing >= 0 && landing / BLOCK_STEPS < int'(blocks) &&
+          (l == 0 || lag_state[LOOKUP_LAG-1] != WALK_E);
+      count = segment_of(landing) - segment_of(floor) + 1;
       for (int n = 0; n < count && slot < AHEAD; n++) begin
         model_valid[slot]   = landing_ok && segment_of(landing) - n >= 0;
         model_segment[slot] = segment_of(landing) - n;
         slot++;
       end
       landing = landing - 2 * PES + int'(jump);
+      floor   = floor - 2 * PES + int'(jump);
     end
     lookup_in_walk_order = 1'b1;
     for (int n = 0; n < AHEAD; n++) begin
@@ -373,6 +384,7 @@ bind msw_tb_walk msw_tb_walk_chk #(
     .jump(jump),
     .here_step(here_step),
     .here_pe(here_pe),
+    .here_state(here_state),
     .ahead_known(u_fetch.ahead_known),
     .ahead_valid(u_fetch.ahead_valid),
     .ahead_id(u_fetch.ahead_id)

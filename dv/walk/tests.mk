@@ -149,3 +149,26 @@ walk_abort_restart.top := tb_walk
 walk_abort_restart.args := +test=abort_restart +jobs=8
 walk_abort_restart.seed := 18
 
+
+# Gap runs miss one move a cycle. A gap run moves one step a move, so its decoded segments last
+# longer, but a change of run needs segments that the previous run did not fetch ahead, and the
+# three decoders are busy with the landings of later passes when the run changes.
+TESTS += walk_rate_gap
+walk_rate_gap.files := dv/walk/walk.f
+walk_rate_gap.top := tb_walk
+walk_rate_gap.args := +test=gap_rate -G PES=64 +name=walk_rate_gap
+walk_rate_gap.seed := 1
+
+TESTS += walk_rate_gap_32
+walk_rate_gap_32.files := dv/walk/walk.f
+walk_rate_gap_32.top := tb_walk
+walk_rate_gap_32.args := +test=gap_rate -G PES=32 +name=walk_rate_gap_32
+walk_rate_gap_32.seed := 1
+
+TESTS += walk_rate_gap_16
+walk_rate_gap_16.files := dv/walk/walk.f
+walk_rate_gap_16.top := tb_walk
+walk_rate_gap_16.args := +test=gap_rate +name=walk_rate_gap_16
+walk_rate_gap_16.seed := 1
+
+KNOWN_ISSUES += walk_rate_gap walk_rate_gap_32 walk_rate_gap_16

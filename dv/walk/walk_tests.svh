@@ -70,7 +70,39 @@
     end
   end
 
+  // cycles from a walk start or handoff taken to the path's first move, summed over the cores
+  longint first_move_cycles[2] = '{0, 0};
+  longint first_move_count[2] = '{0, 0};
+  int     first_move_max[2] = '{0, 0};
+
+  for (genvar c = 0; c < CORES; c++) begin : gen_first_move
+    int  waited = -1;
+    bit  handoff;
+    always @(posedge clk) begin
+      if (gen_core[c].u_walk.phase == 4'd3) begin
+        waited  = 0;
+        handoff = gen_core[c].u_walk.from_handoff;
+      end else if (waited >= 0) begin
+        waited++;
+        if (gen_core[c].u_walk.u_path.op_valid) begin
+          first_move_cycles[handoff] += waited;
+          first_move_count[handoff]++;
+          if (waited > first_move_max[handoff]) first_move_max[handoff] = waited;
+          waited = -1;
+        end else if (gen_core[c].u_walk.phase <= 4'd2) begin
+          waited = -1;
+        end
+      end
+    end
+  end
+
   task automatic finish_test();
+    foreach (first_move_count[kind]) begin
+      if (first_move_count[kind] != 0)
+        $display("first move %0d cycles after a %s on average, at most %0d, over %0d", 
+                 first_move_cycles[kind] / first_move_count[kind], kind ? "handoff" : "walk start",
+                 first_move_max[kind], first_move_count[kind]);
+    end
     if (failures == 0) $display("TEST %s PASS", report_name);
     else $display("TEST %s FAIL %0d of %0d jobs", report_name, failures, jobs_run);
     $display("walk rate %0d moves in %0d cycles, %0d flits of which %0d handoffs", run_moves, run_cycles,
@@ -413,13 +445,26 @@
     end
   endtask
 
+  // one job, with the walk's moves a cycle checked against one a cycle
+  task automatic rated_job(input int group_log2, input string what);
+    longint cycles_before;
+    longint moves_before;
+    real rate;
+    cycles_before = run_cycles;
+    moves_before = run_moves;
+    run_job(group_log2);
+    rate = real'(run_moves - moves_before) / real'(run_cycles - cycles_before);
+    $display("%s of %0d moves at %.3f moves a cycle", what, run_moves - moves_before, rate);
+    $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
+             stall_unwritten, stall_stage);
+    $display("decoded %0d rows in %0d segments while walking", rows_decoded, segments_decoded);
+    if (rate < 1.0 && rate_threshold) fail($sformatf("%.3f moves a cycle on a %s", rate, what));
+  endtask
+
   // identical sequences, so the path is one diagonal run through every block and pass
   task automatic rate_job(input int group_log2, input int query_len, input int width);
     byte unsigned query[$];
     byte unsigned target[$];
-    longint cycles_before;
-    longint moves_before;
-    real rate;
     job = blank_job;
     job.mode = REF_MODE_GLOBAL;
     set_matrix(job);
@@ -428,15 +473,35 @@
     job.target = query;
     job.band_width = width;
     job.band_lo = -(width / 2);
-    cycles_before = run_cycles;
-    moves_before = run_moves;
-    run_job(group_log2);
-    rate = real'(run_moves - moves_before) / real'(run_cycles - cycles_before);
-    $display("diagonal run of %0d moves at %.3f moves a cycle", run_moves - moves_before, rate);
-    $display("stalled cycles: %0d missing segment, %0d row not yet written, %0d staging", stall_missing,
-             stall_unwritten, stall_stage);
-    $display("decoded %0d rows in %0d segments while walking", rows_decoded, segments_decoded);
-    if (rate < 1.0 && rate_threshold) fail($sformatf("%.3f moves a cycle on a diagonal run", rate));
+    rated_job(group_log2, "diagonal run");
+  endtask
+
+  // equal sequences but for random bases put into the target and then the query in turn, so the
+  // path holds long E runs (left moves) and F runs (up moves) between diagonal runs
+  task automatic gap_rate_job(input int query_len, input int width, input int gap_len, input int spacing);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    byte unsigned unused[$];
+    int gaps;
+    job = blank_job;
+    job.mode = REF_MODE_GLOBAL;
+    set_matrix(job);
+    ref_random_pair(query_len, query_len, 0, 0, query, unused);
+    target = query;
+    gaps = 0;
+    for (int row = query_len - spacing; row > spacing / 2; row -= spacing) begin
+      for (int n = 0; n < gap_len; n++) begin
+        if (gaps % 2 == 0) target.insert(row, byte'($urandom_range(0, 3)));
+        else query.insert(row, byte'($urandom_range(0, 3)));
+      end
+      gaps++;
+    end
+    job.query = query;
+    job.target = target;
+    job.band_width = width;
+    // the first gap from row 0 is the lowest, and the path keeps between its two diagonals
+    job.band_lo = (((gaps - 1) % 2 == 0) ? 0 : -gap_len) - (width - gap_len) / 2;
+    rated_job(0, "gap walk");
   endtask
 
   // cells whose pointers the walk reads, from the reference path
@@ -698,6 +763,11 @@
         rate_job(0, 600, 32);
         rate_job(0, 600, 200);
       end
+      "gap_rate": begin
+        rate_threshold = !$test$plusargs("no_threshold");
+        gap_rate_job(600, 64, 24, 60);
+        gap_rate_job(600, 200, 80, 150);
+      end
       "raw": begin
         for (int n = 0; n < count; n++) raw_job($urandom_range(40, 100), $urandom_range(16, 48));
       end
@@ -710,6 +780,9 @@
           // a long insertion leaves the diagonal's landing far below the walk's
           wrap_gap_job(2 * PES, 2 + n % 4, 3 * PES - 2 - n % 3, (n % 2 == 0) ? 4 + n % 3 : 10 + n % 3);
         end
+        // a left move from the H state at PE 0 out of its segment is fetched ahead by no run, so
+        // deletions of every length up to a segment's steps move its start over a segment's rows
+        for (int n = 0; n < SEG_ROWS; n++) wrap_gap_job(3 * PES, 2 + n, 3 * PES, 0);
         $display("at PE 0: %0d left moves, %0d up moves, %0d of them with every segment slot taken; %0d segments fetched on demand over ahead ones",
                  pe0_left, pe0_up, pe0_full, demand_evictions);
         if (pe0_left == 0) fail("no left move at PE 0");

@@ -48,6 +48,7 @@ module m40_path
       .walking        (),
       .here_step      (),
       .here_pe        (),
+      .here_state     (),
       .cell_valid     (),
       .cell_id        (),
       .cell_row       (),

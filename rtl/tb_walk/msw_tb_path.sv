@@ -23,6 +23,7 @@ module msw_tb_path
     output logic                                          walking,
     output rel_step_t                                     here_step,
     output logic        [       PE_W-1:0]                 here_pe,
+    output walk_state_e                                   here_state,
     output logic        [      CELLS-1:0]                 cell_valid,
     output seg_id_t     [      CELLS-1:0]                 cell_id,
     output logic        [      CELLS-1:0][ SEG_ROW_W-1:0] cell_row,
@@ -287,6 +288,7 @@ module msw_tb_path
   assign walking = (phase == PATH_LOAD) || (phase == PATH_RUN);
   assign here_step = place[HERE].step;
   assign here_pe = place[HERE].pe;
+  assign here_state = state;
 
   always_comb begin
     for (int c = 0; c < CELLS; c++) begin

@@ -126,6 +126,7 @@ module msw_tb_walk
   logic                                         walking;
   rel_step_t                                    here_step;
   logic        [      PE_W-1:0]                 here_pe;
+  walk_state_e                                  here_state;
   logic        [     CELLS-1:0]                 cell_valid;
   seg_id_t     [     CELLS-1:0]                 cell_id;
   logic        [     CELLS-1:0][ SEG_ROW_W-1:0] cell_row;
@@ -182,6 +183,7 @@ module msw_tb_walk
       .walking            (walking),
       .here_step          (here_step),
       .here_pe            (here_pe),
+      .here_state         (here_state),
       .cell_valid         (cell_valid),
       .cell_id            (cell_id),
       .cell_row           (cell_row),
@@ -221,6 +223,7 @@ module msw_tb_walk
       .walking        (walking),
       .here_step      (here_step),
       .here_pe        (here_pe),
+      .here_state     (here_state),
       .cell_valid     (cell_valid),
       .cell_id        (cell_id),
       .cell_row       (cell_row),

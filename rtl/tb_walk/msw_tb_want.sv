@@ -7,25 +7,29 @@ module msw_tb_want
     parameter int LANDINGS = 3,
     localparam int PE_W = $clog2(PES)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        clear,
-    input  logic                        single_core,
-    input  rel_step_t                   jump,
-    input  logic      [BLOCK_INDEX_W:0] blocks,
-    input  logic                        walking,
-    input  rel_step_t                   here_step,
-    input  logic      [       PE_W-1:0] here_pe,
-    input  seg_id_t                     here_id,
-    output logic                        ahead_known,
-    output logic      [      AHEAD-1:0] ahead_valid,
-    output seg_id_t   [      AHEAD-1:0] ahead_id,
-    output logic      [   LANDINGS-1:0] land_valid,
-    output seg_id_t   [   LANDINGS-1:0] land_id
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          single_core,
+    input  rel_step_t                     jump,
+    input  logic        [BLOCK_INDEX_W:0] blocks,
+    input  logic                          walking,
+    input  rel_step_t                     here_step,
+    input  logic        [       PE_W-1:0] here_pe,
+    input  walk_state_e                   here_state,
+    input  seg_id_t                       here_id,
+    output logic                          ahead_known,
+    output logic        [      AHEAD-1:0] ahead_valid,
+    output seg_id_t     [      AHEAD-1:0] ahead_id,
+    output logic        [   LANDINGS-1:0] land_valid,
+    output seg_id_t     [   LANDINGS-1:0] land_id
 );
 
   localparam int DIST_W = $clog2(AHEAD + 2);
   localparam int DIST_MAX = AHEAD + 1;
+
+  // a left run keeps this many segments of its pass ahead before the landings
+  localparam int LEFT_RUN = 3;
 
   function automatic logic in_store(input rel_step_t step, input logic [BLOCK_INDEX_W:0] stored);
     return !step[REL_STEP_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
@@ -43,18 +47,25 @@ module msw_tb_want
     return DIST_W'(count);
   endfunction
 
-  // diagonal run to PE 0 and the landing in the previous pass
+  // An up run lands in the previous pass as many as PES steps above a diagonal run, so the F state
+  // starts the landing run at its own landing. Either run goes down to where the diagonal from
+  // the lower landing meets PE 0 again.
   logic      a_valid;
+  logic      a_left;
   seg_id_t   a_here;
   rel_step_t a_top;
   rel_step_t a_land;
+  rel_step_t a_floor;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) a_valid <= 1'b0;
     else a_valid <= walking;
+    a_left <= here_state == WALK_E;
     a_here <= here_id;
     a_top  <= here_step - rel_step_t'({here_pe, 1'b0});
-    a_land <= here_step - rel_step_t'({here_pe, 1'b0}) - rel_step_t'(2) + jump;
+    if (here_state == WALK_F) a_land <= here_step - rel_step_t'(here_pe) - rel_step_t'(1) + jump;
+    else a_land <= here_step - rel_step_t'({here_pe, 1'b0}) - rel_step_t'(2) + jump;
+    a_floor <= here_step - rel_step_t'({here_pe, 1'b0}) + jump - rel_step_t'(2 * (PES - 1) + 2);
   end
 
   // the landings of the next passes, each with the top step of its diagonal run
@@ -63,6 +74,7 @@ module msw_tb_want
   assign pass_back = jump - rel_step_t'(2 * PES);
 
   logic                     b_valid;
+  logic                     b_left;
   seg_id_t                  b_here;
   seg_id_t                  b_top;
   rel_step_t [LANDINGS-1:0] b_land;
@@ -74,11 +86,12 @@ module msw_tb_want
     if (!rst_n || clear) b_valid <= 1'b0;
     else b_valid <= a_valid;
     seg_of(a_top, top, unused_row);
+    b_left <= a_left;
     b_here <= a_here;
     b_top  <= top;
     for (int land = 0; land < LANDINGS; land++) begin
       b_land[land]   <= a_land + rel_step_t'(land) * pass_back;
-      b_bottom[land] <= a_land + rel_step_t'(land) * pass_back - rel_step_t'(2 * (PES - 1));
+      b_bottom[land] <= a_floor + rel_step_t'(land) * pass_back;
     end
   end
 
@@ -96,13 +109,17 @@ module msw_tb_want
     if (!rst_n || clear) c_valid <= 1'b0;
     else c_valid <= b_valid;
     c_here <= b_here;
-    c_first_run <= single_core ? distance(b_here, b_top) : DIST_W'(DIST_MAX);
+    if (!single_core) c_first_run <= DIST_W'(DIST_MAX);
+    else if (b_left && distance(b_here, b_top) < DIST_W'(LEFT_RUN))
+      c_first_run <= DIST_W'(LEFT_RUN);
+    else c_first_run <= distance(b_here, b_top);
     for (int land = 0; land < LANDINGS; land++) begin
       seg_of(b_land[land], landing, unused_row);
       seg_of(b_bottom[land], bottom_id, unused_row);
       c_land[land] <= landing;
       c_bottom[land] <= bottom_id;
-      c_land_ok[land] <= single_core && in_store(b_land[land], blocks);
+      // a left run moves the landings down one step a move, so only the first is kept
+      c_land_ok[land] <= single_core && in_store(b_land[land], blocks) && (land == 0 || !b_left);
     end
   end
 
