@@ -172,3 +172,9 @@ walk_rate_gap_16.args := +test=gap_rate +name=walk_rate_gap_16
 walk_rate_gap_16.seed := 1
 
 KNOWN_ISSUES += walk_rate_gap walk_rate_gap_32 walk_rate_gap_16
+
+TESTS += walk_lane_next_64
+walk_lane_next_64.files := dv/walk/walk.f
+walk_lane_next_64.top := tb_walk
+walk_lane_next_64.args := +test=lane_next +jobs=8 -G PES=64 +name=walk_lane_next_64
+walk_lane_next_64.seed := 21

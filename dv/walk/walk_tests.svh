@@ -660,6 +660,36 @@
     flip_bits = 0;
   endtask
 
+  // a double-bit error in the first lane of the block after a used last segment, in the store word
+  // where that segment ends
+  task automatic lane_next_job(output bit exercised);
+    int first;
+    int last;
+    int next_lane;
+    exercised = 0;
+    make_job(REF_MODE_LOCAL, $urandom_range(60, 160), 20, $urandom_range(32, 96));
+    segments_decoded_set.delete();
+    segments_used_set.delete();
+    run_job(0);
+    foreach (segments_used_set[id]) begin
+      if ((id & 3) == 2 && (id >> 2) + 1 < int'(gen_core[0].u_store.info_blocks) && !exercised) begin
+        segment_lanes(id >> 2, 2, first, last);
+        next_lane = last + 1;
+        if (next_lane / STORE_LANES == last / STORE_LANES && !segments_used_set.exists(id + 2)) begin
+          $display("lane error in lane %0d after block %0d, word %0d", next_lane, id >> 2,
+                   next_lane / STORE_LANES);
+          exercised = 1;
+        end
+      end
+    end
+    if (!exercised) return;
+    flip_lane = next_lane;
+    lane_flip = 1;
+    lane_flip_poisons = 0;
+    run_job(0);
+    lane_flip = 0;
+  endtask
+
   initial begin
     int count;
     start = 1'b0;
@@ -801,6 +831,16 @@
                  done_kinds[0], done_kinds[1], done_kinds[2]);
         if (done_kinds[0] == 0 || done_kinds[1] == 0 || done_kinds[2] == 0)
           fail("a kind of lane error found no place");
+      end
+      "lane_next": begin
+        int done_count;
+        done_count = 0;
+        for (int n = 0; n < count; n++) begin
+          bit exercised;
+          lane_next_job(exercised);
+          if (exercised) done_count++;
+        end
+        if (done_count == 0) fail("no walk used a block's last segment beside the next block");
       end
       "abort_restart": begin
         for (int n = 0; n < count; n++) begin
