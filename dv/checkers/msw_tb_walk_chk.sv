@@ -231,8 +231,8 @@ module msw_tb_walk_chk
   else $error("%m: index entry of block %0d read, which no wanted segment needs", index_block);
 
   // segments looked up ahead of a one-core walk: down the diagonal to PE 0 (at least three in a
-  // left run), then each of three pass landings from the up run's landing down to where the
-  // diagonal run meets PE 0 again, counted as segments from step 0 of the store
+  // left run), then the runs of three pass landings (one in a left run), those of an up run in
+  // the F state and of a diagonal run otherwise, counted as segments from step 0 of the store
   function automatic int segment_of(input int step);
     int block;
     int offset;
@@ -266,6 +266,8 @@ module msw_tb_walk_chk
     int   slot;
     int   landing;
     int   floor;
+    int   back;
+    logic up;
     logic landing_ok;
     model_valid = '0;
     model_segment = '{default: -1};
@@ -279,8 +281,10 @@ module msw_tb_walk_chk
       model_segment[slot] = segment_of(here) - n;
       slot++;
     end
-    landing = (lag_state[LOOKUP_LAG-1] == WALK_F) ? here - pe - 1 + int'(jump) : here - 2 * pe - 2 + int'(jump);
-    floor = here - 2 * pe - 2 * PES + int'(jump);
+    up = lag_state[LOOKUP_LAG-1] == WALK_F;
+    landing = up ? here - pe - 1 + int'(jump) : here - 2 * pe - 2 + int'(jump);
+    floor = landing - 2 * (PES - 1);
+    back = up ? int'(jump) - PES : int'(jump) - 2 * PES;
     landing_ok = 1'b1;
     for (int l = 0; l < 3; l++) begin
       landing_ok = landing_ok && landing >= 0 && landing / BLOCK_STEPS < int'(blocks) &&
@@ -291,8 +295,8 @@ module msw_tb_walk_chk
         model_segment[slot] = segment_of(landing) - n;
         slot++;
       end
-      landing = landing - 2 * PES + int'(jump);
-      floor   = floor - 2 * PES + int'(jump);
+      landing = landing + back;
+      floor   = floor + back;
     end
     lookup_in_walk_order = 1'b1;
     for (int n = 0; n < AHEAD; n++) begin

@@ -47,11 +47,11 @@ module msw_tb_want
     return DIST_W'(count);
   endfunction
 
-  // An up run lands in the previous pass as many as PES steps above a diagonal run, so the F state
-  // starts the landing run at its own landing. Either run goes down to where the diagonal from
-  // the lower landing meets PE 0 again.
+  // An up run lands in the previous pass as many as PES steps above a diagonal run and reaches
+  // PE 0 again after PES - 1 moves, so the F state follows the up run through the landings.
   logic      a_valid;
   logic      a_left;
+  logic      a_up;
   seg_id_t   a_here;
   rel_step_t a_top;
   rel_step_t a_land;
@@ -61,17 +61,24 @@ module msw_tb_want
     if (!rst_n || clear) a_valid <= 1'b0;
     else a_valid <= walking;
     a_left <= here_state == WALK_E;
+    a_up   <= here_state == WALK_F;
     a_here <= here_id;
     a_top  <= here_step - rel_step_t'({here_pe, 1'b0});
-    if (here_state == WALK_F) a_land <= here_step - rel_step_t'(here_pe) - rel_step_t'(1) + jump;
-    else a_land <= here_step - rel_step_t'({here_pe, 1'b0}) - rel_step_t'(2) + jump;
-    a_floor <= here_step - rel_step_t'({here_pe, 1'b0}) + jump - rel_step_t'(2 * (PES - 1) + 2);
+    if (here_state == WALK_F) begin
+      a_land  <= here_step - rel_step_t'(here_pe) - rel_step_t'(1) + jump;
+      a_floor <= here_step - rel_step_t'(here_pe) + jump - rel_step_t'(2 * PES - 1);
+    end else begin
+      a_land  <= here_step - rel_step_t'({here_pe, 1'b0}) - rel_step_t'(2) + jump;
+      a_floor <= here_step - rel_step_t'({here_pe, 1'b0}) + jump - rel_step_t'(2 * (PES - 1) + 2);
+    end
   end
 
-  // the landings of the next passes, each with the top step of its diagonal run
+  // the landings of the next passes, each with the bottom step of its run
   rel_step_t pass_back;
+  rel_step_t up_back;
 
   assign pass_back = jump - rel_step_t'(2 * PES);
+  assign up_back   = jump - rel_step_t'(PES);
 
   logic                     b_valid;
   logic                     b_left;
@@ -90,8 +97,8 @@ module msw_tb_want
     b_here <= a_here;
     b_top  <= top;
     for (int land = 0; land < LANDINGS; land++) begin
-      b_land[land]   <= a_land + rel_step_t'(land) * pass_back;
-      b_bottom[land] <= a_floor + rel_step_t'(land) * pass_back;
+      b_land[land]   <= a_land + rel_step_t'(land) * (a_up ? up_back : pass_back);
+      b_bottom[land] <= a_floor + rel_step_t'(land) * (a_up ? up_back : pass_back);
     end
   end
 
