@@ -247,10 +247,12 @@ resident segment to its RAM and rows. Each RAM holds 64 rows of
 ``PES_PER_CORE`` × 4 bits, which ``msw_ram_1r1w`` builds from four
 fakeregfile_64x64 macros at 64 PEs (12 a core, 192 in the default build), from
 two at 32 PEs and from flops at 16 PEs. The fetcher decodes only the segments
-that the walk can reach, in walk order and across the jump to the previous
-pass, and a move that waits for a row may take the oldest slot that is neither
+that the walk can reach, in walk order along the run that the walker's state
+predicts (diagonal, up or left) and across the jump to the previous pass, and
+a move that waits for a row may take the oldest slot that is neither
 the walker's nor being written. The walk reads one row a cycle and sustains one
-move a cycle, diagonal moves and pass jumps included, with the default store. When the path leaves a core's top row,
+move a cycle, diagonal moves and pass jumps included, with the default store.
+Gap runs stay below one move a cycle. When the path leaves a core's top row,
 the walker sends a handoff counter-clockwise to the previous core of the
 group, or from the first core to the last core for the previous pass. The
 handoff carries the position, the state, the open CIGAR run, the staging write
@@ -568,7 +570,10 @@ Budgets
      - 5 cycles, from the pipeline depth
    * - Walker rate on diagonal runs and pass jumps
      - 1 move per cycle
-     - 0.93 at 64 PEs, 0.85 at 16 PEs, missed (``walk_rate``, ``walk_rate_16``)
+     - 1.000 at 64, 32 and 16 PEs (``walk_rate``, ``walk_rate_32``, ``walk_rate_16``)
+   * - Walker rate on gap runs
+     - 1 move per cycle
+     - 0.80 to 0.97, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +15 ps (``make synth-unit UNIT=msw_pe``)

@@ -417,18 +417,35 @@ abort empties the table.
      - 64 rows × PES_PER_CORE × 4 bits, four slots of 16 rows
    * - Segments looked up ahead of the walk
      - 8, or 11 with 16 PEs, over at most three pass landings
+   * - Segments of the walk's own pass looked up in an E run, at least
+     - 3
    * - Index entries held
      - 16
 
 The fetcher asks for segments in walk order. First comes the segment of a
 move that waits for its row, then the segment of the walker's cell, then the
-segments down the diagonal run from the walker's cell, and last those of the
+segments down the run that the walker's state predicts, and last those of the
 three cells that its next move can reach. In a one-core group the run goes
-down to the step where the diagonal meets PE 0, then continues at the landing
-in the previous pass, and each landing contributes only the segments its own
-diagonal run crosses. The cells of the next move come last because the run
-already holds them, except at PE 0, where a left move that stays in the pass
-is rare. The first wanted segment that is not resident is given to a decoder
+down the walker's pass to the step where the diagonal from the walker's cell
+meets PE 0, and then continues at the landings in the previous passes. The
+landings follow the walker's state:
+
+- In the H state each landing is that of a diagonal run (PE 0 at step t lands
+  at t - 2 + jump), and its run goes down to where the diagonal from it meets
+  PE 0 again.
+- In the F state each landing is that of an up run (PE 0 at step t lands at
+  t - 1 + jump), which lies up to PES_PER_CORE steps above the diagonal's, and
+  the next landing is an up run's PES_PER_CORE - 1 moves further on. Each run
+  still goes down to where a diagonal from its landing meets PE 0.
+- In the E state the run covers at least three segments of the walker's pass,
+  and only the first landing is kept, because a left run moves the landings
+  down one step a move and would keep the decoders busy with landings it
+  never reaches.
+
+The state reaches the fetcher five cycles late, so the first segments of a new
+run can wait. The cells of the next move come last because the run already
+holds them, except at PE 0, where a left move that stays in the pass is
+rare. The first wanted segment that is not resident is given to a decoder
 that takes it at once, else to the least loaded one. A segment fetched ahead takes a free slot, or a slot
 whose segment is no longer wanted. A segment that a waiting move needs may also
 take the oldest slot of its decoder's RAM that is not pinned. Only the
@@ -456,8 +473,32 @@ its PE's nibble. Its loop is the row read, the nibble select, the affine state
 update, the choice among the three registered next cells, and the next read
 address. The cells two moves ahead are formed from registers before the move
 is known, so no adder follows the move decision. A walk leaves its first cell
-only once the segment of that cell and the next two segments down the run are
+only once the segment of that cell and the next segment down the run are
 decoded.
+
+The path loads its first cell while the walker stages the end clip, and it
+moves and finishes only once the walker has entered WALK_RUN. The walker bench
+counts the cycles from a walk start or handoff taken by the owning core to the
+path's first move. Most of them are the segment decode (the index read, the
+word reads, the active set of the segment's first step and the parse of its
+records up to the walker's row).
+
+.. list-table:: Cycles to the first move, mean over the test's walks
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build (make target)
+     - Store
+     - After a walk start
+     - After a handoff
+   * - 64 PEs (``make build/test/walk_rate/result``)
+     - 128 KiB
+     - 38
+     - not run
+   * - 16 PEs (``make build/test/walk_rate_16/result``, ``walk_group4``)
+     - 128 KiB
+     - 38
+     - 39
 
 A decoder reports a segment poisoned when an uncorrectable lane lies inside
 the segment's own lanes or a record runs past its end. A segment whose index
@@ -506,6 +547,37 @@ A narrower store word limits the rate to about the word bits over twice the
 coded bits of a step, which the 200-column band at 32 KiB shows. The
 32-column band at 32 KiB still reaches one move a cycle, because most of its
 PEs are idle in each step and its records are short.
+
+Gap runs are measured on two global jobs of 600 query bases in which random
+bases are put into the target and the query in turn, so the path holds long E
+and F runs between its diagonal runs: 24 bases every 60 rows with a
+64-column band, and 80 bases every 150 rows with a 200-column band. The rate
+of one move a cycle is missed at every PE count. A gap run consumes one step
+a move, but a change of run needs segments that the previous run did not
+fetch ahead, and the three decoders are then often busy with the landings of
+later passes. A segment becomes usable only once it is complete, because the
+walk enters it at its last row.
+
+.. list-table:: Walk rate on gap runs, moves a cycle (known issue)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build (make target)
+     - Store
+     - Band 64, gaps of 24
+     - Band 200, gaps of 80
+   * - 64 PEs (``make build/test/walk_rate_gap/result``)
+     - 128 KiB
+     - 0.956
+     - 0.969
+   * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
+     - 128 KiB
+     - 0.909
+     - 0.960
+   * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
+     - 128 KiB
+     - 0.802
+     - 0.868
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the

@@ -67,6 +67,7 @@ module m40_path
       .op_valid       (),
       .op             (),
       .op_ready       (op_ready),
+      .proceed        (1'b1),
       .finish         (),
       .finish_leave   (),
       .finish_row     (),

@@ -42,6 +42,7 @@ module msw_tb_path
     output logic                                          op_valid,
     output run_op_e                                       op,
     input  logic                                          op_ready,
+    input  logic                                          proceed,
     output logic                                          finish,
     output logic                                          finish_leave,
     output row_t                                          finish_row,
@@ -239,7 +240,7 @@ module msw_tb_path
           if (zero_stop || stop_poisoned || (advance && ending)) phase <= PATH_SETTLE;
         end
         PATH_SETTLE: begin
-          if (!used_busy) begin
+          if (!used_busy && proceed) begin
             finish <= 1'b1;
             phase  <= PATH_IDLE;
           end

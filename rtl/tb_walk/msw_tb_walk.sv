@@ -241,7 +241,8 @@ module msw_tb_walk
       .used_poisoned  (used_poisoned),
       .op_valid       (path_op_valid),
       .op             (path_op),
-      .op_ready       (stage_ready),
+      .op_ready       (stage_ready && phase == WALK_RUN),
+      .proceed        (phase == WALK_RUN),
       .finish         (path_finish),
       .finish_leave   (path_leave),
       .finish_row     (path_row),
@@ -358,7 +359,12 @@ module msw_tb_walk
   end
 
   // control
-  logic step_wait;
+  logic path_issued;
+  logic path_go;
+
+  // the last block's index entry and the store's end lane are final only once the stream is
+  // written, which can come after the walk start
+  assign path_go = (phase == WALK_PLACE || phase == WALK_STEP) && !path_issued && info_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,6 +373,7 @@ module msw_tb_walk
       abort_held <= 1'b0;
       evt_valid <= 1'b0;
       path_start <= 1'b0;
+      path_issued <= 1'b0;
     end else begin
       evt_valid  <= 1'b0;
       path_start <= 1'b0;
@@ -435,22 +442,27 @@ module msw_tb_walk
             end
           end
           WALK_SEND_START: if (ccw_tx.ready) phase <= WALK_WAIT;
-          WALK_BEGIN: phase <= WALK_PLACE;
-          WALK_PLACE: begin
-            if (stage_ready) begin
-              phase <= WALK_STEP;
-              step_wait <= 1'b1;
-            end
+          WALK_BEGIN: begin
+            phase <= WALK_PLACE;
+            path_issued <= 1'b0;
           end
-          // the last block's index entry and the store's end lane are final only once the
-          // stream is written, which can come after the walk start
-          WALK_STEP: begin
-            step_wait <= 1'b0;
-            if (!step_wait && info_done) begin
-              path_step <= pass_offset + lane_offset;
-              path_start <= 1'b1;
-              phase <= WALK_RUN;
+          // the path loads its first segments while the end clip is staged, and moves and
+          // finishes only once the walker is in WALK_RUN
+          WALK_PLACE: begin
+            if (path_go) begin
+              path_step   <= pass_offset + lane_offset;
+              path_start  <= 1'b1;
+              path_issued <= 1'b1;
             end
+            if (stage_ready) phase <= WALK_STEP;
+          end
+          WALK_STEP: begin
+            if (path_go) begin
+              path_step   <= pass_offset + lane_offset;
+              path_start  <= 1'b1;
+              path_issued <= 1'b1;
+            end
+            if (path_go || path_issued) phase <= WALK_RUN;
           end
           WALK_RUN: begin
             if (path_finish && path_poisoned) begin
