@@ -640,11 +640,11 @@ the pass controller the same path starts at a register and meets.
      - 2,560
      - 5
    * - Walker
-     - 147,871
-     - 19,368
+     - 147,710
+     - 19,386
      - 12
-     - 127,557
-     - 25,947
+     - 126,906
+     - 25,968
      - 0
    * - Ring stop
      - 36,894

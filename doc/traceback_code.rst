@@ -430,12 +430,13 @@ down the walker's pass to the step where the diagonal from the walker's cell
 meets PE 0, and then continues at the landings in the previous passes. The
 landings follow the walker's state:
 
-- In the H state each landing is that of a diagonal run (PE 0 at step t lands
-  at t - 2 + jump), and its run goes down to where the diagonal from it meets
-  PE 0 again.
-- In the F state each landing is that of an up run (PE 0 at step t lands at
-  t - 1 + jump), which lies up to PES_PER_CORE steps above the diagonal's, and
-  the next landing is an up run's PES_PER_CORE - 1 moves further on. Each run
+- In the H state each landing is that of a diagonal run (a diagonal move
+  from PE 0 at step t lands at t - 2 + 2 PES_PER_CORE - T), and its run goes
+  down to where the diagonal from it meets PE 0 again.
+- In the F state each landing is that of an up run (an up move from PE 0 at
+  step t lands at t - 1 + 2 PES_PER_CORE - T), which lies up to
+  PES_PER_CORE steps above the diagonal's. Each further landing is where an
+  up run from the one before lands, T - PES_PER_CORE steps lower. Each run
   still goes down to where a diagonal from its landing meets PE 0.
 - In the E state the run covers at least three segments of the walker's pass,
   and only the first landing is kept, because a left run moves the landings
@@ -582,7 +583,7 @@ walk enters it at its last row.
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
 same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-29 ps to spare and 147,871 cells at 64 PEs and 39 ps and 127,557 cells at 16
+61 ps to spare and 147,710 cells at 64 PEs and 6 ps and 126,906 cells at 16
 PEs. At both sizes the latest path is a segment decoder's record parse.
 
 Walker messages
