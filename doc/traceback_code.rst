@@ -492,10 +492,10 @@ records up to the walker's row).
      - Store
      - After a walk start
      - After a handoff
-   * - 64 PEs (``make build/test/walk_rate/result``)
+   * - 64 PEs (``make build/test/walk_rate/result``, ``walk_group2_64``)
      - 128 KiB
      - 38
-     - not run
+     - 39
    * - 16 PEs (``make build/test/walk_rate_16/result``, ``walk_group4``)
      - 128 KiB
      - 38

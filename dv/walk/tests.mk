@@ -178,3 +178,9 @@ walk_lane_next_64.files := dv/walk/walk.f
 walk_lane_next_64.top := tb_walk
 walk_lane_next_64.args := +test=lane_next +jobs=8 -G PES=64 +name=walk_lane_next_64
 walk_lane_next_64.seed := 21
+
+TESTS += walk_group2_64
+walk_group2_64.files := dv/walk/walk.f
+walk_group2_64.top := tb_walk
+walk_group2_64.args := +test=group2 +jobs=8 -G PES=64 +name=walk_group2_64
+walk_group2_64.seed := 2
