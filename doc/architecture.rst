@@ -573,7 +573,7 @@ Budgets
      - 1.000 at 64, 32 and 16 PEs (``walk_rate``, ``walk_rate_32``, ``walk_rate_16``)
    * - Walker rate on gap runs
      - 1 move per cycle
-     - 0.80 to 0.97, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
+     - 0.81 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +15 ps (``make synth-unit UNIT=msw_pe``)

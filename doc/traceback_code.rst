@@ -418,7 +418,7 @@ abort empties the table.
    * - Segments looked up ahead of the walk
      - 8, or 11 with 16 PEs, over at most three pass landings
    * - Segments of the walk's own pass looked up in an E run, at least
-     - 3
+     - 4
    * - Index entries held
      - 16
 
@@ -438,7 +438,7 @@ landings follow the walker's state:
   PES_PER_CORE steps above the diagonal's. Each further landing is where an
   up run from the one before lands, T - PES_PER_CORE steps lower. Each run
   still goes down to where a diagonal from its landing meets PE 0.
-- In the E state the run covers at least three segments of the walker's pass,
+- In the E state the run covers at least four segments of the walker's pass,
   and only the first landing is kept, because a left run moves the landings
   down one step a move and would keep the decoders busy with landings it
   never reaches.
@@ -569,16 +569,16 @@ walk enters it at its last row.
      - Band 200, gaps of 80
    * - 64 PEs (``make build/test/walk_rate_gap/result``)
      - 128 KiB
-     - 0.956
-     - 0.969
+     - 0.960
+     - 0.988
    * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
      - 128 KiB
-     - 0.909
-     - 0.960
+     - 0.908
+     - 0.972
    * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
      - 128 KiB
-     - 0.802
-     - 0.868
+     - 0.814
+     - 0.881
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the

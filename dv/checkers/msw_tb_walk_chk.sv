@@ -230,7 +230,7 @@ module msw_tb_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) index_read |-> index_block_wanted)
   else $error("%m: index entry of block %0d read, which no wanted segment needs", index_block);
 
-  // segments looked up ahead of a one-core walk: down the diagonal to PE 0 (at least three in a
+  // segments looked up ahead of a one-core walk: down the diagonal to PE 0 (at least four in a
   // left run), then the runs of three pass landings (one in a left run), those of an up run in
   // the F state and of a diagonal run otherwise, counted as segments from step 0 of the store
   function automatic int segment_of(input int step);
@@ -243,7 +243,7 @@ module msw_tb_walk_chk
 
   localparam int LOOKUP_LAG = 5;
 
-  localparam int LEFT_RUN = 3;
+  localparam int LEFT_RUN = 4;
 
   rel_step_t   [LOOKUP_LAG-1:0]                  lag_step;
   logic        [LOOKUP_LAG-1:0][$clog2(PES)-1:0] lag_pe;

@@ -29,7 +29,7 @@ module msw_tb_want
   localparam int DIST_MAX = AHEAD + 1;
 
   // a left run keeps this many segments of its pass ahead before the landings
-  localparam int LEFT_RUN = 3;
+  localparam int LEFT_RUN = 4;
 
   function automatic logic in_store(input rel_step_t step, input logic [BLOCK_INDEX_W:0] stored);
     return !step[REL_STEP_W-1] && (BLOCK_INDEX_W + 1)'(step >>> BLOCK_STEP_W) < stored;
