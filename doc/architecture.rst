@@ -640,10 +640,10 @@ the pass controller the same path starts at a register and meets.
      - 2,560
      - 5
    * - Walker
-     - 147,710
+     - 147,523
      - 19,386
      - 12
-     - 126,906
+     - 126,985
      - 25,968
      - 0
    * - Ring stop

@@ -583,8 +583,10 @@ walk enters it at its last row.
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
 same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-61 ps to spare and 147,710 cells at 64 PEs and 6 ps and 126,906 cells at 16
-PEs. At both sizes the latest path is a segment decoder's record parse.
+53 ps to spare and 147,523 cells at 64 PEs and 1 ps and 126,985 cells at 16
+PEs. At both sizes the latest path is a segment decoder's record parse. The
+synthesis trades spare time for area, and by its own estimate a build for
+speed would have about 570 ps to spare at 16 PEs.
 
 Walker messages
 ---------------
