@@ -247,10 +247,12 @@ resident segment to its RAM and rows. Each RAM holds 64 rows of
 ``PES_PER_CORE`` × 4 bits, which ``msw_ram_1r1w`` builds from four
 fakeregfile_64x64 macros at 64 PEs (12 a core, 192 in the default build), from
 two at 32 PEs and from flops at 16 PEs. The fetcher decodes only the segments
-that the walk can reach, in walk order and across the jump to the previous
-pass, and a move that waits for a row may take the oldest slot that is neither
+that the walk can reach, in walk order along the run that the walker's state
+predicts (diagonal, up or left) and across the jump to the previous pass, and
+a move that waits for a row may take the oldest slot that is neither
 the walker's nor being written. The walk reads one row a cycle and sustains one
-move a cycle, diagonal moves and pass jumps included, with the default store. When the path leaves a core's top row,
+move a cycle, diagonal moves and pass jumps included, with the default store.
+Gap runs stay below one move a cycle. When the path leaves a core's top row,
 the walker sends a handoff counter-clockwise to the previous core of the
 group, or from the first core to the last core for the previous pass. The
 handoff carries the position, the state, the open CIGAR run, the staging write
@@ -374,6 +376,53 @@ client's writes are performed and acknowledged in order, the count advances
 only over an unbroken run of written cells and does not cover a cell that is
 still waiting on a busy bank.
 
+Job scheduler
+-------------
+
+The scheduler has one job slot per core. A job takes the slot of the first
+core of its group, and the slot follows the job from dispatch to its
+completion entry or its retry. It holds the job's state, epoch, watchdog count
+and result.
+
+Job context
+~~~~~~~~~~~
+
+Every unit of a core copies the job context from ``msw_job_if`` in the cycle
+of ``start``, so the scheduler keeps one copy of the fields that are the same
+for every core of a job and loads it at each dispatch. Per core it keeps only
+the group size, the position in the group, the slot and the epoch. The context
+of a core is therefore complete only in its ``start`` cycle. Outside that cycle
+only ``ctx.group_log2``, ``ctx.group_pos``, ``ctx.first_core``, ``ctx.slot``
+and ``ctx.epoch`` hold the values of the core's current job.
+
+Core events
+~~~~~~~~~~~
+
+An event of a core counts for a slot when the core belongs to the slot's group,
+and the event names that slot and carries its current epoch. The events of a
+group are passed down a chain from each core to the one below it, and the
+chain is cut wherever two neighbouring cores belong to different groups or to
+none. The first core of a group thus hands its slot the events of the whole
+group, and the logic grows with the number of cores and not with cores times
+slots.
+
+Job records
+~~~~~~~~~~~
+
+The fields that only a retry reads back, which are the query and target
+addresses, the watchdog limit and the job context, form a record of 438 bits.
+Each dispatch writes its record into the row of its slot in a ``msw_ram_1r1w``,
+and a retry reads its row when it becomes the pending retry. The read data
+holds until the retry is dispatched, refused or aborted. No row is written
+while a retry waits, because a pending retry holds back first-time jobs and
+its slot still owns its cores. The slot keeps in registers only what its completion
+entry and its checks read: the tag, which an abort by tag compares in every
+cycle, the descriptor index, and the CIGAR address, end and capacity.
+
+A core whose stop left DMA transfers open is held until the DMA clears the open
+flag of its slot. A held core is never dispatched, so its owner still names
+that slot, and the flag is looked up by the owner.
+
 Memories
 --------
 
@@ -445,6 +494,10 @@ which its enable is known. A macro is reached at
      - 16 × 528 bits
      - 9 fakeregfile_64x64
      - 9
+   * - Scheduler job records
+     - 16 × 438 bits
+     - 7 fakeregfile_64x64
+     - 7
 
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.
@@ -568,7 +621,10 @@ Budgets
      - 5 cycles, from the pipeline depth
    * - Walker rate on diagonal runs and pass jumps
      - 1 move per cycle
-     - 0.93 at 64 PEs, 0.85 at 16 PEs, missed (``walk_rate``, ``walk_rate_16``)
+     - 1.000 at 64, 32 and 16 PEs (``walk_rate``, ``walk_rate_32``, ``walk_rate_16``)
+   * - Walker rate on gap runs
+     - 1 move per cycle
+     - 0.81 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +15 ps (``make synth-unit UNIT=msw_pe``)
@@ -635,11 +691,11 @@ the pass controller the same path starts at a register and meets.
      - 2,560
      - 5
    * - Walker
-     - 147,871
-     - 19,368
+     - 147,523
+     - 19,386
      - 12
-     - 127,557
-     - 25,947
+     - 126,985
+     - 25,968
      - 0
    * - Ring stop
      - 36,894
@@ -656,18 +712,18 @@ the pass controller the same path starts at a register and meets.
      - 18,269
      - 64
    * - DMA
-     - 124,914
-     - 29,200
+     - 112,497
+     - 25,619
      - 9
-     - 59,457
-     - 14,910
+     - 67,840
+     - 17,329
      - 9
    * - Scheduler
-     - 82,276
-     - 19,948
-     - 0
-     - 27,415
-     - 8,146
+     - 50,107
+     - 12,841
+     - 7
+     - 28,831
+     - 8,256
      - 0
    * - Host interface
      - 4,558
@@ -733,17 +789,17 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - -22 ps
      - +20 ps
    * - DMA (``make pnr-dma``)
-     - 94,441
-     - 11,640
+     - 98,052
+     - 12,480
      - 9
-     - -48 ps
-     - +22 ps
+     - +375 ps
+     - +9 ps
    * - Scheduler (``make pnr-sched``)
-     - 41,889
-     - 5,558
+     - 44,581
+     - 5,804
      - 0
-     - +302 ps
-     - +13 ps
+     - +243 ps
+     - +15 ps
    * - Host interface (``make pnr-host_if``)
      - 4,741
      - 570
@@ -757,14 +813,22 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +314 ps
      - +14 ps
 
-Two runs miss setup at the slow corner, so the layout is not closed. The DMA
-misses by 48 ps on the descriptor address path, from the configuration port
-through the address sum to ``u_desc.req_addr``. The shared buffer misses by
-22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
-Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
-router pads each port path with hold buffers until it covers the tree against
-the 20 ps minimum input delay, and the padding then eats the setup budget of
-the same path.
+One run misses setup at the slow corner, so the layout is not closed. The
+shared buffer misses by 22 ps on input paths such as ``core_wr[2].req_valid``
+into its write queues. Its 64 macros give a die of 0.58 mm² and a clock tree
+of about 700 ps, so the router pads each port path with hold buffers until it
+covers the tree against the 20 ps minimum input delay, and the padding then
+eats the setup budget of the same path.
 
-The routed netlist of every run, the two that miss included, is proved equal
+The DMA registers the ring settings of the descriptor and completion queues
+and its stop wait limit before use, so the burst size, the completion ring
+space and both address sums start at registers. A register write takes effect
+in the DMA one cycle after it reaches the configuration port, except the
+descriptor enable and tail, which take two. The descriptor request address is
+loaded from a next-address register, and the second cycle of the enable and
+the tail lets that register follow a base or size written in the same cycle.
+With the address sum taken straight from the port, the same hold padding had
+left the descriptor address path 48 ps short.
+
+The routed netlist of every run, the one that misses included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
