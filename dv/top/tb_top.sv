@@ -1028,6 +1028,9 @@ module tb_top;
   // shared-buffer bit flips through the macro models
   `include "msw_top_flip.svh"
 
+  // traceback store writes, block index entries and space
+  `include "msw_top_store_watch.svh"
+
   // tests
   `include "msw_top_tests.svh"
 

@@ -13,7 +13,8 @@ $(foreach t,$(TOP_TESTS) $(TOP_TARGETS), \
 $(call msw_test,top_random_seed2,dv/top/top_tb.f,tb_top,+test=random +name=random_seed2,2,msw_top)
 $(call msw_test,top_crc_seed3,dv/top/top_tb.f,tb_top,+test=crc +name=crc_seed3,3,msw_top)
 
-# the store lane layout comes from the reference model of the traceback code
+# the walk's steps come from the reference model of the traceback code, and the store's lane
+# layout from its block index
 $(call msw_test,top_store_neighbour,dv/top/top_tb.f,tb_top,+test=store_neighbour +define+MSW_TB_CODE_MODEL,1,msw_top)
 
 # the same tests at three more builds, as NUM_CORES PES_PER_CORE TB_STORE_KIB
@@ -26,10 +27,7 @@ TOP_BUILD_TESTS := smoke groups modes random corner err_seq reset
 $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(call msw_test,top_$(b)_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=$(b)_$(t) $(TOP_BUILD_$(b)),1,msw_top)))
 
-# the store word that the test damages, found from the reference model of the traceback code,
-# is not seen written within its wait, so the neighbouring-lane case is not reached yet
-KNOWN_ISSUES += top_store_neighbour
-
-# the expiry is aimed by cycle offsets measured in earlier trials, and at 16 cores each handoff
-# is on the ring for about one cycle, so none of the six trials may land inside one
-KNOWN_ISSUES += top_wdog_handoff16
+# jobs of unrelated sequences whose stores fall behind, only where a raw record is wider than
+# a store word
+$(call msw_test,top_c8p64s32_store_behind,dv/top/top_tb.f,tb_top, \
+  +test=store_behind +name=c8p64s32_store_behind $(TOP_BUILD_c8p64s32),1,msw_top)

@@ -26,3 +26,14 @@ $(call msw_test,walk_wrap_gaps,dv/walk/walk.f,tb_walk,+test=wrap_gaps +jobs=8,16
 $(call msw_test,walk_lane_error,dv/walk/walk.f,tb_walk,+test=lane_error +jobs=4,17)
 $(call msw_test,walk_abort_restart,dv/walk/walk.f,tb_walk,+test=abort_restart +jobs=8,18)
 
+# Gap runs miss one move a cycle. A gap run moves one step a move, so its decoded segments last
+# longer, but a change of run needs segments that the previous run did not fetch ahead, and the
+# three decoders are busy with the landings of later passes when the run changes.
+$(call msw_test,walk_rate_gap,dv/walk/walk.f,tb_walk,+test=gap_rate -G PES=64 +name=walk_rate_gap,1)
+$(call msw_test,walk_rate_gap_32,dv/walk/walk.f,tb_walk,+test=gap_rate -G PES=32 +name=walk_rate_gap_32,1)
+$(call msw_test,walk_rate_gap_16,dv/walk/walk.f,tb_walk,+test=gap_rate +name=walk_rate_gap_16,1)
+
+KNOWN_ISSUES += walk_rate_gap walk_rate_gap_32 walk_rate_gap_16
+
+$(call msw_test,walk_lane_next_64,dv/walk/walk.f,tb_walk,+test=lane_next +jobs=8 -G PES=64 +name=walk_lane_next_64,21)
+$(call msw_test,walk_group2_64,dv/walk/walk.f,tb_walk,+test=group2 +jobs=8 -G PES=64 +name=walk_group2_64,2)
