@@ -463,6 +463,13 @@ module tb_segdec
     do @(posedge clk); while (!seg_ready);
     active_seg.push_back(seg);
     if (seg == 0) first_accept = cycles;
+  endtask
+
+  // The segment port is dropped only where no segment follows in the same time step,
+  // because in a process that waits on events, a Verilator model keeps the first of two
+  // nonblocking writes to one variable in a time step (Verilator issue 8346), and the
+  // drop would hide the next segment.
+  task automatic idle_segment();
     seg_valid <= 1'b0;
     seg_first_lane <= 'x;
     seg_end_lane <= 'x;
@@ -527,10 +534,16 @@ module tb_segdec
     @(posedge clk);
 
     for (int seg = 0; seg < segment_count; seg++) begin
-      if (test_name != "rate") repeat ($urandom_range(2)) @(posedge clk);
+      int gap;
+      gap = (test_name != "rate") ? $urandom_range(2) : 0;
+      if (gap != 0) begin
+        idle_segment();
+        repeat (gap) @(posedge clk);
+      end
       send_segment(seg);
       // a clear in mid-segment, at once followed by the next segment
       if ($urandom_range(99) < clear_percent) begin
+        idle_segment();
         repeat ($urandom_range(1, 12)) @(posedge clk);
         if (active_seg.size() != 0) begin
           clear <= 1'b1;
@@ -541,6 +554,7 @@ module tb_segdec
         end
       end
     end
+    idle_segment();
     fork
       wait (active_seg.size() == 0);
       repeat (2000) @(posedge clk);
