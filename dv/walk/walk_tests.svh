@@ -724,6 +724,15 @@
           lane_error_job(n % 3, exercised);
           if (exercised) done_kinds[n%3]++;
         end
+        // a kind that found no place in these jobs is tried on further jobs, because
+        // whether a decoded segment goes unused depends on the random job
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int n = 0; n < 4 * count && done_kinds[kind] == 0; n++) begin
+            bit exercised;
+            lane_error_job(kind, exercised);
+            if (exercised) done_kinds[kind]++;
+          end
+        end
         $display("lane errors: %0d in unused segments, %0d beside used segments, %0d in used segments",
                  done_kinds[0], done_kinds[1], done_kinds[2]);
         if (done_kinds[0] == 0 || done_kinds[1] == 0 || done_kinds[2] == 0)
