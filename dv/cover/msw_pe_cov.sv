@@ -7,7 +7,8 @@ module msw_pe_cov
     input score_t h_out
 );
 
-  cov_saturation_floor: cover property (@(posedge clk) rst_n && computed && h_out == SCORE_FLOOR);
+  cov_saturation_floor :
+  cover property (@(posedge clk) rst_n && computed && h_out == SCORE_FLOOR);
 
 endmodule
 
@@ -22,15 +23,20 @@ module msw_load_cov
   import msw_pkg::*;
   import msw_wave_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      clear,
-    input mode_e     mode,
-    input matrix_t   matrix,
-    input logic      load_valid,
-    input logic      load_active,
-    input logic      load_ready,
-    input row_load_t load_data
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clear,
+    input mode_e                    mode,
+    input matrix_t                  matrix,
+    input logic                     load_valid,
+    input logic                     load_active,
+    input logic                     load_ready,
+    input row_load_t                load_data,
+    input logic                     writing,
+    input row_load_t                row_values,
+    input logic                     edge_used,
+    input logic      [NIBBLE_W-1:0] query_code,
+    input logic      [NIBBLE_W-1:0] edge_code
 );
 
   // a row loads the matrix row of its query base, so a base of N is known by
@@ -53,7 +59,7 @@ module msw_load_cov
   end
 
   assign loaded = rst_n && load_valid && (load_active || load_ready) && load_data.row_valid;
-  assign n_row = n_distinct && load_data.profile == n_profile;
+  assign n_row  = n_distinct && load_data.profile == n_profile;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) all_n <= 1'b1;
@@ -61,8 +67,16 @@ module msw_load_cov
   end
 
   // every row of the query that this core loads is N, up to the query's last
-  cov_all_n_local: cover property (@(posedge clk)
+  cov_all_n_local :
+  cover property (@(posedge clk)
     loaded && load_data.row_last && all_n && n_row && mode == MODE_LOCAL);
+
+  // bases stored as one of the codes 5 to 15, which read as N
+  cov_query_code_high :
+  cover property (@(posedge clk) rst_n && writing && row_values.row_valid && query_code > 4'd4);
+  cov_target_code_high :
+  cover property (@(posedge clk)
+    rst_n && writing && edge_used && row_values.edge_col.valid && edge_code > 4'd4);
 
 endmodule
 
@@ -75,5 +89,33 @@ bind msw_pass_load msw_load_cov u_load_cov (
     .load_valid(load_valid),
     .load_active(load_active),
     .load_ready(load_ready),
-    .load_data(load_data)
+    .load_data(load_data),
+    .writing(state == LOAD_WRITE && (!load_valid || load_accept)),
+    .row_values(row_values),
+    .edge_used(!edge_skip),
+    .query_code(query_word[query_nibble*msw_pkg::NIBBLE_W+:msw_pkg::NIBBLE_W]),
+    .edge_code(edge_second ? edge_words[1][edge_nibble*msw_pkg::NIBBLE_W+:msw_pkg::NIBBLE_W] :
+        edge_words[0][edge_nibble*msw_pkg::NIBBLE_W+:msw_pkg::NIBBLE_W])
+);
+
+module msw_row_cov
+  import msw_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input logic   spill_push,
+    input score_t spill_h
+);
+
+  // a score held at the floor comes back from the spilled row of the pass before
+  cov_floor_across_wrap :
+  cover property (@(posedge clk) rst_n && spill_push && spill_h == SCORE_FLOOR);
+
+endmodule
+
+bind msw_row_source msw_row_cov u_row_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .spill_push(source == SOURCE_SPILL && push_fire),
+    .spill_h(spill_cell.h)
 );

@@ -2,16 +2,18 @@ module msw_walk_cov
   import msw_pkg::*;
   import msw_trace_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      start,
-    input job_ctx_t                  ctx,
-    input logic                      tx_valid,
-    input logic                      tx_ready,
-    input flit_hdr_t                 tx_hdr,
-    input logic [FLIT_PAYLOAD_W-1:0] tx_payload,
-    input logic                      evt_valid,
-    input core_evt_t                 evt
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           start,
+    input job_ctx_t                       ctx,
+    input logic                           tx_valid,
+    input logic                           tx_ready,
+    input flit_hdr_t                      tx_hdr,
+    input logic      [FLIT_PAYLOAD_W-1:0] tx_payload,
+    input logic                           evt_valid,
+    input core_evt_t                      evt,
+    input logic                           close,
+    input run_op_e                        first_op
 );
 
   job_ctx_t         job;
@@ -27,19 +29,30 @@ module msw_walk_cov
   // the group's first core hands the walk back to the last core of the previous pass
   assign wrap = job.group_pos == '0;
 
-  cov_handoff_e_wrap: cover property (@(posedge clk) sent && wrap && handoff.state == WALK_E);
-  cov_handoff_f_wrap: cover property (@(posedge clk) sent && wrap && handoff.state == WALK_F);
+  cov_handoff_e_wrap :
+  cover property (@(posedge clk) sent && wrap && handoff.state == WALK_E);
+  cov_handoff_f_wrap :
+  cover property (@(posedge clk) sent && wrap && handoff.state == WALK_F);
 
   // where the finished path starts
   logic walked;
   assign walked = rst_n && evt_valid && evt.kind == CORE_EVT_WALK_DONE && !evt.poisoned && !evt.link_error;
 
-  cov_local_start_zero: cover property (@(posedge clk)
+  cov_local_start_zero :
+  cover property (@(posedge clk)
     walked && job.mode == MODE_LOCAL && evt.query_start != '0 && evt.target_start != '0);
-  cov_local_start_column: cover property (@(posedge clk)
+  cov_local_start_column :
+  cover property (@(posedge clk)
     walked && job.mode == MODE_LOCAL && evt.query_start != '0 && evt.target_start == '0);
-  cov_semi_start_row: cover property (@(posedge clk)
+  cov_semi_start_row :
+  cover property (@(posedge clk)
     walked && job.mode == MODE_SEMI && evt.query_start == '0 && evt.target_start != '0);
+
+  // the run still open when a global walk closes is the CIGAR's first
+  cov_global_lead_insert :
+  cover property (@(posedge clk) rst_n && close && job.mode == MODE_GLOBAL && first_op == RUN_I);
+  cov_global_lead_delete :
+  cover property (@(posedge clk) rst_n && close && job.mode == MODE_GLOBAL && first_op == RUN_D);
 
 endmodule
 
@@ -53,5 +66,7 @@ bind msw_tb_walk msw_walk_cov u_walk_cov (
     .tx_hdr(ccw_tx.hdr),
     .tx_payload(ccw_tx.payload),
     .evt_valid(evt_valid),
-    .evt(evt)
+    .evt(evt),
+    .close(stage_close),
+    .first_op(stage_run_op)
 );

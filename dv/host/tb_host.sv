@@ -2015,6 +2015,46 @@ module tb_host
     check_all();
   endtask
 
+  // aborts of a job that walks and of one that waits for its flushed report, whose late
+  // report must be dropped
+  function automatic void expect_aborted(input int unsigned tag);
+    expected[tag] = '0;
+    expected[tag].tag = tag;
+    expected[tag].status = STATUS_ABORTED;
+    expected[tag].desc_index = submit_index - 1'b1;
+  endfunction
+
+  task automatic abort_when(input int unsigned tag, input int delay);
+    while (!start_count.exists(tag)) @(posedge clk);
+    while (cycle < start_cycle[tag] + delay) @(posedge clk);
+    reg_write(A_ABORT, tag);
+    wait_completions(cpl_order.size() + 1);
+    if (start_count[tag] != 1) fail($sformatf("aborted job %0d restarted", tag));
+  endtask
+
+  task automatic test_abort_phases();
+    plan_t plan;
+
+    enable_host();
+    plan = default_plan();
+    plan.walk_cycles = 1500;
+    submit(make_desc(81), plan);
+    expect_aborted(81);
+    abort_when(81, plan.run_cycles + 300);
+
+    plan = default_plan();
+    plan.flush_delay = 1500;
+    submit(make_desc(82), plan);
+    expect_aborted(82);
+    abort_when(82, plan.run_cycles + plan.walk_cycles + 300);
+
+    submit(make_desc(83), default_plan());
+    wait_completions(3);
+    wait_cycles(2000);
+    if (cpl_order.size() != 3) fail("the late flushed report of an aborted run completed a job");
+    check_all();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -2034,6 +2074,7 @@ module tb_host
       "retry_refused": test_retry_refused();
       "counter": test_counter();
       "abort_waiting": test_abort_waiting();
+      "abort_phases": test_abort_phases();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
