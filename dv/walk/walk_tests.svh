@@ -656,6 +656,9 @@
         drain_stall_percent = 60;
         random_jobs(0, count / 2);
         random_jobs(1, count / 2);
+        // whether a job stages enough words to fill the ring depends on the random job, so
+        // further jobs run until a walker has waited
+        for (int n = 0; n < 2 * count && ring_waits == 0; n++) random_jobs(n % 2, 1);
         if (ring_waits == 0) fail("no walker waited for room in the staging ring");
       end
       "stale": begin
