@@ -436,30 +436,30 @@ module tb_dma;
     region = sbuf_addr_t'(slot * SLOT_WORDS);
     dispatch(slot, 1, group_log2, query_addr, query_len, target_addr, target_len, 64'h0, 0, 1'b1);
 
-    // words landed count up in order, and the words counted are in the buffer
+    // words landed count up in order, and the words counted are in the buffer. A fork here
+    // would make Verilator keep the task's arguments in one copy for all the concurrent
+    // fetches of test_fetch_crowded (Verilator issue 7978).
     ready = 1'b0;
-    fork
-      begin
-        int waited;
-        int landed;
-        bit checked;
-        waited  = 0;
-        landed  = 0;
-        checked = 0;
-        while (!target_ready[slot] && waited < 20000) begin
-          @(negedge clk);
-          waited++;
-          if (int'(target_words[slot]) < landed) fail("landed target words went down");
-          landed = int'(target_words[slot]);
-          if (!checked && landed > 0 && !target_ready[slot]) begin
-            checked = 1;
-            check_region(slot, region + REGION_TARGET, target, 0,
-                         (64 * landed < target_len) ? 64 * landed : target_len, "landed target");
-          end
+    begin
+      int waited;
+      int landed;
+      bit checked;
+      waited  = 0;
+      landed  = 0;
+      checked = 0;
+      while (!target_ready[slot] && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+        if (int'(target_words[slot]) < landed) fail("landed target words went down");
+        landed = int'(target_words[slot]);
+        if (!checked && landed > 0 && !target_ready[slot]) begin
+          checked = 1;
+          check_region(slot, region + REGION_TARGET, target, 0,
+                       (64 * landed < target_len) ? 64 * landed : target_len, "landed target");
         end
-        ready = target_ready[slot];
       end
-    join
+      ready = target_ready[slot];
+    end
     if (!ready) begin
       fail($sformatf("slot %0d: target never ready", slot));
       return;
