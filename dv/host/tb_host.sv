@@ -2055,6 +2055,25 @@ module tb_host
     check_all();
   endtask
 
+  // a walk that outlasts the watchdog, in both runs of the job
+  task automatic test_wdog_walk();
+    plan_t plan;
+
+    enable_host(0, 1);
+    plan = default_plan();
+    plan.walk_cycles = 3000;
+    submit(make_desc(85), plan);
+    expected[85] = '0;
+    expected[85].tag = 85;
+    expected[85].status = STATUS_WATCHDOG;
+    expected[85].retried = 1'b1;
+    expected[85].desc_index = submit_index - 1'b1;
+    wait_completions(1);
+    if (start_count[85] != 2) fail($sformatf("job started %0d times", start_count[85]));
+    wait_cycles(20);
+    check_all();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -2075,6 +2094,7 @@ module tb_host
       "counter": test_counter();
       "abort_waiting": test_abort_waiting();
       "abort_phases": test_abort_phases();
+      "wdog_walk": test_wdog_walk();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

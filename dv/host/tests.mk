@@ -1,4 +1,4 @@
-TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_counter host_abort_waiting host_abort_phases host_random_seed2 host_full_regs host_full_wdog host_full_results host_full_random
+TESTS += host_regs host_perf host_invalid host_alloc host_wdog host_retry host_results host_drain host_abort host_abort_retry host_isolate host_ras host_reset host_random host_retry_refused host_counter host_abort_waiting host_abort_phases host_wdog_walk host_random_seed2 host_full_regs host_full_wdog host_full_results host_full_random
 
 host_regs.files := dv/host/host.f
 host_regs.top := tb_host
@@ -94,6 +94,11 @@ host_abort_phases.files := dv/host/host.f
 host_abort_phases.top := tb_host
 host_abort_phases.args := +test=abort_phases +name=host_abort_phases
 host_abort_phases.seed := 1
+
+host_wdog_walk.files := dv/host/host.f
+host_wdog_walk.top := tb_host
+host_wdog_walk.args := +test=wdog_walk +name=host_wdog_walk
+host_wdog_walk.seed := 1
 
 host_full_regs.files := dv/host/host.f
 host_full_regs.top := tb_host_full
