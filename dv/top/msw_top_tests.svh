@@ -73,11 +73,10 @@ endtask
 task automatic test_regs();
   logic [31:0] value;
 
-  // an access in the first cycle after reset
+  // an access in the first cycle after reset, its valid shown at the edge that releases reset
   rst_n <= 0;
   repeat (6) @(posedge clk);
   rst_n <= 1;
-  @(posedge clk);
   fork
     reg_read(REG_ID, value);
     reg_write(REG_IRQ_ENABLE, 32'h15);
