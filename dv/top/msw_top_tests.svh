@@ -976,7 +976,8 @@ task automatic test_corr_once();
       expected = 2;
     end
     repeat (1000) @(posedge clk);
-    flip_store(0, 5, row, 9);
+    // lane 5 of the word, or the lane it wraps to in a store of fewer lanes
+    flip_store(0, 5 % (TB_STORE_KIB / 8), row, 9);
     wait_all(400000);
     reg_read(REG_RAS_CORR, value);
     ras_entries.delete();
@@ -1024,9 +1025,10 @@ task automatic test_abort_restart();
     end
     ring_tail();
 
-    // the first job is aborted while it computes, each later one as its fetch starts
+    // the first job is aborted while it computes, each later one as its fetch starts. The
+    // first job's passes are as long as a core has PEs, so the wait is scaled from 64 PEs.
     wait_read(t[0].target_addr, t[0].target_addr + 31, 50000, seen);
-    repeat ($urandom_range(200, 900)) @(posedge clk);
+    repeat ($urandom_range(200, 900) * PES_PER_CORE / 64) @(posedge clk);
     gap = trial * 5;
     reg_write(REG_ABORT, t[0].tag);
     for (int n = 1; n < 3; n++) begin
