@@ -706,6 +706,7 @@ task automatic test_sram(input int bits_per_word);
   int word;
   int lane;
   int first_bit;
+  int flips;
   expect_clean_ras = 0;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
@@ -717,8 +718,11 @@ task automatic test_sram(input int bits_per_word);
     submit(t);
     used.delete();
     repeat (300) @(posedge clk);
-    // one double error a job, so that its retry can run clean
-    for (int k = 0; k < ((bits_per_word == 1) ? 12 : 1) && pending.size() > 0; k++) begin
+    // one double error a job, so that its retry can run clean, and each flip in a target word
+    // of its own, of which a build of 16 PEs has only eight
+    flips = (bits_per_word == 1) ? 12 : 1;
+    if (flips > (t.job.target.size() + 63) / 64) flips = (t.job.target.size() + 63) / 64;
+    for (int k = 0; k < flips && pending.size() > 0; k++) begin
       do word = $urandom_range(0, (t.job.target.size() - 1) / 64); while (used.exists(word));
       used[word] = 1;
       first_bit = $urandom_range(0, 38 - bits_per_word);
