@@ -58,19 +58,29 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
 # benches and tests listed as not covered are not built, their reason is reported instead
 COV_LISTED := $(shell awk '!/^[[:space:]]*\#/ && NF > 1 { print $$1 }' $(COV_UNCOVERED_BENCHES))
 COV_RUN := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),,$(t)))
-# the top-level bench builds longest, so its tests go first
 COV_RUN_TOP := $(foreach t,$(COV_RUN),$(if $(filter $(COV_TOP_BENCH),$($(t).top)),$(t)))
-COV_RESULTS := $(foreach t,$(COV_RUN_TOP) $(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DIR)/run/$(t)/result)
+COV_TOP_RESULTS := $(foreach t,$(COV_RUN_TOP),$(COV_DIR)/run/$(t)/result)
+COV_UNIT_RESULTS := $(foreach t,$(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DIR)/run/$(t)/result)
 COV_SKIPS := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),$(COV_DIR)/run/$(t)/bench))
 COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
 
-.PHONY: coverage
+.PHONY: coverage coverage-top coverage-units
 
 coverage:
 	@rm -rf $(COV_DIR)/run $(COV_DIR)/inventory $(COV_DIR)/*/built
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) $(COV_SKIPS) $(COV_INVENTORY) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-top coverage-units || true
 	@scripts/coverage_report.sh $(COV_DIR) "$(TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
+
+# The top-level bench and its tests have a make of their own, which shares the job slots.
+# In one make they waited behind every unit goal, because make starts the goals in list
+# order and comes back to a goal whose bench was still building only at the end.
+coverage-top:
+	$(if $(COV_TOP_RESULTS),+@$(MAKE) --no-print-directory -k $(COV_TOP_RESULTS) || true,@:)
+
+coverage-units:
+	$(if $(strip $(COV_UNIT_RESULTS) $(COV_SKIPS) $(COV_INVENTORY)),+@$(MAKE) --no-print-directory -k \
+	  $(COV_UNIT_RESULTS) $(COV_SKIPS) $(COV_INVENTORY) || true,@:)
 
 # one build per bench, its status kept for the report
 $(COV_DIR)/%/built:
