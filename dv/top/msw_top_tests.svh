@@ -252,10 +252,11 @@ task automatic test_corner();
   place_job(t, -1);
   submit(t);
 
-  // a run of N in the target, which is stored with the codes 4 to 15
+  // a run of N in the target, which is stored with the codes 4 to 15, in columns that the
+  // rows load as their band's new edge
   random_bases(3 * PES_PER_CORE, q);
   s = q;
-  for (int k = PES_PER_CORE; k < PES_PER_CORE + 24; k++) s[k] = 4;
+  for (int k = PES_PER_CORE + 32; k < PES_PER_CORE + 56; k++) s[k] = 4;
   t = new_job(0, 0, 0, q, s, -20, 64);
   place_job(t, -1);
   submit(t);
