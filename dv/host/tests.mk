@@ -15,6 +15,8 @@ $(call msw_test,host_random,dv/host/host.f,tb_host,+test=random +name=host_rando
 $(call msw_test,host_retry_refused,dv/host/host.f,tb_host,+test=retry_refused +name=host_retry_refused,1)
 $(call msw_test,host_counter,dv/host/host.f,tb_host,+test=counter +name=host_counter,1)
 $(call msw_test,host_abort_waiting,dv/host/host.f,tb_host,+test=abort_waiting +name=host_abort_waiting,1)
+$(call msw_test,host_abort_phases,dv/host/host.f,tb_host,+test=abort_phases +name=host_abort_phases,1)
+$(call msw_test,host_wdog_walk,dv/host/host.f,tb_host,+test=wdog_walk +name=host_wdog_walk,1)
 $(call msw_test,host_random_seed2,dv/host/host.f,tb_host,+test=random +name=host_random_seed2,2)
 $(call msw_test,host_full_regs,dv/host/host.f,tb_host_full,+test=regs +name=host_full_regs,1)
 $(call msw_test,host_full_wdog,dv/host/host.f,tb_host_full,+test=wdog +name=host_full_wdog,1)

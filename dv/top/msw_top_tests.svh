@@ -73,11 +73,10 @@ endtask
 task automatic test_regs();
   logic [31:0] value;
 
-  // an access in the first cycle after reset
+  // an access in the first cycle after reset, its valid shown at the edge that releases reset
   rst_n <= 0;
   repeat (6) @(posedge clk);
   rst_n <= 1;
-  @(posedge clk);
   fork
     reg_read(REG_ID, value);
     reg_write(REG_IRQ_ENABLE, 32'h15);
@@ -250,6 +249,15 @@ task automatic test_corner();
   place_job(t, -1);
   submit(t);
   t = new_job(0, 0, 1, q, s, -20, 200);
+  place_job(t, -1);
+  submit(t);
+
+  // a run of N in the target, which is stored with the codes 4 to 15, in columns that the
+  // rows load as their band's new edge
+  random_bases(3 * PES_PER_CORE, q);
+  s = q;
+  for (int k = PES_PER_CORE + 32; k < PES_PER_CORE + 56; k++) s[k] = 4;
+  t = new_job(0, 0, 0, q, s, -20, 64);
   place_job(t, -1);
   submit(t);
 
@@ -707,6 +715,7 @@ task automatic test_sram(input int bits_per_word);
   int word;
   int lane;
   int first_bit;
+  int flips;
   expect_clean_ras = 0;
   start(5, 5);
   for (int n = 0; n < 2; n++) begin
@@ -718,8 +727,11 @@ task automatic test_sram(input int bits_per_word);
     submit(t);
     used.delete();
     repeat (300) @(posedge clk);
-    // one double error a job, so that its retry can run clean
-    for (int k = 0; k < ((bits_per_word == 1) ? 12 : 1) && pending.size() > 0; k++) begin
+    // one double error a job, so that its retry can run clean, and each flip in a target word
+    // of its own, of which a build of 16 PEs has only eight
+    flips = (bits_per_word == 1) ? 12 : 1;
+    if (flips > (t.job.target.size() + 63) / 64) flips = (t.job.target.size() + 63) / 64;
+    for (int k = 0; k < flips && pending.size() > 0; k++) begin
       do word = $urandom_range(0, (t.job.target.size() - 1) / 64); while (used.exists(word));
       used[word] = 1;
       first_bit = $urandom_range(0, 38 - bits_per_word);
@@ -977,7 +989,8 @@ task automatic test_corr_once();
       expected = 2;
     end
     repeat (1000) @(posedge clk);
-    flip_store(0, 5, row, 9);
+    // lane 5 of the word, or the lane it wraps to in a store of fewer lanes
+    flip_store(0, 5 % (TB_STORE_KIB / 8), row, 9);
     wait_all(400000);
     reg_read(REG_RAS_CORR, value);
     ras_entries.delete();
@@ -1025,9 +1038,10 @@ task automatic test_abort_restart();
     end
     ring_tail();
 
-    // the first job is aborted while it computes, each later one as its fetch starts
+    // the first job is aborted while it computes, each later one as its fetch starts. The
+    // first job's passes are as long as a core has PEs, so the wait is scaled from 64 PEs.
     wait_read(t[0].target_addr, t[0].target_addr + 31, 50000, seen);
-    repeat ($urandom_range(200, 900)) @(posedge clk);
+    repeat ($urandom_range(200, 900) * PES_PER_CORE / 64) @(posedge clk);
     gap = trial * 5;
     reg_write(REG_ABORT, t[0].tag);
     for (int n = 1; n < 3; n++) begin

@@ -751,6 +751,9 @@
         drain_stall_percent = 60;
         random_jobs(0, count / 2);
         random_jobs(1, count / 2);
+        // whether a job stages enough words to fill the ring depends on the random job, so
+        // further jobs run until a walker has waited
+        for (int n = 0; n < 2 * count && ring_waits == 0; n++) random_jobs(n % 2, 1);
         if (ring_waits == 0) fail("no walker waited for room in the staging ring");
       end
       "stale": begin
@@ -826,6 +829,15 @@
           bit exercised;
           lane_error_job(n % 3, exercised);
           if (exercised) done_kinds[n%3]++;
+        end
+        // a kind that found no place in these jobs is tried on further jobs, because
+        // whether a decoded segment goes unused depends on the random job
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int n = 0; n < 4 * count && done_kinds[kind] == 0; n++) begin
+            bit exercised;
+            lane_error_job(kind, exercised);
+            if (exercised) done_kinds[kind]++;
+          end
         end
         $display("lane errors: %0d in unused segments, %0d beside used segments, %0d in used segments",
                  done_kinds[0], done_kinds[1], done_kinds[2]);
