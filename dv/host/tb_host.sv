@@ -1963,7 +1963,7 @@ module tb_host
   task automatic abort_when(input int unsigned tag, input int delay);
     while (!start_count.exists(tag)) @(posedge clk);
     while (cycle < start_cycle[tag] + delay) @(posedge clk);
-    reg_write(A_ABORT, tag);
+    reg_write(REG_ABORT, tag);
     wait_completions(cpl_order.size() + 1);
     if (start_count[tag] != 1) fail($sformatf("aborted job %0d restarted", tag));
   endtask
