@@ -240,13 +240,16 @@ memories held at reset.
        traceback job: the run fails on the walk's read, is retried on the same
        cores and completes OK with exact results
    * - ``top_store_neighbour``
-     - One-core local jobs whose alignment starts near row 40 or ends before
-       the query does. The reference model of the traceback code gives the
-       store's lane layout, and a double-bit error is put into the lane of
-       the block before the walk's first block, or after its last, that
-       shares a store word with a lane of a segment the walk needs, as soon
-       as that word is written. Each job completes OK, bit-exact and without
-       ``retried``.
+     - One-core local jobs whose alignment starts near row 40 or ends 50 rows
+       before the query's end. The walk's blocks are counted from the
+       store's first written step, which can come before the first step
+       with a cell, and the lane layout is read from the block index entries
+       as they are written. A double-bit error goes into the last lane of
+       the block before the walk's first block, or into the first lane of
+       the block after its last when the walk ends on that block's last
+       step, as soon as the shared word is written. Three jobs on each side
+       complete OK, bit-exact and without ``retried``, each with
+       ``RAS_UNCORR`` at 1 and one UNCORRECTED entry of core 0's store.
    * - ``top_gap_wrap``
      - One- and two-core jobs, global and semi-global, whose path crosses the
        wrap into pass 1 or 2 inside an F gap of six rows, or right before or
@@ -255,17 +258,15 @@ memories held at reset.
        so.
    * - ``top_wdog_handoff2``, ``top_wdog_handoff16``
      - A global walk over two passes and a half of a two-core and a 16-core
-       group. A calibration run, after a first run that takes any start-up
-       delay, records when each handoff is on the counter-clockwise ring.
-       Six runs of the same job then set the watchdog limit to six of the
-       last twelve handoffs, those that the limit's step lands closest to.
-       The first run of each waits 1,500 cycles for a held query read, so it
-       repeats the calibration's timing, and its retry, which does not wait,
-       completes bit-exact with ``retried``. A run that commits before its
-       limit counts as a miss. The expiry is read from the RAS
-       log's cycle stamp, which gives the offset between the watchdog's start
-       and the first fetch for the next limit, and at least one expiry must
-       fall within 4 cycles of a handoff flit on a link.
+       group. A calibration run records when each handoff is on the
+       counter-clockwise ring, and a second one, whose held query read is
+       released 7 cycles later, must show every handoff exactly 7 cycles
+       later. Trial 0 measures the expiry's offset from the limit, read from
+       the RAS log's cycle stamp. Five trials then each take the limit
+       nearest another handoff and move the release of the held query read
+       so that the handoff's first cycle on the ring comes 0 to 3 cycles
+       before the expiry. Each must land within 4 cycles, and each retry
+       completes bit-exact with ``retried``.
    * - ``top_step_count``
      - One-core jobs with a 128-column band and two-core jobs with a
        256-column band over six passes, in every mode, on a memory of 2
@@ -279,6 +280,12 @@ memories held at reset.
        PEs with 64 KiB and 8 cores of 64 PEs with 32 KiB. ``groups`` asks for
        every group size up to 16, and a group larger than the build
        completes NO_CORES.
+   * - ``top_c8p64s32_store_behind``
+     - Six jobs of unrelated sequences in the three modes on one- and
+       two-core groups at 8 cores of 64 PEs with 32 KiB stores, where a
+       raw record spans store words. The bench counts the cycles in which
+       each store holds the lane array back. At least one job must be held
+       back, and every job completes OK and bit-exact.
    * - ``top_perf_score16``
      - Target: 16-core score-only job, 8,192-base query, 2,048-column band.
        Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
@@ -383,10 +390,11 @@ reason. Each point names the test meant to hit it.
      - ``cov_abort_run``, ``cov_abort_walk``, ``cov_abort_flush``,
        ``cov_abort_flushed``, ``cov_abort_stopping``, ``cov_abort_retry``,
        ``cov_abort_complete`` (scheduler slot)
-     - ``top_abort``, ``top_abort_restart``, ``top_commit_race``
+     - ``top_abort``, ``top_abort_restart``, ``top_commit_race``,
+       ``host_abort_phases``
    * - Watchdog expiry during the walk
      - ``cov_watchdog_walk``
-     - ``top_wdog_handoff2``, ``top_wdog_handoff16``
+     - ``top_wdog_handoff2``, ``top_wdog_handoff16``, ``host_wdog_walk``
    * - Drain while a retry waits
      - ``cov_drain_retry`` (scheduler)
      - ``top_drain``
@@ -442,51 +450,20 @@ reason. Each point names the test meant to hit it.
      - ``cov_register_after_reset``
      - ``top_regs``, ``top_reset``
 
-Three points of the plan are checked by the scoreboard but have no cover
-statement: a global path with a leading insertion and with a leading
-deletion, sequence bases stored as codes 5 to 15, and scores at the
-saturation floor across a pass wrap.
+The cover points added for a global path with a leading insertion or
+deletion (``cov_global_lead_insert``, ``cov_global_lead_delete``, walker),
+sequence bases stored as codes 5 to 15 (``cov_query_code_high``,
+``cov_target_code_high``, pass loader) and scores at the saturation floor
+across a pass wrap (``cov_floor_across_wrap``, row source) are counted in
+``make coverage`` like the others. The points that ``make coverage`` misses
+are listed with their reasons in ``coverage/cover_points.txt``.
 
 Results
 -------
 
-The top-level tests were run against the RTL from a random initial state of
-``msw_top``. All of them pass, with every completion bit-exact and a clean RAS
-state after every healthy run, except six, which are listed as known issues:
-
-* ``top_cpl_wait`` and ``top_commit_race`` submit small jobs with a tight
-  watchdog limit right after reset. The jobs wait for the shared buffer's
-  fill after reset while their watchdog counts, expire once and complete
-  retried.
-* ``top_step_count`` measures 65 steps more per one-core job than the
-  schedule gives. The two-core jobs match.
-* ``top_watchdog_hold`` gets no completion while the memory holds the job's
-  reads.
-* ``top_store_neighbour`` needs the reference model of the traceback code,
-  which is not on main yet, and a store that follows it.
-* ``top_perf_onecore16`` measures a figure below its target, because its
-  jobs start during the shared buffer's fill. With ``+settle=3000``, which
-  makes the test wait 3,000 cycles after reset, the same run measures 65.44%
-  (6,798 cycles).
-
-``top_abort_restart`` does not show that an abort lands inside the shared
-buffer's read latency, because the bench cannot see that latency. The
-measured targets are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 34 20
-
-   * - Target
-     - Measured
-     - Required
-   * - 16-core score-only job, active-PE ratio
-     - 93.30% (whole-job ratio 75.76%, 21,626 cycles, with the shared
-       buffer's fill after reset)
-     - at least 90%
-   * - 16 one-core jobs, lane utilization
-     - 52.86% (4,555,200 cells in 8,416 cycles)
-     - at least 65%
-   * - CRC errors at one per 10,000 flits, extra cycles
-     - 0.11% (65 flits corrupted, 20,035 cycles against 20,013)
-     - at most 3%
+``make test`` runs every test of this plan on the RTL, the top-level ones
+from a random initial state of ``msw_top``. Every test passes with each
+completion bit-exact and a clean RAS state after every healthy run, except
+those listed as known issues with their reasons. The measured targets are
+given once, in the results table of the README, each with the make target
+that measured it.
