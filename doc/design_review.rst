@@ -262,6 +262,5 @@ revised plan was reviewed again by working cases through it.
      - high
      - The store returns SECDED status per lane, and a segment is poisoned
        only by an error in its own lanes.
-     - ``walk_lane_error``, ``segdec_errors_64_32``,
-       ``segdec_errors_16_128``; the top-level ``top_store_neighbour`` does
-       not reach the case yet (Known issues)
+     - ``walk_lane_error``, ``walk_lane_next_64``, ``segdec_errors_64_32``,
+       ``segdec_errors_16_128``, ``top_store_neighbour``
