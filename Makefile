@@ -52,6 +52,8 @@ LINT_UNITS := $(if $(wildcard rtl/top/top.f),top,$(PRESENT_UNITS))
 unit_tops = $(foreach t,$(or $(LINT_TOP.$(1)),msw_$(1)),$(if $(wildcard rtl/$(1)/$(t).sv),$(t)))
 LINT_MODEL := $(RAM_MACROS:%=dv/models/%.sv)
 LINT_RULES := lint/verilator.vlt
+# the dataflow and reorder passes only optimize, and took over half of the default build's lint
+LINT_VERILATOR_FLAGS := -fno-dfg -fno-reorder
 lint_rules = $(LINT_RULES) $(if $(filter top,$(1)),,lint/unit.vlt)
 
 .PHONY: all help test lint elab mutants model synth synth-unit clean
@@ -73,15 +75,33 @@ $(LINT_DIR)/%.f: FORCE
 lint_params = $(if $(filter top,$(1)),$(BUILD_$(2)),)
 lint_builds = $(if $(filter top,$(1)),$(BUILDS),default)
 
+# every top, build and linter is its own run, so the runs share the cores
+LINT_TOOLS := verilator slang
+LINT_RUNS := $(foreach u,$(LINT_UNITS),$(foreach t,$(call unit_tops,$(u)),$(foreach b,$(call lint_builds,$(u)), \
+  $(foreach l,$(LINT_TOOLS),$(LINT_DIR)/$(l)/$(u)/$(t)/$(b).log))))
+lint_word = $(word $(1),$(subst /, ,$(2)))
+
 lint: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 	@echo "lint units: $(LINT_UNITS) (from the rtl/<unit>/<unit>.f lists present)"
-	@failed=0; $(foreach u,$(LINT_UNITS),$(foreach t,$(call unit_tops,$(u)),$(foreach b,$(call lint_builds,$(u)), \
-	  echo "lint $(t) ($(b) build)"; \
-	  verilator --lint-only --quiet -Wall $(call lint_rules,$(u)) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) \
-	    --top-module $(t) $(foreach p,$(call lint_params,$(u),$(b)),-G$(p)) || failed=1; \
-	  slang --quiet $(if $(filter top,$(u)),,--allow-toplevel-iface-ports) -f $(LINT_DIR)/$(u).f $(LINT_MODEL) --top $(t) \
-	    $(foreach p,$(call lint_params,$(u),$(b)),-G $(p)) || failed=1; ))) \
-	[ $$failed = 0 ] && echo "lint passed" || { echo "lint failed"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_RUNS) && echo "lint passed" || { echo "lint failed"; exit 1; }
+
+$(LINT_DIR)/verilator/%.log: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@echo "lint $(call lint_word,2,$*) ($(call lint_word,3,$*) build) with verilator"
+	@verilator --lint-only --quiet -Wall $(LINT_VERILATOR_FLAGS) $(call lint_rules,$(call lint_word,1,$*)) -f $(LINT_DIR)/$(call lint_word,1,$*).f \
+	  $(LINT_MODEL) --top-module $(call lint_word,2,$*) \
+	  $(foreach p,$(call lint_params,$(call lint_word,1,$*),$(call lint_word,3,$*)),-G$(p)) > $@.tmp 2>&1 \
+	  || { cat $@.tmp; exit 1; }
+	@cat $@.tmp; mv $@.tmp $@
+
+$(LINT_DIR)/slang/%.log: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@echo "lint $(call lint_word,2,$*) ($(call lint_word,3,$*) build) with slang"
+	@slang --quiet $(if $(filter top,$(call lint_word,1,$*)),,--allow-toplevel-iface-ports) \
+	  -f $(LINT_DIR)/$(call lint_word,1,$*).f $(LINT_MODEL) --top $(call lint_word,2,$*) \
+	  $(foreach p,$(call lint_params,$(call lint_word,1,$*),$(call lint_word,3,$*)),-G $(p)) > $@.tmp 2>&1 \
+	  || { cat $@.tmp; exit 1; }
+	@cat $@.tmp; mv $@.tmp $@
 
 # elaboration checks
 elab: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)

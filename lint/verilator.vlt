@@ -15,3 +15,6 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/msw_job_if.sv" -match "*'abort'*"
 // registers are word wide, so the byte offset of a register address is ignored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'awaddr'[1:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'araddr'[1:0]*"
+
+// the walker's prefix sum reads lower levels of its own array, which without dataflow optimization reads as a loop
+split_var -module "msw_tb_deposit" -var "sums"
