@@ -707,11 +707,11 @@ the pass controller the same path starts at a register and meets.
      - 18,269
      - 64
    * - DMA
-     - 124,914
-     - 29,200
+     - 112,497
+     - 25,619
      - 9
-     - 59,457
-     - 14,910
+     - 67,840
+     - 17,329
      - 9
    * - Scheduler
      - 50,107
@@ -784,11 +784,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - -22 ps
      - +20 ps
    * - DMA (``make pnr-dma``)
-     - 94,441
-     - 11,640
+     - 98,052
+     - 12,480
      - 9
-     - -48 ps
-     - +22 ps
+     - +375 ps
+     - +9 ps
    * - Scheduler (``make pnr-sched``)
      - 44,581
      - 5,804
@@ -808,14 +808,22 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +314 ps
      - +14 ps
 
-Two runs miss setup at the slow corner, so the layout is not closed. The DMA
-misses by 48 ps on the descriptor address path, from the configuration port
-through the address sum to ``u_desc.req_addr``. The shared buffer misses by
-22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
-Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
-router pads each port path with hold buffers until it covers the tree against
-the 20 ps minimum input delay, and the padding then eats the setup budget of
-the same path.
+One run misses setup at the slow corner, so the layout is not closed. The
+shared buffer misses by 22 ps on input paths such as ``core_wr[2].req_valid``
+into its write queues. Its 64 macros give a die of 0.58 mm² and a clock tree
+of about 700 ps, so the router pads each port path with hold buffers until it
+covers the tree against the 20 ps minimum input delay, and the padding then
+eats the setup budget of the same path.
 
-The routed netlist of every run, the two that miss included, is proved equal
+The DMA registers the ring settings of the descriptor and completion queues
+and its stop wait limit before use, so the burst size, the completion ring
+space and both address sums start at registers. A register write takes effect
+in the DMA one cycle after it reaches the configuration port, except the
+descriptor enable and tail, which take two. The descriptor request address is
+loaded from a next-address register, and the second cycle of the enable and
+the tail lets that register follow a base or size written in the same cycle.
+With the address sum taken straight from the port, the same hold padding had
+left the descriptor address path 48 ps short.
+
+The routed netlist of every run, the one that misses included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
