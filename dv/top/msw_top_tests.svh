@@ -1134,9 +1134,11 @@ function automatic void handoff_windows(input longint wire_cycles[$], output lon
   end
 endfunction
 
-// the first run waits for a held query read and so repeats the calibration run's timing up
-// to its expiry, while the retry reads at once and commits well before the same limit
-task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
+// The first run waits for a held query read, which is released a given number of cycles after
+// the first fetch. The walk and its handoffs follow the release at a fixed distance, so moving
+// the release moves them cycle by cycle, while the expiry stays at its distance from dispatch.
+task automatic delayed_run(input tb_job_t t, input longint release_delay,
+                           output longint dispatch_cycle);
   bit seen;
   u_mem.add_hold(t.query_addr, t.query_addr + t.job.query.size() / 2, 0);
   handoff_wire.delete();
@@ -1144,28 +1146,36 @@ task automatic delayed_run(input tb_job_t t, output longint dispatch_cycle);
   submit(t);
   wait_read(t.target_addr, t.target_addr + 31, 100000, seen);
   dispatch_cycle = cycle;
-  repeat (1500) @(posedge clk);
+  repeat (release_delay) @(posedge clk);
   u_mem.release_holds();
 endtask
 
-task automatic handoff_trial(input tb_job_t job, inout longint limit,
+// watchdog limit of the job for a latency register value, and the value whose limit comes
+// closest to a goal
+function automatic longint handoff_limit(input tb_job_t t, input longint latency);
+  return t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t) +
+      latency * (8 + plan_passes(t));
+endfunction
+
+function automatic longint handoff_latency(input tb_job_t t, input longint goal);
+  longint step;
+  longint latency;
+  step = 8 + plan_passes(t);
+  latency = (goal - handoff_limit(t, 0) + step / 2) / step;
+  return latency < 0 ? 0 : latency;
+endfunction
+
+task automatic handoff_trial(input tb_job_t job, input longint latency, input longint release_delay,
                              output longint dispatch_cycle, output longint expiry_cycle,
                              output longint first[$], output longint last[$]);
   tb_job_t t;
-  longint base;
-  longint step;
-  longint latency;
   bit seen;
   t = job;
   t.tag = 32'h5A00_0000 + serial++;
-  base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
-  step = 8 + plan_passes(t);
-  latency = (limit - base + step / 2) / step;
-  limit = base + latency * step;
   reg_write(REG_WDOG_SCALE, 0);
   reg_write(REG_WDOG_LATENCY, latency);
   ras_entries.delete();
-  delayed_run(t, dispatch_cycle);
+  delayed_run(t, release_delay, dispatch_cycle);
 
   // a run that commits before its limit is a miss, and its completion is still checked
   pending[t.tag].retried = -1;
@@ -1183,6 +1193,11 @@ task automatic handoff_trial(input tb_job_t job, inout longint limit,
     if (ras_entries[k].kind == RAS_KIND_WATCHDOG) expiry_cycle = ras_entries[k].stamp + reset_release_cycle;
   if (expiry_cycle < 0 && seen) fail("no watchdog entry in the RAS log");
   handoff_windows(handoff_wire, first, last);
+  foreach (first[k]) begin
+    first[k] -= dispatch_cycle;
+    last[k]  -= dispatch_cycle;
+  end
+  if (expiry_cycle >= 0) expiry_cycle -= dispatch_cycle;
 endtask
 
 function automatic longint plan_passes(input tb_job_t t);
@@ -1198,6 +1213,9 @@ function automatic longint plan_period(input tb_job_t t);
 endfunction
 
 task automatic test_wdog_handoff(input int group_log2);
+  localparam longint RELEASE = 1500;
+  localparam int TRIALS = 6;
+  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0, -1};
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
@@ -1207,13 +1225,16 @@ task automatic test_wdog_handoff(input int group_log2);
   longint last[$];
   longint calibration_first[$];
   longint calibration_last[$];
-  longint offset;
-  longint target;
+  longint shifted_first[$];
+  longint shifted_last[$];
+  longint latency;
+  longint expiry_offset;
+  longint aim;
+  longint shift;
+  int window;
   int hits;
   int rows;
-  bit tried[int];
-  longint limit_base;
-  longint limit_step;
+  bit landed;
   expect_clean_ras = 0;
   start(5, 5);
   u_mem.set_fixed_latency(4);
@@ -1223,61 +1244,66 @@ task automatic test_wdog_handoff(input int group_log2);
   ref_random_pair(2 * rows + rows / 2 + 7, 2 * rows + rows / 2 + 40, 50, 10, q, s);
   t = new_job(1, group_log2, 0, q, s, -20, 96);
   place_job(t, -1);
-  limit_base = t.job.query.size() + t.job.target.size() + plan_period(t) * plan_passes(t);
-  limit_step = 8 + plan_passes(t);
 
-  // calibration run with the reset limit, after a first run that takes any start-up delay
-  for (int run = 0; run < 2; run++) begin
+  // calibration run with the reset limit, after a first run that takes any start-up delay, and
+  // one more with the release 7 cycles later, whose handoffs must follow by exactly 7 cycles
+  for (int run = 0; run < 3; run++) begin
     t.tag = 32'h5A00_0000 + serial++;
-    delayed_run(t, dispatch_cycle);
+    delayed_run(t, RELEASE + ((run == 2) ? 7 : 0), dispatch_cycle);
     wait_all(400000);
-  end
-  handoff_watch = 0;
-  handoff_windows(handoff_wire, calibration_first, calibration_last);
-  foreach (calibration_first[k]) begin
-    calibration_first[k] -= dispatch_cycle;
-    calibration_last[k] -= dispatch_cycle;
+    handoff_watch = 0;
+    foreach (handoff_wire[k]) handoff_wire[k] -= dispatch_cycle;
+    if (run == 1) handoff_windows(handoff_wire, calibration_first, calibration_last);
+    if (run == 2) handoff_windows(handoff_wire, shifted_first, shifted_last);
   end
   $display("%0d handoffs after the first fetch, the last from cycle %0d to %0d",
            calibration_first.size(), calibration_first[$], calibration_last[$]);
   if (calibration_first.size() < 2) fail("the walk made fewer than two handoffs");
+  if (shifted_first.size() != calibration_first.size())
+    fail("a later release changed the number of handoffs");
+  else
+    foreach (shifted_first[k])
+      if (shifted_first[k] != calibration_first[k] + 7 ||
+          shifted_last[k] != calibration_last[k] + 7)
+        fail($sformatf("handoff %0d at %0d..%0d after a release 7 cycles later, expected %0d..%0d",
+                       k, shifted_first[k], shifted_last[k], calibration_first[k] + 7,
+                       calibration_last[k] + 7));
 
-  // aim at the middle of the later handoffs, with the offset from the count's start to the
-  // first fetch measured in each trial
-  offset = 0;
+  // Trial 0 aims the limit at the last handoff and measures the expiry's distance from the
+  // limit. Every later trial takes the limit closest to another handoff and moves the release so
+  // that the handoff's first wire cycle comes 0 to 3 cycles before the expiry. A handoff aimed
+  // one cycle after the expiry never reaches the wire.
+  expiry_offset = 0;
   hits = 0;
-  for (int trial = 0; trial < 6 && calibration_first.size() > 0; trial++) begin
-    int window;
-    longint error;
-    longint best;
-
-    // among the later handoffs not yet tried, the one that the limit's step lands closest to
-    window = calibration_first.size() - 1;
-    best = -1;
-    for (int k = calibration_first.size() - 1; k >= 0 && k >= calibration_first.size() - 12; k--) begin
-      if (tried.exists(k)) continue;
-      error = ((calibration_first[k] + calibration_last[k]) / 2 + offset - limit_base) % limit_step;
-      if (error > limit_step / 2) error = limit_step - error;
-      if (trial == 0) error = 0;
-      if (best < 0 || error < best) begin
-        best = error;
-        window = k;
-      end
-    end
-    tried[window] = 1;
-    target = (calibration_first[window] + calibration_last[window]) / 2 + offset;
-    handoff_trial(t, target, dispatch_cycle, expiry_cycle, first, last);
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    window = calibration_first.size() - 1 - trial % calibration_first.size();
+    latency = handoff_latency(t, calibration_first[window] - expiry_offset);
+    aim = handoff_limit(t, latency) + expiry_offset + AIM_OFFSET[trial];
+    shift = (trial == 0) ? 0 : aim - calibration_first[window];
+    handoff_trial(t, latency, RELEASE + shift, dispatch_cycle, expiry_cycle, first, last);
     if (expiry_cycle < 0) begin
-      $display("trial %0d: limit %0d, the job committed first", trial, target);
+      $display("trial %0d: limit %0d, the job committed first", trial, handoff_limit(t, latency));
       continue;
     end
-    offset = target - (expiry_cycle - dispatch_cycle);
-    foreach (first[k]) if (expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) hits++;
-    $display("trial %0d: limit %0d, expiry %0d cycles after the first fetch", trial, target,
-             expiry_cycle - dispatch_cycle);
+    if (trial == 0) expiry_offset = expiry_cycle - handoff_limit(t, latency);
+    else if (expiry_cycle != handoff_limit(t, latency) + expiry_offset)
+      fail($sformatf("trial %0d: expiry %0d cycles after the first fetch, expected %0d", trial,
+                     expiry_cycle, handoff_limit(t, latency) + expiry_offset));
+    $display("trial %0d: limit %0d, release moved by %0d, handoff %0d aimed at %0d, expiry at %0d",
+             trial, handoff_limit(t, latency), shift, window, calibration_first[window] + shift,
+             expiry_cycle);
+    landed = 0;
+    foreach (first[k]) begin
+      if (!landed && expiry_cycle >= first[k] - 4 && expiry_cycle <= last[k] + 4) begin
+        landed = 1;
+        $display("trial %0d: expiry %0d cycles after the first wire cycle of a handoff", trial,
+                 expiry_cycle - first[k]);
+      end
+    end
+    if (landed) hits++;
+    else if (trial > 0) fail($sformatf("trial %0d: the aimed expiry missed the handoffs", trial));
   end
-  $display("%0d of 6 expiries landed while a handoff was on the ring", hits);
-  if (hits == 0) fail("no watchdog expiry landed while a handoff was on the ring");
+  $display("%0d of %0d expiries landed while a handoff was on the ring", hits, TRIALS);
   wait_idle(3000);
 endtask
 
@@ -1285,86 +1311,69 @@ endtask
 // a double-bit error in a store lane of a block that the walk never needs, sharing its word
 // with a lane the walk does need
 
-// store lane layout of a one-core job, from the reference code
-task automatic model_store(input tb_job_t t, output code_pack_t pack, output longint first_step);
-  ref_dp_t dp;
-  code_geom_t geom;
-  code_active_t active;
-  code_active_t previous;
-  code_row_t row;
-  int cells[$];
-  longint last;
-  ref_fill(t.job, dp);
-  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
-                       t.job.query.size(), t.job.target.size(), 0, 0);
-  first_step = code_first_step(geom);
-  last = code_last_step(geom);
-  code_pack_start(pack, first_step);
-  previous = code_active(geom, first_step - 1);
-  for (longint step = first_step; step <= last; step++) begin
-    active = code_active(geom, step);
-    row = code_dp_row(geom, step, dp.ptr, t.job.band_width);
-    code_cells(geom, active, row, cells);
-    code_pack_step(pack, PES_PER_CORE, cells, code_row_step(active, previous));
-    previous = active;
-  end
-  code_pack_end(pack);
-endtask
-
 function automatic longint cell_step(input tb_job_t t, input int row, input int col);
   longint pass;
   pass = row / PES_PER_CORE;
   return pass * plan_period(t) + 2 * (row % PES_PER_CORE) + col - row - t.job.band_lo;
 endfunction
 
-// side 0 damages the last lane of the block before the walk's first block, side 1 the first
-// lane of the block after its last; returns the lane, or -1 when the job does not fit
-task automatic neighbour_lane(input tb_job_t t, input int side, output int lane);
-  code_pack_t pack;
-  longint first_step;
+// Side 0 picks the walk's first block, whose segment 0 the walk reads from its first lane, and
+// side 1 its last block, whose segment 2 the walk decodes to the end because its end cell is
+// the block's last step. Blocks count from the first step the store takes, which may come
+// before the first step with a cell. Returns the block, or -1 when the job does not fit.
+function automatic int neighbour_block(input tb_job_t t, input int side, input longint origin);
+  code_geom_t geom;
   longint low;
   longint high;
-  int block;
-  int lanes;
-  lanes = TB_STORE_KIB / 8;
-  lane = -1;
-  model_store(t, pack, first_step);
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
 
   // the walk looks up to four steps past its stop cell
-  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - first_step;
-  high = cell_step(t, t.expected.end_row, t.expected.end_col) - first_step;
-  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return;
+  low = cell_step(t, t.expected.query_start, t.expected.target_start) - 4 - origin;
+  high = cell_step(t, t.expected.end_row, t.expected.end_col) - origin;
+  if (low < 0 || t.expected.query_start % PES_PER_CORE < 2) return -1;
   if (side == 0) begin
-    block = low / CODE_BLOCK_STEPS;
-    if (block == 0 || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return;
-    if (pack.index[block].seg0_lane % lanes == 0) return;
-    lane = pack.index[block].seg0_lane - 1;
-  end else begin
-    block = high / CODE_BLOCK_STEPS;
-    if (block + 1 >= pack.index.size() || high % CODE_BLOCK_STEPS < CODE_SEG_FIRST[2]) return;
-    if (pack.index[block+1].seg0_lane % lanes == 0) return;
-    lane = pack.index[block+1].seg0_lane;
+    if (low < CODE_BLOCK_STEPS || low % CODE_BLOCK_STEPS >= CODE_SEG_FIRST[1]) return -1;
+    return int'(low / CODE_BLOCK_STEPS);
   end
-endtask
+  if (high % CODE_BLOCK_STEPS != CODE_BLOCK_STEPS - 1) return -1;
+  if (code_last_step(geom) - origin < high + 2 * CODE_BLOCK_STEPS) return -1;
+  return int'(high / CODE_BLOCK_STEPS);
+endfunction
 
+function automatic longint first_cell_step(input tb_job_t t);
+  code_geom_t geom;
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), 0, 0);
+  return code_first_step(geom);
+endfunction
+
+// The lane layout is read from the block index as the store writes it, and the origin of
+// block numbers from the store's info_first_step. A job is picked with the origin's distance
+// from the first step with a cell seen in the job before.
 task automatic test_store_neighbour();
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
+  longint lead;
+  int block;
+  int lanes;
   int lane;
-  int found;
+  int damaged;
   bit seen;
   expect_clean_ras = 0;
+  lanes = TB_STORE_KIB / 8;
+  lead = 0;
   start(5, 5);
-  found = 0;
   for (int side = 0; side < 2; side++) begin
-    for (int job = 0; job < 3; job++) begin
-      lane = -1;
-      // the query aligns from about row 40 on, so the walk's first block is block 1 and
-      // its stop lies in segment 0
-      for (int attempt = 0; attempt < 200 && lane < 0; attempt++) begin
+    damaged = 0;
+    for (int job = 0; job < 8 && damaged < 3; job++) begin
+      block = -1;
+      // the query aligns from about row 40 on and ends 50 rows before its end, and its length
+      // varies so that the walk's end step does
+      for (int attempt = 0; attempt < 400 && block < 0; attempt++) begin
         byte unsigned flank[$];
-        ref_random_pair(180, 300, 40, 10, q, s);
+        ref_random_pair($urandom_range(150, 210), 300, 40, 10, q, s);
         random_bases(38 + $urandom_range(0, 6), flank);
         q = {flank, q};
         random_bases(50, flank);
@@ -1372,29 +1381,122 @@ task automatic test_store_neighbour();
         t = new_job(0, 0, 0, q, s, -50 - 80 + $urandom_range(0, 20), 160);
         t.expected.cigar.delete();
         ref_align(t.job, t.expected);
-        if (!t.expected.empty) neighbour_lane(t, side, lane);
+        if (!t.expected.empty) block = neighbour_block(t, side, first_cell_step(t) - lead);
       end
-      if (lane < 0) begin
-        fail($sformatf("no job found with a shared store word on side %0d", side));
-        continue;
+      if (block < 0) begin
+        fail($sformatf("no job found whose walk ends on side %0d of a block", side));
+        break;
       end
-      found++;
+      reg_expect(REG_RAS_ISOLATED, 32'hFFFF, 0, "RAS_ISOLATED before the job");
+      watch_store(0);
       place_job(t, -1);
       submit(t);
 
-      // damage the lane as soon as its word is written, long before the walk
-      wait_store_write(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 20000, seen);
-      if (!seen) fail($sformatf("store word %0d was never written", lane / (TB_STORE_KIB / 8)));
-      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 2);
-      flip_store(0, lane % (TB_STORE_KIB / 8), lane / (TB_STORE_KIB / 8), 30);
-      $display("side %0d: lane %0d damaged, in store word %0d", side, lane,
-               lane / (TB_STORE_KIB / 8));
+      // the neighbour's lane next to segment 0 of the walk's first block or of the block after
+      // its last, damaged as soon as its word is written, long before the walk
+      lane = -1;
+      wait_index_entry(0, 20000, lane);
+      if (lane < 0) fail("index entry 0 was never written");
+      else begin
+        lead = first_cell_step(t) - watch_origin;
+        block = neighbour_block(t, side, watch_origin);
+        if (block < 0)
+          $display("side %0d: the store's first step %0d moves the walk off the block's edge",
+                   side, watch_origin);
+        else wait_index_entry(block + side, 20000, lane);
+      end
+      if (block < 0) lane = -1;
+      else if (lane < 0) fail($sformatf("index entry %0d was never written", block + side));
+      else if (lane % lanes == 0) begin
+        $display("side %0d: block %0d starts a store word, so no lane is shared", side,
+                 block + side);
+        lane = -1;
+      end else begin
+        if (side == 0) lane--;
+        wait_store_row(lane / lanes, 20000, seen);
+        if (!seen) fail($sformatf("store word %0d was never written", lane / lanes));
+        flip_store(0, lane % lanes, lane / lanes, 2);
+        flip_store(0, lane % lanes, lane / lanes, 30);
+        $display("side %0d: walk block %0d, lane %0d damaged, in store word %0d", side, block,
+                 lane, lane / lanes);
+        damaged++;
+      end
       wait_all(200000);
+      wait_idle(3000);
+      check_neighbour_ras(lane >= 0);
     end
+    if (damaged < 3) fail($sformatf("%0d jobs damaged on side %0d, expected 3", damaged, side));
   end
-  wait_idle(3000);
+endtask
+
+// the walk reads the damaged word in its one run and reports it once
+task automatic check_neighbour_ras(input bit damaged);
+  service_interrupts();
+  reg_expect(REG_RAS_UNCORR, 32'hFFFF_FFFF, damaged, "RAS_UNCORR after the job");
+  reg_expect(REG_RAS_CORR, 32'hFFFF_FFFF, 0, "RAS_CORR after the job");
+  ras_entries.delete();
+  collect_ras_log();
+  if (ras_entries.size() != damaged ||
+      ras_kind_source_count(RAS_KIND_UNCORRECTED, RAS_SRC_TB_STORE) != damaged ||
+      (damaged && ras_entries[0].core != 0))
+    fail($sformatf("%0d RAS log entries, expected %0d uncorrectable errors of core 0's store",
+                   ras_entries.size(), damaged));
+
+  // uncorrectable errors in two runs would isolate core 0
+  reg_write(REG_RAS_UNCORR, 0);
+  repeat (4) @(posedge clk);
 endtask
 `endif
+
+// unrelated sequences, whose pointers code poorly, so that a store whose word is narrower than a
+// raw record falls behind the lane array
+
+task automatic test_store_behind();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int band_lo;
+  int band_width;
+  int rows;
+  longint low_before;
+  longint low_after;
+  int behind;
+  int ok_before;
+  if (2 + 4 * PES_PER_CORE + 31 <= TB_STORE_KIB / 8 * 32)
+    fail("a store word of this build holds a raw record, so the store never falls behind");
+  start(5, 5);
+  behind = 0;
+  for (int job = 0; job < plusarg_int("jobs", 6); job++) begin
+    int group_log2;
+    int mode;
+    group_log2 = job % 2;
+    mode = (job / 2) % 3;
+    rows = $urandom_range(PES_PER_CORE << group_log2, 4 * (PES_PER_CORE << group_log2));
+    random_bases(rows, q);
+    random_bases(rows + $urandom_range(0, 100), s);
+    random_band(q.size(), s.size(), mode, 300, band_lo, band_width);
+    if (band_width < 130) band_width = $urandom_range(130, 300);
+    t = new_job(mode, group_log2, 0, q, s, band_lo, band_width);
+    t.job.gap_open = $urandom_range(0, 3);
+    t.job.gap_extend = $urandom_range(0, 2);
+    place_job(t, -1);
+    low_before = 0;
+    foreach (space_low_cycles[c]) low_before += space_low_cycles[c];
+    ok_before = status_count[STATUS_OK];
+    submit(t);
+    wait_all(400000);
+    low_after = 0;
+    foreach (space_low_cycles[c]) low_after += space_low_cycles[c];
+    $display("job %0d: %s, %0d cycles without store space", job, describe(t),
+             low_after - low_before);
+    if (low_after > low_before) behind++;
+    if (status_count[STATUS_OK] != ok_before + 1)
+      fail($sformatf("job %0d did not complete OK", job));
+  end
+  wait_idle(3000);
+  $display("%0d jobs held the lane array back", behind);
+  if (behind == 0) fail("no store held its lane array back");
+endtask
 
 // targets
 
@@ -1637,6 +1739,7 @@ bit run_done = 0;
 `ifdef MSW_TB_CODE_MODEL
 `MSW_TOP_TEST("store_neighbour", test_store_neighbour())
 `endif
+`MSW_TOP_TEST("store_behind", test_store_behind())
 `MSW_TOP_TEST("perf_score16", test_perf_score16())
 `MSW_TOP_TEST("perf_onecore16", test_perf_onecore16())
 `MSW_TOP_TEST("crc_cost", test_crc_cost())

@@ -28,7 +28,8 @@ top_crc_seed3.args := +test=crc +name=crc_seed3
 top_crc_seed3.seed := 3
 top_crc_seed3.random_init := msw_top
 
-# the store lane layout comes from the reference model of the traceback code
+# the walk's steps come from the reference model of the traceback code, and the store's lane
+# layout from its block index
 TESTS += top_store_neighbour
 top_store_neighbour.files := dv/top/top_tb.f
 top_store_neighbour.top := tb_top
@@ -52,10 +53,11 @@ $(foreach b,$(TOP_BUILDS),$(foreach t,$(TOP_BUILD_TESTS), \
   $(eval top_$(b)_$(t).seed := 1) \
   $(eval top_$(b)_$(t).random_init := msw_top)))
 
-# the store word that the test damages, found from the reference model of the traceback code,
-# is not seen written within its wait, so the neighbouring-lane case is not reached yet
-KNOWN_ISSUES += top_store_neighbour
-
-# the expiry is aimed by cycle offsets measured in earlier trials, and at 16 cores each handoff
-# is on the ring for about one cycle, so none of the six trials may land inside one
-KNOWN_ISSUES += top_wdog_handoff16
+# jobs of unrelated sequences whose stores fall behind, only where a raw record is wider than
+# a store word
+TESTS += top_c8p64s32_store_behind
+top_c8p64s32_store_behind.files := dv/top/top_tb.f
+top_c8p64s32_store_behind.top := tb_top
+top_c8p64s32_store_behind.args := +test=store_behind +name=c8p64s32_store_behind $(TOP_BUILD_c8p64s32)
+top_c8p64s32_store_behind.seed := 1
+top_c8p64s32_store_behind.random_init := msw_top
