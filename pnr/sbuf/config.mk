@@ -16,10 +16,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export UNIT_MACROS = fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(LIB_DIR)/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# halos wide enough for rows between the macros, which the clock tree and the bank logic use
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.65
 
 # hold at the macro data pins moves by a few ps between repair and the extracted layout
