@@ -47,9 +47,19 @@ module msw_sbuf_chk #(
     else $error("%m: client %0d return queue overrun", c);
 
     return_after_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (!rd_rsp_valid[c] || reads_open > 0) && reads_open <= RETURN_DEPTH)
+    assert property (@(posedge clk) disable iff (!rst_n) !rd_rsp_valid[c] || reads_open > 0)
     else $error("%m: client %0d return without a read", c);
+
+    // the DMA waits for return space, a core takes every return at once
+    if (c == CLIENTS - 1) begin : gen_reserved
+      reads_within_return_space :
+      assert property (@(posedge clk) disable iff (!rst_n) reads_open <= RETURN_DEPTH)
+      else $error("%m: client %0d has %0d reads open", c, reads_open);
+    end else begin : gen_unreserved
+      return_taken_when_offered :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid[c] |-> rd_rsp_ready[c])
+      else $error("%m: core %0d left a return waiting", c);
+    end
 
     // queued requests and returns are covered by the open counts
     queues_within_open :

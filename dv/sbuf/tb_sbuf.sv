@@ -183,10 +183,10 @@ module tb_sbuf;
     end
   end
 
+  // cores take every return when it is offered, only the DMA holds returns back
   always @(negedge clk) begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      rsp_ready[c] <= ($urandom_range(999) < rsp_ready_permille);
-    end
+    for (int c = 0; c < NUM_CORES; c++) rsp_ready[c] <= 1'b1;
+    rsp_ready[NUM_CORES] <= ($urandom_range(999) < rsp_ready_permille);
   end
 
   // bus functional tasks, ready sampled ahead of the edge

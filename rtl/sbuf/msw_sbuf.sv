@@ -34,7 +34,10 @@ module msw_sbuf
   logic        [CLIENTS-1:0] rd_req_ready;
   sbuf_addr_t  [CLIENTS-1:0] rd_req_addr;
   logic        [CLIENTS-1:0] rd_rsp_valid;
+  // the cores' bits are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [CLIENTS-1:0] rd_rsp_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   sbuf_data_t  [CLIENTS-1:0] rd_rsp_data;
   sbuf_lanes_t [CLIENTS-1:0] rd_rsp_poison;
   logic        [CLIENTS-1:0] wr_req_valid;
@@ -80,44 +83,30 @@ module msw_sbuf
   assign dma_wr.ack = wr_ack[DMA_CLIENT];
 
   // request queues
-  logic        [CLIENTS-1:0]                             rd_head_valid;
-  logic        [CLIENTS-1:0]                             rd_head_pop;
-  sbuf_addr_t  [CLIENTS-1:0]                             rd_head_addr;
-  logic        [CLIENTS-1:0]                             rd_queue_ready;
-  logic        [CLIENTS-1:0]                             wr_queue_ready;
-  logic        [CLIENTS-1:0]                             wr_head_valid;
-  logic        [CLIENTS-1:0]                             wr_head_pop;
-  sbuf_addr_t  [CLIENTS-1:0]                             wr_head_addr;
-  sbuf_data_t  [CLIENTS-1:0]                             wr_head_data;
-  sbuf_lanes_t [CLIENTS-1:0]                             wr_head_lanes;
-  logic        [CLIENTS-1:0]                             wr_head_spill;
-  logic        [CLIENTS-1:0]                             rsp_push;
+  logic        [CLIENTS-1:0]                            rd_head_valid;
+  logic        [CLIENTS-1:0]                            rd_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0]                            rd_head_addr;
+  logic        [CLIENTS-1:0]                            rd_queue_ready;
+  logic        [CLIENTS-1:0]                            wr_queue_ready;
+  logic        [CLIENTS-1:0]                            wr_head_valid;
+  logic        [CLIENTS-1:0]                            wr_head_pop;
+  sbuf_addr_t  [CLIENTS-1:0]                            wr_head_addr;
+  sbuf_data_t  [CLIENTS-1:0]                            wr_head_data;
+  sbuf_lanes_t [CLIENTS-1:0]                            wr_head_lanes;
+  logic        [CLIENTS-1:0]                            wr_head_spill;
+  logic        [CLIENTS-1:0]                            rsp_push;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [CLIENTS-1:0]                             rsp_space;
-  logic        [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] rd_level;
-  logic        [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] wr_level;
-  logic        [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level;
+  logic        [CLIENTS-1:0]                            rsp_space;
+  logic        [CLIENTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] rd_level;
+  logic        [CLIENTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] wr_level;
+  logic        [CLIENTS-1:0][             CREDIT_W-1:0] rsp_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  sbuf_data_t  [CLIENTS-1:0]                             rsp_push_data;
-  sbuf_lanes_t [CLIENTS-1:0]                             rsp_push_poison;
+  sbuf_data_t  [CLIENTS-1:0]                            rsp_push_data;
+  sbuf_lanes_t [CLIENTS-1:0]                            rsp_push_poison;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : gen_client
-    logic [CREDIT_W-1:0] reserved;
-    logic [RSP_PAYLOAD_W-1:0] rsp_out;
-
-    // a read is taken only with its return entry reserved
-    assign rd_req_ready[c] = rd_queue_ready[c] && (reserved != CREDIT_W'(RETURN_DEPTH));
     assign wr_req_ready[c] = wr_queue_ready[c];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        reserved <= '0;
-      end else begin
-        reserved <= reserved + CREDIT_W'(rd_req_valid[c] && rd_req_ready[c])
-                             - CREDIT_W'(rd_rsp_valid[c] && rd_rsp_ready[c]);
-      end
-    end
 
     msw_fifo #(
         .WIDTH(SBUF_ADDR_W),
@@ -149,23 +138,69 @@ module msw_sbuf
         .level    (wr_level[c])
     );
 
-    msw_fifo #(
-        .WIDTH(RSP_PAYLOAD_W),
-        .DEPTH(RETURN_DEPTH)
-    ) u_rsp_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (rsp_push[c]),
-        .in_ready (rsp_space[c]),
-        .in_data  ({rsp_push_poison[c], rsp_push_data[c]}),
-        .out_valid(rd_rsp_valid[c]),
-        .out_ready(rd_rsp_ready[c]),
-        .out_data (rsp_out),
-        .level    (rsp_level[c])
-    );
+    if (c == DMA_CLIENT) begin : gen_return_queue
+      logic [CREDIT_W-1:0] reserved;
+      logic [RSP_PAYLOAD_W-1:0] rsp_out;
 
-    assign rd_rsp_data[c]   = rsp_out[SBUF_WORD_W-1:0];
-    assign rd_rsp_poison[c] = rsp_out[RSP_PAYLOAD_W-1:SBUF_WORD_W];
+      // a read is taken only with its return entry reserved
+      assign rd_req_ready[c] = rd_queue_ready[c] && (reserved != CREDIT_W'(RETURN_DEPTH));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          reserved <= '0;
+        end else begin
+          reserved <= reserved + CREDIT_W'(rd_req_valid[c] && rd_req_ready[c])
+                               - CREDIT_W'(rd_rsp_valid[c] && rd_rsp_ready[c]);
+        end
+      end
+
+      msw_fifo #(
+          .WIDTH(RSP_PAYLOAD_W),
+          .DEPTH(RETURN_DEPTH)
+      ) u_rsp_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (rsp_push[c]),
+          .in_ready (rsp_space[c]),
+          .in_data  ({rsp_push_poison[c], rsp_push_data[c]}),
+          .out_valid(rd_rsp_valid[c]),
+          .out_ready(rd_rsp_ready[c]),
+          .out_data (rsp_out),
+          .level    (rsp_level[c])
+      );
+
+      assign rd_rsp_data[c]   = rsp_out[SBUF_WORD_W-1:0];
+      assign rd_rsp_poison[c] = rsp_out[RSP_PAYLOAD_W-1:SBUF_WORD_W];
+
+    end else begin : gen_return_register
+      // A core takes every return in the cycle it is offered, so its reads need no
+      // reservation and one register holds each return. The register loads every
+      // cycle because the crossbar gives zeros to a client without a return.
+      logic        rsp_valid;
+      sbuf_data_t  rsp_data;
+      sbuf_lanes_t rsp_poison;
+
+      assign rd_req_ready[c] = rd_queue_ready[c];
+      assign rsp_space[c] = 1'b1;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          rsp_valid <= 1'b0;
+        end else begin
+          rsp_valid <= rsp_push[c];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        rsp_data   <= rsp_push_data[c];
+        rsp_poison <= rsp_push_poison[c];
+      end
+
+      assign rd_rsp_valid[c]  = rsp_valid;
+      assign rd_rsp_data[c]   = rsp_data;
+      assign rd_rsp_poison[c] = rsp_poison;
+      assign rsp_level[c]     = CREDIT_W'(rsp_valid);
+    end
   end
 
   // banks
