@@ -22,17 +22,14 @@ module msw_sbuf_bank_chk
     input logic                        done_valid
 );
 
-  // fill writes reach the macros two cycles after they are issued
+  // fill writes reach the macros the cycle after they are issued
   logic fill_s1;
-  logic fill_s2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_s1 <= 1'b0;
-      fill_s2 <= 1'b0;
     end else begin
       fill_s1 <= fill_issue;
-      fill_s2 <= fill_s1;
     end
   end
 
@@ -44,7 +41,7 @@ module msw_sbuf_bank_chk
   always_comb begin
     scrub_ok   = 1'b1;
     scrub_lane = 0;
-    if (maint_write && !fill_s2) begin
+    if (maint_write && !fill_s1) begin
       for (int lane = 0; lane < SBUF_LANES; lane++) begin
         if (ram_we[lane]) begin
           int key;
@@ -95,14 +92,14 @@ module msw_sbuf_bank_chk
     if (!rst_n) begin
       fill_rows = 0;
       filled.delete();
-    end else if (maint_write && fill_s2) begin
+    end else if (maint_write && fill_s1) begin
       filled[int'(ram_addr)] = 1'b1;
       fill_rows++;
     end
   end
 
   fill_writes_each_row_once :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_write && fill_s2 |-> !filled.exists(
+  assert property (@(posedge clk) disable iff (!rst_n) maint_write && fill_s1 |-> !filled.exists(
       int'(ram_addr)
   ))
   else $error("%m: fill wrote row %0d twice", ram_addr);

@@ -604,6 +604,26 @@ module tb_sbuf;
       wait_idle();
     end
 
+    // the write is taken one cycle after the read and reaches the macros while the read decodes
+    for (int n = 0; n < 16; n++) begin
+      sbuf_addr_t word;
+      word = sbuf_addr_t'(16 * (n + 50) + 3);
+      write_word(2, word, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(word, n % SBUF_LANES, (5 * n) % ECC_CODE_W);
+      fork
+        read_word(2, word);
+        begin
+          @(negedge clk);
+          write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << (n % SBUF_LANES)), 1'b0, 1'b0);
+        end
+      join
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(2, word);
+      wait_idle();
+    end
+
     // a scrub of two lanes waits on a busy bank while a newer write of one passes
     for (int n = 0; n < 8; n++) begin
       sbuf_addr_t word;

@@ -176,7 +176,7 @@ module msw_sbuf_bank
     end
   end
 
-  // stage 1: granted access
+  // stage 1: granted access, encoded and sent to the macros
   logic                       s1_valid;
   logic                       s1_write;
   logic        [CLIENT_W-1:0] s1_client;
@@ -206,7 +206,6 @@ module msw_sbuf_bank
     end
   end
 
-  // encode
   logic [CODE_W-1:0] s1_code;
 
   for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_enc
@@ -214,36 +213,6 @@ module msw_sbuf_bank
         .data(s1_data[lane*ECC_DATA_W+:ECC_DATA_W]),
         .code(s1_code[lane*ECC_CODE_W+:ECC_CODE_W])
     );
-  end
-
-  // stage 2: memory access
-  logic                       s2_valid;
-  logic                       s2_write;
-  logic        [CLIENT_W-1:0] s2_client;
-  sbuf_addr_t                 s2_addr;
-  logic        [  CODE_W-1:0] s2_code;
-  sbuf_lanes_t                s2_lanes;
-  logic                       s2_spill;
-  logic                       s2_maint;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_write  <= s1_write;
-      s2_client <= s1_client;
-      s2_addr   <= s1_addr;
-      s2_code   <= s1_code;
-      s2_lanes  <= s1_lanes;
-      s2_spill  <= s1_spill;
-      s2_maint  <= s1_maint;
-    end
   end
 
   logic [CODE_W-1:0] ram_rdata;
@@ -254,55 +223,55 @@ module msw_sbuf_bank
       .LANES(SBUF_LANES)
   ) u_ram (
       .clk  (clk),
-      .en   (s2_valid && rst_n),
-      .we   (s2_write ? s2_lanes : '0),
-      .addr (s2_addr[SBUF_ADDR_W-1-:ROW_W]),
-      .wdata(s2_code),
+      .en   (s1_valid && rst_n),
+      .we   (s1_write ? s1_lanes : '0),
+      .addr (s1_addr[SBUF_ADDR_W-1-:ROW_W]),
+      .wdata(s1_code),
       .rdata(ram_rdata)
   );
 
-  assign done_valid  = s2_valid && s2_write && !s2_maint;
-  assign maint_write = s2_valid && s2_write && s2_maint;
-  assign done_client = s2_client;
-  assign done_spill  = s2_spill;
-  assign done_addr   = s2_addr;
+  assign done_valid  = s1_valid && s1_write && !s1_maint;
+  assign maint_write = s1_valid && s1_write && s1_maint;
+  assign done_client = s1_client;
+  assign done_spill  = s1_spill;
+  assign done_addr   = s1_addr;
 
   always_comb begin
     done_cells = '0;
-    for (int lane = 0; lane < SBUF_LANES; lane++) done_cells += 4'(s2_lanes[lane]);
+    for (int lane = 0; lane < SBUF_LANES; lane++) done_cells += 4'(s1_lanes[lane]);
   end
 
-  // stage 3: read data out of the macros
-  logic                      s3_valid;
-  logic       [CLIENT_W-1:0] s3_client;
-  sbuf_addr_t                s3_addr;
+  // stage 2: read data out of the macros
+  logic                      s2_valid;
+  logic       [CLIENT_W-1:0] s2_client;
+  sbuf_addr_t                s2_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s2_valid <= 1'b0;
     end else begin
-      s3_valid <= s2_valid && !s2_write;
+      s2_valid <= s1_valid && !s1_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid && !s2_write) begin
-      s3_client <= s2_client;
-      s3_addr   <= s2_addr;
+    if (s1_valid && !s1_write) begin
+      s2_client <= s1_client;
+      s2_addr   <= s1_addr;
     end
   end
 
   // decode
-  sbuf_data_t  s3_data;
-  sbuf_lanes_t s3_corrected;
-  sbuf_lanes_t s3_uncorrectable;
+  sbuf_data_t  s2_data;
+  sbuf_lanes_t s2_corrected;
+  sbuf_lanes_t s2_uncorrectable;
 
   for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_dec
     msw_ecc_dec u_dec (
         .code         (ram_rdata[lane*ECC_CODE_W+:ECC_CODE_W]),
-        .data         (s3_data[lane*ECC_DATA_W+:ECC_DATA_W]),
-        .corrected    (s3_corrected[lane]),
-        .uncorrectable(s3_uncorrectable[lane])
+        .data         (s2_data[lane*ECC_DATA_W+:ECC_DATA_W]),
+        .corrected    (s2_corrected[lane]),
+        .uncorrectable(s2_uncorrectable[lane])
     );
   end
 
@@ -310,33 +279,31 @@ module msw_sbuf_bank
   // client request here. A write that reaches the macros after the read owns
   // the lanes it writes, so those lanes are taken out of the scrub, up to the
   // one in stage 1 when the scrub is issued. The scrub is formed from the
-  // stage 4 registers to keep it off the decode path.
+  // stage 3 registers to keep it off the decode path.
   logic        scrub_valid;
   sbuf_lanes_t scrub_lanes;
   sbuf_lanes_t s1_hit;
-  sbuf_lanes_t s2_hit;
+  sbuf_lanes_t s2_fixable;
   sbuf_lanes_t s3_fixable;
-  sbuf_lanes_t s4_fixable;
-  sbuf_lanes_t s4_hit;
-  sbuf_lanes_t s4_lanes;
+  sbuf_lanes_t s3_hit;
+  sbuf_lanes_t s3_lanes;
   logic        scrub_load;
 
-  assign s3_fixable = s3_corrected & ~s3_uncorrectable &
-      ((s2_valid && s2_write && (s2_addr == s3_addr)) ? ~s2_lanes : '1);
+  assign s2_fixable = s2_corrected & ~s2_uncorrectable &
+      ((s1_valid && s1_write && (s1_addr == s2_addr)) ? ~s1_lanes : '1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) s4_fixable <= '0;
-    else s4_fixable <= s3_valid ? s3_fixable : '0;
+    if (!rst_n) s3_fixable <= '0;
+    else s3_fixable <= s2_valid ? s2_fixable : '0;
   end
 
-  assign s4_hit = (s2_valid && s2_write && (s2_addr == evt_addr)) ? s2_lanes : '0;
-  assign s4_lanes = s4_fixable & ~s4_hit;
+  assign s3_hit = (s1_valid && s1_write && (s1_addr == evt_addr)) ? s1_lanes : '0;
+  assign s3_lanes = s3_fixable & ~s3_hit;
 
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
-  assign s2_hit = (s2_valid && s2_write && (s2_addr == scrub_addr)) ? s2_lanes : '0;
-  assign scrub_live = scrub_lanes & ~s1_hit & ~s2_hit;
+  assign scrub_live = scrub_lanes & ~s1_hit;
   assign scrub_issue = scrub_valid && !fill_active && (request == '0) && (scrub_live != '0);
-  assign scrub_load = (s4_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
+  assign scrub_load = (s3_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -352,30 +319,30 @@ module msw_sbuf_bank
     if (scrub_load) begin
       scrub_addr  <= evt_addr;
       scrub_data  <= rsp_data;
-      scrub_lanes <= s4_lanes;
+      scrub_lanes <= s3_lanes;
     end else if (scrub_valid) begin
-      scrub_lanes <= scrub_lanes & ~s2_hit;
+      scrub_lanes <= scrub_lanes & ~s1_hit;
     end
   end
 
-  // stage 4: return
+  // stage 3: return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
       evt_valid <= 1'b0;
     end else begin
-      rsp_valid <= s3_valid;
-      evt_valid <= s3_valid && ((|s3_corrected) || (|s3_uncorrectable));
+      rsp_valid <= s2_valid;
+      evt_valid <= s2_valid && ((|s2_corrected) || (|s2_uncorrectable));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      rsp_client <= s3_client;
-      rsp_data <= s3_data;
-      rsp_poison <= s3_uncorrectable;
-      evt_uncorrectable <= |s3_uncorrectable;
-      evt_addr <= s3_addr;
+    if (s2_valid) begin
+      rsp_client <= s2_client;
+      rsp_data <= s2_data;
+      rsp_poison <= s2_uncorrectable;
+      evt_uncorrectable <= |s2_uncorrectable;
+      evt_addr <= s2_addr;
     end
   end
 
