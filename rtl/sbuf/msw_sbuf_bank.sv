@@ -278,32 +278,20 @@ module msw_sbuf_bank
   // scrub: the corrected lanes of a read are written back in a cycle with no
   // client request here. A write that reaches the macros after the read owns
   // the lanes it writes, so those lanes are taken out of the scrub, up to the
-  // one in stage 1 when the scrub is issued. The scrub is formed from the
-  // stage 3 registers to keep it off the decode path.
+  // one in stage 1 when the scrub is issued.
   logic        scrub_valid;
   sbuf_lanes_t scrub_lanes;
   sbuf_lanes_t s1_hit;
   sbuf_lanes_t s2_fixable;
-  sbuf_lanes_t s3_fixable;
-  sbuf_lanes_t s3_hit;
-  sbuf_lanes_t s3_lanes;
   logic        scrub_load;
 
-  assign s2_fixable = s2_corrected & ~s2_uncorrectable &
+  assign s2_fixable = (s2_valid ? s2_corrected & ~s2_uncorrectable : '0) &
       ((s1_valid && s1_write && (s1_addr == s2_addr)) ? ~s1_lanes : '1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) s3_fixable <= '0;
-    else s3_fixable <= s2_valid ? s2_fixable : '0;
-  end
-
-  assign s3_hit = (s1_valid && s1_write && (s1_addr == evt_addr)) ? s1_lanes : '0;
-  assign s3_lanes = s3_fixable & ~s3_hit;
 
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
   assign scrub_live = scrub_lanes & ~s1_hit;
   assign scrub_issue = scrub_valid && !fill_active && (request == '0) && (scrub_live != '0);
-  assign scrub_load = (s3_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
+  assign scrub_load = (s2_fixable != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -317,30 +305,31 @@ module msw_sbuf_bank
 
   always_ff @(posedge clk) begin
     if (scrub_load) begin
-      scrub_addr  <= evt_addr;
-      scrub_data  <= rsp_data;
-      scrub_lanes <= s3_lanes;
+      scrub_addr  <= s2_addr;
+      scrub_data  <= s2_data;
+      scrub_lanes <= s2_fixable;
     end else if (scrub_valid) begin
       scrub_lanes <= scrub_lanes & ~s1_hit;
     end
   end
 
-  // stage 3: return
+  // return straight from the decoders, the clients register it
+  assign rsp_valid  = s2_valid;
+  assign rsp_client = s2_client;
+  assign rsp_data   = s2_data;
+  assign rsp_poison = s2_uncorrectable;
+
+  // stage 3: ecc event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
       evt_valid <= 1'b0;
     end else begin
-      rsp_valid <= s2_valid;
       evt_valid <= s2_valid && ((|s2_corrected) || (|s2_uncorrectable));
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      rsp_client <= s2_client;
-      rsp_data <= s2_data;
-      rsp_poison <= s2_uncorrectable;
       evt_uncorrectable <= |s2_uncorrectable;
       evt_addr <= s2_addr;
     end
