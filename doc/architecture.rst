@@ -276,21 +276,54 @@ Shared buffer
 -------------
 
 The buffer has eight banks of 2,048 words of 256 bits, addressed by a 14-bit
-word address with the bank in bits 2:0. Each bank is built from eight
-2048×39 macros, one per 32-bit lane with a SECDED code. Each core has one read
-and one write port, and the DMA has one of each. Arbitration is round-robin
-per bank with one access per bank per cycle, and the crossbars are pipelined.
-A read is accepted only when its return space is reserved, and the reads of
-one client return in order. A write enables whole lanes, so no write needs a
-read-modify-write. The writes of one client are performed in order, even when
-the head write waits on a busy bank, and each is acknowledged when its bank
-performs it. A client hands data to another client only after its writes are
-acknowledged. A corrected error is counted and the data returned
+word address with the bank in bits 2:0. Each bank is built from eight 2048×39
+macros, one per 32-bit lane with a SECDED code. Each core has one read and one
+write port, and the DMA has one of each. Arbitration is round-robin per bank
+with one access per bank per cycle, and the crossbars are pipelined. The reads
+of one client return in order. A write enables whole lanes, so no write needs
+a read-modify-write. The writes of one client are performed in order, even
+when the head write waits on a busy bank, and each is acknowledged when its
+bank performs it. A client hands data to another client only after its writes
+are acknowledged. A corrected error is counted and the data returned
 corrected, and the corrected lanes are written back in a later cycle that no
 client asks the bank for. An uncorrectable error marks the lane poisoned, and
-the job that reads it fails. After reset every word is written with zeros,
-and a request for a word waits until its row is written, as the interface
+the job that reads it fails. After reset every word is written with zeros, and
+a request for a word waits until its row is written, as the interface
 specification gives under "Reset".
+
+Every client has a read queue and a write queue of two requests each, so a
+client can issue a read and a write in every cycle. The head of each queue
+asks the bank it addresses. A core takes every read return in the cycle it is
+offered (its ``rsp_ready`` is held high out of reset), so its reads need no
+reserved return space, and each return reaches the core through one register.
+The DMA can hold returns back. Its returns wait in a queue of four entries,
+and a DMA read is accepted only when an entry is reserved for its return. A
+bank takes a granted access through the stages below.
+
+.. list-table:: Bank pipeline
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Grant
+     - Round-robin grant over the queue heads, request crossbar, and the fill
+       or a scrub in a cycle without a grant
+   * - 1
+     - Check bits formed, macro read or write, write counted for its
+       acknowledgement and the spill commit count
+   * - 2
+     - Read data decoded, corrected and sent through the return crossbar,
+       corrected lanes held for the scrub except those that a write in stage 1
+       will overwrite
+   * - 3
+     - ECC event to the RAS manager
+   * - Return
+     - Core return register or the DMA's return queue
+
+With no other traffic on the bank, a read returns 4 cycles after the cycle in
+which it is accepted, and a write is acknowledged 3 cycles after it
+(``sbuf_random`` prints both).
 
 Slots and regions
 ~~~~~~~~~~~~~~~~~
@@ -587,7 +620,9 @@ register bits and RAM macros for the default build (16 cores of 64 PEs with
 ``make synth-table``. The pass controller contains the lane array, and the
 lane array contains its PEs, so these rows overlap. The walker row comes from
 ``make synth-unit UNIT=msw_tb_walk`` at 64 PEs and at 16 PEs, both with a
-128 KiB store. At 16 PEs its decoded rows are flops.
+128 KiB store. At 16 PEs its decoded rows are flops. The shared buffer row
+comes from ``make synth-unit UNIT=msw_sbuf``, run later with the same
+settings (``UNIT_PARAMS=NUM_CORES=4`` for 4 cores).
 
 By the synthesis tool's layout estimate every unit meets the clock at both
 sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
@@ -649,11 +684,11 @@ the pass controller the same path starts at a register and meets.
      - 10,289
      - 0
    * - Shared buffer
-     - 191,588
-     - 38,649
+     - 133,504
+     - 21,037
      - 64
-     - 85,524
-     - 18,269
+     - 62,380
+     - 10,301
      - 64
    * - DMA
      - 124,914
@@ -764,7 +799,9 @@ through the address sum to ``u_desc.req_addr``. The shared buffer misses by
 Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
 router pads each port path with hold buffers until it covers the tree against
 the 20 ps minimum input delay, and the padding then eats the setup budget of
-the same path.
+the same path. These shared buffer figures come from a revision with a return
+queue of four entries per core and two more register stages in every bank, and
+the layout has not been run on the present one.
 
 The routed netlist of every run, the two that miss included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
