@@ -1,7 +1,8 @@
 module msw_sbuf_chk #(
     parameter int CLIENTS = 17,
     parameter int QUEUE_DEPTH = 2,
-    parameter int RETURN_DEPTH = 4
+    parameter int RETURN_DEPTH = 4,
+    parameter int ENTRY_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -17,7 +18,9 @@ module msw_sbuf_chk #(
 
     input logic [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] rd_level,
     input logic [CLIENTS-1:0][ $clog2(QUEUE_DEPTH+1)-1:0] wr_level,
-    input logic [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level
+    input logic [CLIENTS-1:0][$clog2(RETURN_DEPTH+1)-1:0] rsp_level,
+    input logic [CLIENTS-1:0][               ENTRY_W-1:0] wr_data_in,
+    input logic [CLIENTS-1:0][               ENTRY_W-1:0] wr_data_out
 );
 
 
@@ -68,6 +71,13 @@ module msw_sbuf_chk #(
         && (int'(wr_level[c]) <= writes_open))
     else $error("%m: client %0d queue holds more than its open requests", c);
 
+    // the data entries hold the writes of the queue, in its order
+    data_entries_follow_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(wr_data_in[c]) - int'(wr_data_out[c]) + QUEUE_DEPTH) % QUEUE_DEPTH
+        == int'(wr_level[c]) % QUEUE_DEPTH)
+    else $error("%m: client %0d data entries out of step with its write queue", c);
+
     ack_after_write :
     assert property (@(posedge clk) disable iff (!rst_n) wr_ack[c] |-> writes_open > 0)
     else $error("%m: client %0d ack without a write", c);
@@ -93,5 +103,7 @@ bind msw_sbuf msw_sbuf_chk #(
     .rsp_space   (rsp_space),
     .rd_level    (rd_level),
     .wr_level    (wr_level),
-    .rsp_level   (rsp_level)
+    .rsp_level   (rsp_level),
+    .wr_data_in  (wr_data_in),
+    .wr_data_out (wr_data_out)
 );

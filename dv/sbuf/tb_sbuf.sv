@@ -624,6 +624,31 @@ module tb_sbuf;
       wait_idle();
     end
 
+    // a second corrected read decodes in the cycle the first one's scrub is issued
+    for (int n = 0; n < 8; n++) begin
+      sbuf_addr_t first;
+      sbuf_addr_t second;
+      first  = sbuf_addr_t'(8 * (200 + 2 * n) + 1);
+      second = sbuf_addr_t'(8 * (201 + 2 * n) + 1);
+      write_word(1, first, random_word(), '1, 1'b0);
+      write_word(1, second, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(first, n, 2 * n);
+      flip(second, (n + 3) % SBUF_LANES, 2 * n + 1);
+      fork
+        read_word(1, first);
+        begin
+          @(negedge clk);
+          read_word(2, second);
+        end
+      join
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(1, first);
+      read_word(2, second);
+      wait_idle();
+    end
+
     // a scrub of two lanes waits on a busy bank while a newer write of one passes
     for (int n = 0; n < 8; n++) begin
       sbuf_addr_t word;

@@ -26,7 +26,8 @@ module msw_sbuf
   localparam int QUEUE_DEPTH = 2;
   localparam int RETURN_DEPTH = 4;
   localparam int CREDIT_W = $clog2(RETURN_DEPTH + 1);
-  localparam int WR_PAYLOAD_W = SBUF_ADDR_W + SBUF_WORD_W + SBUF_LANES + 1;
+  localparam int WR_FIELDS_W = SBUF_ADDR_W + SBUF_LANES + 1;
+  localparam int ENTRY_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam int RSP_PAYLOAD_W = SBUF_WORD_W + SBUF_LANES;
   localparam int ROW_W = $clog2(SBUF_BANK_DEPTH);
   // client ports as flat arrays
@@ -91,7 +92,7 @@ module msw_sbuf
   logic        [CLIENTS-1:0]                            wr_head_valid;
   logic        [CLIENTS-1:0]                            wr_head_pop;
   sbuf_addr_t  [CLIENTS-1:0]                            wr_head_addr;
-  sbuf_data_t  [CLIENTS-1:0]                            wr_head_data;
+  sbuf_data_t  [CLIENTS-1:0]                            wr_held_data;
   sbuf_lanes_t [CLIENTS-1:0]                            wr_head_lanes;
   logic        [CLIENTS-1:0]                            wr_head_spill;
   logic        [CLIENTS-1:0]                            rsp_push;
@@ -101,6 +102,8 @@ module msw_sbuf
   logic        [CLIENTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] rd_level;
   logic        [CLIENTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] wr_level;
   logic        [CLIENTS-1:0][             CREDIT_W-1:0] rsp_level;
+  logic        [CLIENTS-1:0][              ENTRY_W-1:0] wr_data_in;
+  logic        [CLIENTS-1:0][              ENTRY_W-1:0] wr_data_out;
   /* verilator lint_on UNUSEDSIGNAL */
   sbuf_data_t  [CLIENTS-1:0]                            rsp_push_data;
   sbuf_lanes_t [CLIENTS-1:0]                            rsp_push_poison;
@@ -124,19 +127,51 @@ module msw_sbuf
     );
 
     msw_fifo #(
-        .WIDTH(WR_PAYLOAD_W),
+        .WIDTH(WR_FIELDS_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_wr_queue (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (wr_req_valid[c] && wr_req_ready[c]),
         .in_ready (wr_queue_ready[c]),
-        .in_data  ({wr_req_addr[c], wr_req_data[c], wr_req_lanes[c], wr_req_spill[c]}),
+        .in_data  ({wr_req_addr[c], wr_req_lanes[c], wr_req_spill[c]}),
         .out_valid(wr_head_valid[c]),
         .out_ready(wr_head_pop[c]),
-        .out_data ({wr_head_addr[c], wr_head_data[c], wr_head_lanes[c], wr_head_spill[c]}),
+        .out_data ({wr_head_addr[c], wr_head_lanes[c], wr_head_spill[c]}),
         .level    (wr_level[c])
     );
+
+    // Write data waits in entries beside the queue, taken in the same order. An
+    // entry is reused only from the cycle after its write was granted, and in
+    // that cycle the bank reads the data from it.
+    sbuf_data_t               wr_entries [QUEUE_DEPTH];
+    logic       [ENTRY_W-1:0] entry_in;
+    logic       [ENTRY_W-1:0] entry_out;
+    logic       [ENTRY_W-1:0] entry_held;
+
+    always_ff @(posedge clk) begin
+      if (wr_req_valid[c] && wr_req_ready[c]) wr_entries[entry_in] <= wr_req_data[c];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_in   <= '0;
+        entry_out  <= '0;
+        entry_held <= '0;
+      end else begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          entry_in <= (entry_in == ENTRY_W'(QUEUE_DEPTH - 1)) ? '0 : entry_in + 1'b1;
+        end
+        if (wr_head_valid[c] && wr_head_pop[c]) begin
+          entry_out  <= (entry_out == ENTRY_W'(QUEUE_DEPTH - 1)) ? '0 : entry_out + 1'b1;
+          entry_held <= entry_out;
+        end
+      end
+    end
+
+    assign wr_held_data[c] = wr_entries[entry_held];
+    assign wr_data_in[c]   = entry_in;
+    assign wr_data_out[c]  = entry_out;
 
     if (c == DMA_CLIENT) begin : gen_return_queue
       logic [CREDIT_W-1:0] reserved;
@@ -295,7 +330,7 @@ module msw_sbuf
         .rd_grant         (bank_rd_grant[b]),
         .wr_request       (wr_request),
         .wr_addr          (wr_head_addr),
-        .wr_data          (wr_head_data),
+        .wr_held_data     (wr_held_data),
         .wr_lanes         (wr_head_lanes),
         .wr_spill         (wr_head_spill),
         .wr_grant         (bank_wr_grant[b]),

@@ -18,7 +18,7 @@ module msw_sbuf_bank
     output logic        [CLIENTS-1:0] rd_grant,
     input  logic        [CLIENTS-1:0] wr_request,
     input  sbuf_addr_t  [CLIENTS-1:0] wr_addr,
-    input  sbuf_data_t  [CLIENTS-1:0] wr_data,
+    input  sbuf_data_t  [CLIENTS-1:0] wr_held_data,
     input  sbuf_lanes_t [CLIENTS-1:0] wr_lanes,
     input  logic        [CLIENTS-1:0] wr_spill,
     output logic        [CLIENTS-1:0] wr_grant,
@@ -128,7 +128,6 @@ module msw_sbuf_bank
   logic                       access_maint;
   logic        [CLIENT_W-1:0] access_client;
   sbuf_addr_t                 access_addr;
-  sbuf_data_t                 access_data;
   sbuf_lanes_t                access_lanes;
   logic                       access_spill;
   logic                       scrub_issue;
@@ -142,14 +141,12 @@ module msw_sbuf_bank
     access_maint  = 1'b0;
     access_client = '0;
     access_addr   = '0;
-    access_data   = '0;
     access_lanes  = '0;
     access_spill  = 1'b0;
     for (int c = 0; c < CLIENTS; c++) begin
       if (wr_grant[c]) begin
         access_client |= CLIENT_W'(c);
         access_addr |= wr_addr[c];
-        access_data |= wr_data[c];
         access_lanes |= wr_lanes[c];
         access_spill |= wr_spill[c];
       end
@@ -171,12 +168,13 @@ module msw_sbuf_bank
     end
     if (scrub_issue) begin
       access_addr |= scrub_addr;
-      access_data |= scrub_data;
       access_lanes |= scrub_live;
     end
   end
 
-  // stage 1: granted access, encoded and sent to the macros
+  // stage 1: granted access, encoded and sent to the macros. The data of a
+  // client write is taken here from the client's queue, which keeps the entry
+  // of a granted write unchanged for this one cycle.
   logic                       s1_valid;
   logic                       s1_write;
   logic        [CLIENT_W-1:0] s1_client;
@@ -185,12 +183,18 @@ module msw_sbuf_bank
   sbuf_lanes_t                s1_lanes;
   logic                       s1_spill;
   logic                       s1_maint;
+  logic        [ CLIENTS-1:0] s1_wr_grant;
+  logic                       s1_scrub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid    <= 1'b0;
+      s1_wr_grant <= '0;
+      s1_scrub    <= 1'b0;
     end else begin
-      s1_valid <= access_valid;
+      s1_valid    <= access_valid;
+      s1_wr_grant <= wr_grant;
+      s1_scrub    <= scrub_issue;
     end
   end
 
@@ -199,10 +203,17 @@ module msw_sbuf_bank
       s1_write  <= access_write;
       s1_client <= access_client;
       s1_addr   <= access_addr;
-      s1_data   <= access_data;
       s1_lanes  <= access_lanes;
       s1_spill  <= access_spill;
       s1_maint  <= access_maint;
+    end
+  end
+
+  // write data, zeros for the fill
+  always_comb begin
+    s1_data = s1_scrub ? scrub_data : '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (s1_wr_grant[c]) s1_data |= wr_held_data[c];
     end
   end
 
@@ -278,7 +289,8 @@ module msw_sbuf_bank
   // scrub: the corrected lanes of a read are written back in a cycle with no
   // client request here. A write that reaches the macros after the read owns
   // the lanes it writes, so those lanes are taken out of the scrub, up to the
-  // one in stage 1 when the scrub is issued.
+  // one in stage 1 when the scrub is issued. No scrub is loaded in the cycle
+  // one is issued, because stage 1 still reads the issued scrub's data.
   logic        scrub_valid;
   sbuf_lanes_t scrub_lanes;
   sbuf_lanes_t s1_hit;
@@ -291,7 +303,7 @@ module msw_sbuf_bank
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
   assign scrub_live = scrub_lanes & ~s1_hit;
   assign scrub_issue = scrub_valid && !fill_active && (request == '0) && (scrub_live != '0);
-  assign scrub_load = (s2_fixable != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
+  assign scrub_load = (s2_fixable != '0) && (!scrub_valid || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
