@@ -293,12 +293,15 @@ specification gives under "Reset".
 
 Every client has a read queue and a write queue of two requests each, so a
 client can issue a read and a write in every cycle. The head of each queue
-asks the bank it addresses. A core takes every read return in the cycle it is
-offered (its ``rsp_ready`` is held high out of reset), so its reads need no
-reserved return space, and each return reaches the core through one register.
-The DMA can hold returns back. Its returns wait in a queue of four entries,
-and a DMA read is accepted only when an entry is reserved for its return. A
-bank takes a granted access through the stages below.
+asks the bank it addresses. The data of a write waits in an entry beside the
+write queue, and its bank reads it from there in the cycle after the grant, so
+the grant selects only addresses, lanes and flags. A core takes every read
+return in the cycle it is offered (its ``rsp_ready`` is held high out of
+reset), so its reads need no reserved return space, and each return reaches
+the core through one register. The DMA can hold returns back. Its returns wait
+in a queue of four entries, and a DMA read is accepted only when an entry is
+reserved for its return. A bank takes a granted access through the stages
+below.
 
 .. list-table:: Bank pipeline
    :header-rows: 1
@@ -310,8 +313,9 @@ bank takes a granted access through the stages below.
      - Round-robin grant over the queue heads, request crossbar, and the fill
        or a scrub in a cycle without a grant
    * - 1
-     - Check bits formed, macro read or write, write counted for its
-       acknowledgement and the spill commit count
+     - Write data taken from the client's entry or the scrub, check bits
+       formed, macro read or write, write counted for its acknowledgement and
+       the spill commit count
    * - 2
      - Read data decoded, corrected and sent through the return crossbar,
        corrected lanes held for the scrub except those that a write in stage 1
@@ -323,7 +327,9 @@ bank takes a granted access through the stages below.
 
 With no other traffic on the bank, a read returns 4 cycles after the cycle in
 which it is accepted, and a write is acknowledged 3 cycles after it
-(``sbuf_random`` prints both).
+(``sbuf_random`` prints both). A bank holds one waiting scrub. The corrected
+lanes of a read are not scrubbed when another scrub waits, or is issued, in
+the read's decode cycle, and the word is corrected again when it is next read.
 
 Slots and regions
 ~~~~~~~~~~~~~~~~~
@@ -684,11 +690,11 @@ the pass controller the same path starts at a register and meets.
      - 10,289
      - 0
    * - Shared buffer
-     - 133,504
-     - 21,037
+     - 122,447
+     - 19,150
      - 64
-     - 62,380
-     - 10,301
+     - 55,076
+     - 8,316
      - 64
    * - DMA
      - 124,914
@@ -800,8 +806,9 @@ Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
 router pads each port path with hold buffers until it covers the tree against
 the 20 ps minimum input delay, and the padding then eats the setup budget of
 the same path. These shared buffer figures come from a revision with a return
-queue of four entries per core and two more register stages in every bank, and
-the layout has not been run on the present one.
+queue of four entries per core, two more register stages in every bank and
+the write data in the grant crossbar, and the layout has not been run on the
+present one.
 
 The routed netlist of every run, the two that miss included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
