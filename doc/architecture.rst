@@ -800,15 +800,16 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
 
 Two runs miss setup at the slow corner, so the layout is not closed. The DMA
 misses by 48 ps on the descriptor address path, from the configuration port
-through the address sum to ``u_desc.req_addr``. The shared buffer misses by
-22 ps on input paths such as ``core_wr[2].req_valid`` into its write queues.
-Its 64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
+through the address sum to ``u_desc.req_addr``. The shared buffer misses by 22
+ps on input paths such as ``core_wr[2].req_valid`` into its write queues. Its
+64 macros give a die of 0.58 mm² and a clock tree of about 700 ps, so the
 router pads each port path with hold buffers until it covers the tree against
 the 20 ps minimum input delay, and the padding then eats the setup budget of
 the same path. These shared buffer figures come from a revision with a return
-queue of four entries per core, two more register stages in every bank and
-the write data in the grant crossbar, and the layout has not been run on the
-present one.
+queue of four entries per core, two more register stages in every bank and the
+write data in the grant crossbar. On the present revision ``make pnr-sbuf``
+stops at global routing, with about 2% of the die asking for more tracks than
+detailed routing can fill although the layers are 10% used on average.
 
 The routed netlist of every run, the two that miss included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
