@@ -149,8 +149,10 @@ module msw_sbuf
     logic       [ENTRY_W-1:0] entry_out;
     logic       [ENTRY_W-1:0] entry_held;
 
+    // The free entry loads whenever the queue is ready, so the port's valid
+    // drives only the pointers and not the enables of 256 flops.
     always_ff @(posedge clk) begin
-      if (wr_req_valid[c] && wr_req_ready[c]) wr_entries[entry_in] <= wr_req_data[c];
+      if (wr_req_ready[c]) wr_entries[entry_in] <= wr_req_data[c];
     end
 
     always_ff @(posedge clk) begin
