@@ -690,10 +690,10 @@ the pass controller the same path starts at a register and meets.
      - 10,289
      - 0
    * - Shared buffer
-     - 122,447
+     - 122,401
      - 19,150
      - 64
-     - 55,076
+     - 55,115
      - 8,316
      - 64
    * - DMA
