@@ -807,9 +807,11 @@ router pads each port path with hold buffers until it covers the tree against
 the 20 ps minimum input delay, and the padding then eats the setup budget of
 the same path. These shared buffer figures come from a revision with a return
 queue of four entries per core, two more register stages in every bank and the
-write data in the grant crossbar. On the present revision ``make pnr-sbuf``
-stops at global routing, with about 2% of the die asking for more tracks than
-detailed routing can fill although the layers are 10% used on average.
+write data in the grant crossbar. No layout of the present revision has been
+completed. A run of ``make pnr-sbuf`` on the revision before the write data
+entries were loaded on ready stopped at global routing, with about 2% of the
+die asking for more tracks than detailed routing can fill although the layers
+were 10% used on average.
 
 The routed netlist of every run, the two that miss included, is proved equal
 to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
