@@ -278,21 +278,60 @@ Shared buffer
 -------------
 
 The buffer has eight banks of 2,048 words of 256 bits, addressed by a 14-bit
-word address with the bank in bits 2:0. Each bank is built from eight
-2048×39 macros, one per 32-bit lane with a SECDED code. Each core has one read
-and one write port, and the DMA has one of each. Arbitration is round-robin
-per bank with one access per bank per cycle, and the crossbars are pipelined.
-A read is accepted only when its return space is reserved, and the reads of
-one client return in order. A write enables whole lanes, so no write needs a
-read-modify-write. The writes of one client are performed in order, even when
-the head write waits on a busy bank, and each is acknowledged when its bank
-performs it. A client hands data to another client only after its writes are
-acknowledged. A corrected error is counted and the data returned
+word address with the bank in bits 2:0. Each bank is built from eight 2048×39
+macros, one per 32-bit lane with a SECDED code. Each core has one read and one
+write port, and the DMA has one of each. Arbitration is round-robin per bank
+with one access per bank per cycle, and the crossbars are pipelined. The reads
+of one client return in order. A write enables whole lanes, so no write needs
+a read-modify-write. The writes of one client are performed in order, even
+when the head write waits on a busy bank, and each is acknowledged when its
+bank performs it. A client hands data to another client only after its writes
+are acknowledged. A corrected error is counted and the data returned
 corrected, and the corrected lanes are written back in a later cycle that no
 client asks the bank for. An uncorrectable error marks the lane poisoned, and
-the job that reads it fails. After reset every word is written with zeros,
-and a request for a word waits until its row is written, as the interface
+the job that reads it fails. After reset every word is written with zeros, and
+a request for a word waits until its row is written, as the interface
 specification gives under "Reset".
+
+Every client has a read queue and a write queue of two requests each, so a
+client can issue a read and a write in every cycle. The head of each queue
+asks the bank it addresses. The data of a write waits in an entry beside the
+write queue, and its bank reads it from there in the cycle after the grant, so
+the grant selects only addresses, lanes and flags. A core takes every read
+return in the cycle it is offered (its ``rsp_ready`` is held high out of
+reset), so its reads need no reserved return space, and each return reaches
+the core through one register. The DMA can hold returns back. Its returns wait
+in a queue of four entries, and a DMA read is accepted only when an entry is
+reserved for its return. A bank takes a granted access through the stages
+below.
+
+.. list-table:: Bank pipeline
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Grant
+     - Round-robin grant over the queue heads, request crossbar, and the fill
+       or a scrub in a cycle without a grant
+   * - 1
+     - Write data taken from the client's entry or the scrub, check bits
+       formed, macro read or write, write counted for its acknowledgement and
+       the spill commit count
+   * - 2
+     - Read data decoded, corrected and sent through the return crossbar,
+       corrected lanes held for the scrub except those that a write in stage 1
+       will overwrite
+   * - 3
+     - ECC event to the RAS manager
+   * - Return
+     - Core return register or the DMA's return queue
+
+With no other traffic on the bank, a read returns 4 cycles after the cycle in
+which it is accepted, and a write is acknowledged 3 cycles after it
+(``sbuf_random`` prints both). A bank holds one waiting scrub. The corrected
+lanes of a read are not scrubbed when another scrub waits, or is issued, in
+the read's decode cycle, and the word is corrected again when it is next read.
 
 Slots and regions
 ~~~~~~~~~~~~~~~~~
@@ -643,7 +682,9 @@ register bits and RAM macros for the default build (16 cores of 64 PEs with
 ``make synth-table``. The pass controller contains the lane array, and the
 lane array contains its PEs, so these rows overlap. The walker row comes from
 ``make synth-unit UNIT=msw_tb_walk`` at 64 PEs and at 16 PEs, both with a
-128 KiB store. At 16 PEs its decoded rows are flops.
+128 KiB store. At 16 PEs its decoded rows are flops. The shared buffer row
+comes from ``make synth-unit UNIT=msw_sbuf``, run later with the same
+settings (``UNIT_PARAMS=NUM_CORES=4`` for 4 cores).
 
 By the synthesis tool's layout estimate every unit meets the clock at both
 sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
@@ -705,11 +746,11 @@ the pass controller the same path starts at a register and meets.
      - 10,289
      - 0
    * - Shared buffer
-     - 191,588
-     - 38,649
+     - 122,401
+     - 19,150
      - 64
-     - 85,524
-     - 18,269
+     - 55,115
+     - 8,316
      - 64
    * - DMA
      - 112,497
@@ -759,23 +800,29 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - Setup slack, WC
      - Hold slack, BC
    * - Lane array (``make pnr-lane_array``)
-     - 43,254
-     - 5,341
+     - 40,035
+     - 5,048
      - 0
-     - +101 ps
-     - +14 ps
+     - +198 ps
+     - +16 ps
    * - Pass controller with the lane array (``make pnr-pass_ctrl``)
-     - 74,103
-     - 9,351
+     - 74,905
+     - 9,446
      - 0
-     - +87 ps
-     - +11 ps
+     - +43 ps
+     - +13 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 24,980
-     - 2,378
+     - 32,447
+     - 3,547
      - 5
-     - +174 ps
-     - +8 ps
+     - +291 ps
+     - +10 ps
+   * - Walker (``make pnr-tb_walk``)
+     - 125,532
+     - 16,333
+     - 0
+     - +198 ps
+     - +12 ps
    * - Ring stop (``make pnr-ring_stop``)
      - 47,756
      - 6,658
@@ -783,11 +830,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +274 ps
      - +23 ps
    * - Shared buffer (``make pnr-sbuf``)
-     - 255,424
-     - 23,834
+     - 266,476
+     - 21,540
      - 64
-     - -22 ps
-     - +20 ps
+     - +86 ps
+     - -141 ps
    * - DMA (``make pnr-dma``)
      - 98,052
      - 12,480
@@ -813,12 +860,17 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +314 ps
      - +14 ps
 
-One run misses setup at the slow corner, so the layout is not closed. The
-shared buffer misses by 22 ps on input paths such as ``core_wr[2].req_valid``
-into its write queues. Its 64 macros give a die of 0.58 mm² and a clock tree
-of about 700 ps, so the router pads each port path with hold buffers until it
-covers the tree against the 20 ps minimum input delay, and the padding then
-eats the setup budget of the same path.
+The shared buffer's layout is not closed. Its 64 macros give a die of about
+0.77 mm² and a deep clock tree. Its ports are timed against a virtual clock
+650 ps late, the depth of the slow corner's tree, which is later than the fast
+corner's tree of about 350 ps, so output ports such as ``core_rd[3].rsp_data``
+miss hold at the fast corner. With the ports timed against an ideal clock,
+the router padded every input path with hold buffers until they ate its setup
+budget (-22 ps at best). The figures of the table come from a revision with a return queue of four entries per core, two more register
+stages in every bank and the write data in the grant crossbar. No layout of
+the present revision has been completed: a run on the revision before the
+write data entries were loaded on ready stopped at global routing, with about
+2% of the die asking for more tracks than detailed routing can fill.
 
 The DMA registers the ring settings of the descriptor and completion queues
 and its stop wait limit before use, so the burst size, the completion ring
@@ -831,4 +883,4 @@ With the address sum taken straight from the port, the same hold padding had
 left the descriptor address path 48 ps short.
 
 The routed netlist of every run, the one that misses included, is proved equal
-to its RTL (``make pnr-equiv``). The walker has not been laid out yet.
+to its RTL (``make pnr-equiv``).

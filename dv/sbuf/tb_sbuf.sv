@@ -183,10 +183,10 @@ module tb_sbuf;
     end
   end
 
+  // cores take every return when it is offered, only the DMA holds returns back
   always @(negedge clk) begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      rsp_ready[c] <= ($urandom_range(999) < rsp_ready_permille);
-    end
+    for (int c = 0; c < NUM_CORES; c++) rsp_ready[c] <= 1'b1;
+    rsp_ready[NUM_CORES] <= ($urandom_range(999) < rsp_ready_permille);
   end
 
   // bus functional tasks, ready sampled ahead of the edge
@@ -579,6 +579,51 @@ module tb_sbuf;
       wait_idle();
       repeat (8) @(negedge clk);
       read_word(2, word);
+      wait_idle();
+    end
+
+    // the write is taken one cycle after the read and reaches the macros while the read decodes
+    for (int n = 0; n < 16; n++) begin
+      sbuf_addr_t word;
+      word = sbuf_addr_t'(16 * (n + 50) + 3);
+      write_word(2, word, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(word, n % SBUF_LANES, (5 * n) % ECC_CODE_W);
+      fork
+        read_word(2, word);
+        begin
+          @(negedge clk);
+          write_word(3, word, random_word(), sbuf_lanes_t'(8'h1 << (n % SBUF_LANES)), 1'b0, 1'b0);
+        end
+      join
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(2, word);
+      wait_idle();
+    end
+
+    // a second corrected read decodes in the cycle the first one's scrub is issued
+    for (int n = 0; n < 8; n++) begin
+      sbuf_addr_t first;
+      sbuf_addr_t second;
+      first  = sbuf_addr_t'(8 * (200 + 2 * n) + 1);
+      second = sbuf_addr_t'(8 * (201 + 2 * n) + 1);
+      write_word(1, first, random_word(), '1, 1'b0);
+      write_word(1, second, random_word(), '1, 1'b0);
+      wait_idle();
+      flip(first, n, 2 * n);
+      flip(second, (n + 3) % SBUF_LANES, 2 * n + 1);
+      fork
+        read_word(1, first);
+        begin
+          @(negedge clk);
+          read_word(2, second);
+        end
+      join
+      wait_idle();
+      repeat (8) @(negedge clk);
+      read_word(1, first);
+      read_word(2, second);
       wait_idle();
     end
 

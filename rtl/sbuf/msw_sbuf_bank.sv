@@ -18,7 +18,7 @@ module msw_sbuf_bank
     output logic        [CLIENTS-1:0] rd_grant,
     input  logic        [CLIENTS-1:0] wr_request,
     input  sbuf_addr_t  [CLIENTS-1:0] wr_addr,
-    input  sbuf_data_t  [CLIENTS-1:0] wr_data,
+    input  sbuf_data_t  [CLIENTS-1:0] wr_held_data,
     input  sbuf_lanes_t [CLIENTS-1:0] wr_lanes,
     input  logic        [CLIENTS-1:0] wr_spill,
     output logic        [CLIENTS-1:0] wr_grant,
@@ -128,7 +128,6 @@ module msw_sbuf_bank
   logic                       access_maint;
   logic        [CLIENT_W-1:0] access_client;
   sbuf_addr_t                 access_addr;
-  sbuf_data_t                 access_data;
   sbuf_lanes_t                access_lanes;
   logic                       access_spill;
   logic                       scrub_issue;
@@ -142,14 +141,12 @@ module msw_sbuf_bank
     access_maint  = 1'b0;
     access_client = '0;
     access_addr   = '0;
-    access_data   = '0;
     access_lanes  = '0;
     access_spill  = 1'b0;
     for (int c = 0; c < CLIENTS; c++) begin
       if (wr_grant[c]) begin
         access_client |= CLIENT_W'(c);
         access_addr |= wr_addr[c];
-        access_data |= wr_data[c];
         access_lanes |= wr_lanes[c];
         access_spill |= wr_spill[c];
       end
@@ -171,12 +168,13 @@ module msw_sbuf_bank
     end
     if (scrub_issue) begin
       access_addr |= scrub_addr;
-      access_data |= scrub_data;
       access_lanes |= scrub_live;
     end
   end
 
-  // stage 1: granted access
+  // stage 1: granted access, encoded and sent to the macros. The data of a
+  // client write is taken here from the client's queue, which keeps the entry
+  // of a granted write unchanged for this one cycle.
   logic                       s1_valid;
   logic                       s1_write;
   logic        [CLIENT_W-1:0] s1_client;
@@ -185,12 +183,18 @@ module msw_sbuf_bank
   sbuf_lanes_t                s1_lanes;
   logic                       s1_spill;
   logic                       s1_maint;
+  logic        [ CLIENTS-1:0] s1_wr_grant;
+  logic                       s1_scrub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid    <= 1'b0;
+      s1_wr_grant <= '0;
+      s1_scrub    <= 1'b0;
     end else begin
-      s1_valid <= access_valid;
+      s1_valid    <= access_valid;
+      s1_wr_grant <= wr_grant;
+      s1_scrub    <= scrub_issue;
     end
   end
 
@@ -199,14 +203,20 @@ module msw_sbuf_bank
       s1_write  <= access_write;
       s1_client <= access_client;
       s1_addr   <= access_addr;
-      s1_data   <= access_data;
       s1_lanes  <= access_lanes;
       s1_spill  <= access_spill;
       s1_maint  <= access_maint;
     end
   end
 
-  // encode
+  // write data, zeros for the fill
+  always_comb begin
+    s1_data = s1_scrub ? scrub_data : '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (s1_wr_grant[c]) s1_data |= wr_held_data[c];
+    end
+  end
+
   logic [CODE_W-1:0] s1_code;
 
   for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_enc
@@ -214,36 +224,6 @@ module msw_sbuf_bank
         .data(s1_data[lane*ECC_DATA_W+:ECC_DATA_W]),
         .code(s1_code[lane*ECC_CODE_W+:ECC_CODE_W])
     );
-  end
-
-  // stage 2: memory access
-  logic                       s2_valid;
-  logic                       s2_write;
-  logic        [CLIENT_W-1:0] s2_client;
-  sbuf_addr_t                 s2_addr;
-  logic        [  CODE_W-1:0] s2_code;
-  sbuf_lanes_t                s2_lanes;
-  logic                       s2_spill;
-  logic                       s2_maint;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_write  <= s1_write;
-      s2_client <= s1_client;
-      s2_addr   <= s1_addr;
-      s2_code   <= s1_code;
-      s2_lanes  <= s1_lanes;
-      s2_spill  <= s1_spill;
-      s2_maint  <= s1_maint;
-    end
   end
 
   logic [CODE_W-1:0] ram_rdata;
@@ -254,89 +234,76 @@ module msw_sbuf_bank
       .LANES(SBUF_LANES)
   ) u_ram (
       .clk  (clk),
-      .en   (s2_valid && rst_n),
-      .we   (s2_write ? s2_lanes : '0),
-      .addr (s2_addr[SBUF_ADDR_W-1-:ROW_W]),
-      .wdata(s2_code),
+      .en   (s1_valid && rst_n),
+      .we   (s1_write ? s1_lanes : '0),
+      .addr (s1_addr[SBUF_ADDR_W-1-:ROW_W]),
+      .wdata(s1_code),
       .rdata(ram_rdata)
   );
 
-  assign done_valid  = s2_valid && s2_write && !s2_maint;
-  assign maint_write = s2_valid && s2_write && s2_maint;
-  assign done_client = s2_client;
-  assign done_spill  = s2_spill;
-  assign done_addr   = s2_addr;
+  assign done_valid  = s1_valid && s1_write && !s1_maint;
+  assign maint_write = s1_valid && s1_write && s1_maint;
+  assign done_client = s1_client;
+  assign done_spill  = s1_spill;
+  assign done_addr   = s1_addr;
 
   always_comb begin
     done_cells = '0;
-    for (int lane = 0; lane < SBUF_LANES; lane++) done_cells += 4'(s2_lanes[lane]);
+    for (int lane = 0; lane < SBUF_LANES; lane++) done_cells += 4'(s1_lanes[lane]);
   end
 
-  // stage 3: read data out of the macros
-  logic                      s3_valid;
-  logic       [CLIENT_W-1:0] s3_client;
-  sbuf_addr_t                s3_addr;
+  // stage 2: read data out of the macros
+  logic                      s2_valid;
+  logic       [CLIENT_W-1:0] s2_client;
+  sbuf_addr_t                s2_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s2_valid <= 1'b0;
     end else begin
-      s3_valid <= s2_valid && !s2_write;
+      s2_valid <= s1_valid && !s1_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid && !s2_write) begin
-      s3_client <= s2_client;
-      s3_addr   <= s2_addr;
+    if (s1_valid && !s1_write) begin
+      s2_client <= s1_client;
+      s2_addr   <= s1_addr;
     end
   end
 
   // decode
-  sbuf_data_t  s3_data;
-  sbuf_lanes_t s3_corrected;
-  sbuf_lanes_t s3_uncorrectable;
+  sbuf_data_t  s2_data;
+  sbuf_lanes_t s2_corrected;
+  sbuf_lanes_t s2_uncorrectable;
 
   for (genvar lane = 0; lane < SBUF_LANES; lane++) begin : gen_dec
     msw_ecc_dec u_dec (
         .code         (ram_rdata[lane*ECC_CODE_W+:ECC_CODE_W]),
-        .data         (s3_data[lane*ECC_DATA_W+:ECC_DATA_W]),
-        .corrected    (s3_corrected[lane]),
-        .uncorrectable(s3_uncorrectable[lane])
+        .data         (s2_data[lane*ECC_DATA_W+:ECC_DATA_W]),
+        .corrected    (s2_corrected[lane]),
+        .uncorrectable(s2_uncorrectable[lane])
     );
   end
 
   // scrub: the corrected lanes of a read are written back in a cycle with no
   // client request here. A write that reaches the macros after the read owns
   // the lanes it writes, so those lanes are taken out of the scrub, up to the
-  // one in stage 1 when the scrub is issued. The scrub is formed from the
-  // stage 4 registers to keep it off the decode path.
+  // one in stage 1 when the scrub is issued. No scrub is loaded in the cycle
+  // one is issued, because stage 1 still reads the issued scrub's data.
   logic        scrub_valid;
   sbuf_lanes_t scrub_lanes;
   sbuf_lanes_t s1_hit;
-  sbuf_lanes_t s2_hit;
-  sbuf_lanes_t s3_fixable;
-  sbuf_lanes_t s4_fixable;
-  sbuf_lanes_t s4_hit;
-  sbuf_lanes_t s4_lanes;
+  sbuf_lanes_t s2_fixable;
   logic        scrub_load;
 
-  assign s3_fixable = s3_corrected & ~s3_uncorrectable &
-      ((s2_valid && s2_write && (s2_addr == s3_addr)) ? ~s2_lanes : '1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) s4_fixable <= '0;
-    else s4_fixable <= s3_valid ? s3_fixable : '0;
-  end
-
-  assign s4_hit = (s2_valid && s2_write && (s2_addr == evt_addr)) ? s2_lanes : '0;
-  assign s4_lanes = s4_fixable & ~s4_hit;
+  assign s2_fixable = (s2_valid ? s2_corrected & ~s2_uncorrectable : '0) &
+      ((s1_valid && s1_write && (s1_addr == s2_addr)) ? ~s1_lanes : '1);
 
   assign s1_hit = (s1_valid && s1_write && (s1_addr == scrub_addr)) ? s1_lanes : '0;
-  assign s2_hit = (s2_valid && s2_write && (s2_addr == scrub_addr)) ? s2_lanes : '0;
-  assign scrub_live = scrub_lanes & ~s1_hit & ~s2_hit;
+  assign scrub_live = scrub_lanes & ~s1_hit;
   assign scrub_issue = scrub_valid && !fill_active && (request == '0) && (scrub_live != '0);
-  assign scrub_load = (s4_lanes != '0) && (!scrub_valid || scrub_issue || (scrub_live == '0));
+  assign scrub_load = (s2_fixable != '0) && (!scrub_valid || (scrub_live == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -350,32 +317,33 @@ module msw_sbuf_bank
 
   always_ff @(posedge clk) begin
     if (scrub_load) begin
-      scrub_addr  <= evt_addr;
-      scrub_data  <= rsp_data;
-      scrub_lanes <= s4_lanes;
+      scrub_addr  <= s2_addr;
+      scrub_data  <= s2_data;
+      scrub_lanes <= s2_fixable;
     end else if (scrub_valid) begin
-      scrub_lanes <= scrub_lanes & ~s2_hit;
+      scrub_lanes <= scrub_lanes & ~s1_hit;
     end
   end
 
-  // stage 4: return
+  // return straight from the decoders, the clients register it
+  assign rsp_valid  = s2_valid;
+  assign rsp_client = s2_client;
+  assign rsp_data   = s2_data;
+  assign rsp_poison = s2_uncorrectable;
+
+  // stage 3: ecc event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
       evt_valid <= 1'b0;
     end else begin
-      rsp_valid <= s3_valid;
-      evt_valid <= s3_valid && ((|s3_corrected) || (|s3_uncorrectable));
+      evt_valid <= s2_valid && ((|s2_corrected) || (|s2_uncorrectable));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      rsp_client <= s3_client;
-      rsp_data <= s3_data;
-      rsp_poison <= s3_uncorrectable;
-      evt_uncorrectable <= |s3_uncorrectable;
-      evt_addr <= s3_addr;
+    if (s2_valid) begin
+      evt_uncorrectable <= |s2_uncorrectable;
+      evt_addr <= s2_addr;
     end
   end
 
