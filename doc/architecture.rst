@@ -605,19 +605,17 @@ Budgets
 
 .. list-table:: Performance targets
    :header-rows: 1
-   :widths: 28 40 16 16
+   :widths: 30 50 20
 
    * - Target
      - How it is met
      - Measured by
-     - Result
    * - 16-core score-only job, 8,192-base query, 2,048-column band, active-PE
        ratio at least 90%
      - T = 2N + R = 2,216 at G = 16, and a PE is busy 2,048 of each 2,216
        steps (92.4%). The whole-job ratio cannot pass 88.9%, because the
        longest dependency chain is 2Nq + W cells.
      - top-level test, performance counters
-     - 93.30% active-PE ratio, whole-job ratio 79.42% (``top_perf_score16``)
    * - 16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle
        memory latency, lane utilization at least 65%
      - 4.56 M in-window cells allow 6,840 cycles. Descriptors take about 230
@@ -626,18 +624,18 @@ Budgets
        the walk about 320 and two serial write-response waits about 410, for
        about 6,500 to 6,900 cycles.
      - top-level test
-     - 64.02%, 6,949 cycles, missed (``top_perf_onecore16``)
    * - One CRC error per 10,000 ring flits costs at most 3%
      - About 12 data flits of the 16-core job are hit, and each replay
        delays the loop by at most 18 cycles (about 1.2%). Corrupted idle
        flits cost nothing.
      - top-level test with and without forced corruption
-     - 0.17%, 70 flits corrupted (``top_crc_cost``)
    * - Compressed store at most 50% of raw pointer bits
      - Code chosen by measurement on pairs with 5% substitutions and 1%
        indels
      - ``make tbcode``
-     - 46.2% local, 43.5% global, 45.1% semi-global at a 256-column band
+
+The measured figures are in the results table of the README, each with the
+make target that measured it.
 
 .. list-table:: Design figures
    :header-rows: 1
