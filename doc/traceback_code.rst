@@ -238,7 +238,9 @@ Blocks and the block index
 --------------------------
 
 Block b holds steps 32b to 32b + 31 counted from the first step that the core
-wrote in the job. Its records form three segments of 11, 11 and 10 steps, and
+wrote in the job. That is the first step for which the lane array delivered a
+pointer row, which can come a few steps before the first step with a cell in
+the band (five in one-core local jobs with a 160-column band). Its records form three segments of 11, 11 and 10 steps, and
 each segment starts on a 32-bit lane of the store, so that three decoders can
 work on one block at once. The bits from the end of a segment's last record to
 the next lane are zero. The block index holds one entry per block.
