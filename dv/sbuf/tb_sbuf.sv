@@ -588,7 +588,7 @@ module tb_sbuf;
       word = sbuf_addr_t'(16 * (n + 50) + 3);
       write_word(2, word, random_word(), '1, 1'b0);
       wait_idle();
-      flip(word, n % SBUF_LANES, (5 * n) % ECC_CODE_W);
+      flip_sbuf(word, n % SBUF_LANES, (5 * n) % ECC_CODE_W);
       fork
         read_word(2, word);
         begin
@@ -611,8 +611,8 @@ module tb_sbuf;
       write_word(1, first, random_word(), '1, 1'b0);
       write_word(1, second, random_word(), '1, 1'b0);
       wait_idle();
-      flip(first, n, 2 * n);
-      flip(second, (n + 3) % SBUF_LANES, 2 * n + 1);
+      flip_sbuf(first, n, 2 * n);
+      flip_sbuf(second, (n + 3) % SBUF_LANES, 2 * n + 1);
       fork
         read_word(1, first);
         begin
