@@ -828,11 +828,11 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +274 ps
      - +23 ps
    * - Shared buffer (``make pnr-sbuf``)
-     - 266,476
-     - 21,540
+     - 229,804
+     - 16,717
      - 64
-     - +86 ps
-     - -141 ps
+     - +301 ps
+     - -75 ps
    * - DMA (``make pnr-dma``)
      - 98,052
      - 12,480
@@ -859,16 +859,13 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - +14 ps
 
 The shared buffer's layout is not closed. Its 64 macros give a die of about
-0.77 mm² and a deep clock tree. Its ports are timed against a virtual clock
+0.75 mm² and a deep clock tree. Its ports are timed against a virtual clock
 650 ps late, the depth of the slow corner's tree, which is later than the fast
-corner's tree of about 350 ps, so output ports such as ``core_rd[3].rsp_data``
+corner's tree of about 350 ps, so output ports such as ``core_rd[0].rsp_data``
 miss hold at the fast corner. With the ports timed against an ideal clock,
 the router padded every input path with hold buffers until they ate its setup
-budget (-22 ps at best). The figures of the table come from a revision with a return queue of four entries per core, two more register
-stages in every bank and the write data in the grant crossbar. No layout of
-the present revision has been completed: a run on the revision before the
-write data entries were loaded on ready stopped at global routing, with about
-2% of the die asking for more tracks than detailed routing can fill.
+budget (-22 ps at best, on a revision with a return queue of four entries per
+core and two more register stages in every bank).
 
 The DMA registers the ring settings of the descriptor and completion queues
 and its stop wait limit before use, so the burst size, the completion ring

@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Work lands with the items below. A release has every feature built and no
-known data corruption or hang. Each failing test stays in the suite and is
-listed here with its reason.
+Release 1.0 has every feature of the specification built, and no known data
+corruption or hang. The targets it misses are listed below with their best
+figures, and each failing test stays in the suite and is listed here with its
+reason.
 
 Failing tests
 -------------
@@ -22,21 +23,14 @@ Failing tests
        the free leading gap keeps the scores near zero and the pointers hardly
        repeat. The same band with 1,000-base queries on a two-core group stays
        at or under 49.3%. The store contents match the reference encoder.
-   * - ``top_store_neighbour``
-     - The test finds a store word shared by two blocks from the reference
-       model of the traceback code and damages the lane of the block the walk
-       does not need. The word it picks is not seen written within its wait,
-       so the case of a double-bit error in a neighbouring block's lane is
-       reached only in the walker bench (``walk_lane_error``) and not yet at
-       the top level.
-
-   * - ``top_wdog_handoff16``
-     - The test aims a watchdog expiry at a walker handoff of a 16-core group
-       by cycle offsets measured in earlier trials. A handoff there is on the
-       counter-clockwise ring for about one cycle, and in the run of
-       ``make test`` none of the six trials lands inside one (one of six did
-       in earlier runs). Every retry completes bit-exact. ``top_wdog_handoff2``
-       lands its expiries in two-core handoffs and passes.
+   * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
+     - The walker stays below one move a cycle on long insertion and deletion
+       runs with the 128 KiB store: 0.960 and 0.988 at 64 PEs, 0.908 and
+       0.972 at 32 PEs, 0.814 and 0.881 at 16 PEs (two jobs each). A change
+       of run needs segments that the previous run did not fetch ahead, the
+       three decoders are then busy with later landings, and a segment can be
+       used only once it is complete, because the walk enters it at its last
+       row.
 
 Missed targets
 --------------
@@ -53,28 +47,33 @@ Missed targets
        with 500-base queries at 1,024 columns on one core (up to 57.8%)
      - ``make tbcode``
    * - Walker at one move a cycle on gap runs
-     - 0.69 to 0.87 moves a cycle on one-core gap runs at 16 and 32 PEs, and
-       0.92 to 0.98 at 64 PEs, measured by hand with the walker bench.
-       Diagonal runs and pass jumps reach 1.000 at every PE count.
-     - ``walk_rate``, ``walk_rate_32``, ``walk_rate_16`` measure diagonal
-       runs only
+     - 0.81 to 0.88 at 16 PEs, 0.91 to 0.97 at 32 PEs and 0.96 to 0.99 at
+       64 PEs. Diagonal runs and pass jumps reach 1.000 at every PE count.
+     - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
    * - Walker with a narrow store word
      - 0.623 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, as the word width allows
      - ``walk_rate_32k`` (printed, no threshold)
-   * - Place and route at 4 cores of 16 PEs
-     - DMA -48 ps setup at the slow corner (``cfg`` through the descriptor
-       address sum into the descriptor request address); shared buffer
-       -22 ps on port paths, after three attempts, where hold buffers against
-       the 20 ps minimum input delay lengthen the paths on a die with a clock
-       tree about 700 ps deep; the walker was not laid out
-     - ``make pnr-dma``, ``make pnr-sbuf``
+   * - Place and route of the shared buffer at 4 cores of 16 PEs
+     - -75 ps hold at the fast corner on output ports such as
+       ``core_rd[0].rsp_data``; setup is met at both corners and hold at the
+       slow corner. The ports are timed against a virtual clock 650 ps late,
+       the depth of the slow corner's clock tree, while the fast corner's
+       tree is about 350 ps deep. With the ports timed against an ideal
+       clock, hold buffers on the input paths ate the setup budget (-22 ps at
+       best, on an earlier revision)
+     - ``make pnr-sbuf``
    * - Full default build synthesized and timed as one netlist
-     - not run. ``make synth-split`` synthesizes one core at full size
-       (+4 ps) and the top with the cores as black boxes whose pins are timed
-       by a fixed budget (+1 ps), so paths through a core's pins are timed
-       against that budget rather than the core's own logic
+     - not run. ``make synth-split`` synthesizes one core at full size and
+       the top with the cores as black boxes whose pins are timed by a fixed
+       budget, so paths through a core's pins are timed against that budget
+       rather than the core's own logic
      - ``make synth``, ``make synth-split``
+   * - ``msw_top`` at 2 cores of 16 PEs with 32 KiB stores
+     - -12 ps by the synthesis estimate, on a path from the lane array's gap
+       extend register into a PE's H output, in the netlist made for the
+       gate-level runs. The same logic meets in the 4-core build (+64 ps)
+     - ``make gate-netlist``
    * - 64-PE lane array on its own at 360 MHz
      - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
        0.3-period input budget; inside the pass controller the same logic
@@ -84,21 +83,44 @@ Missed targets
 Limitations and weaknesses
 --------------------------
 
-* Each walk start and each handoff spends about 36 cycles loading its first
-  segments before the first move. The rate tests count only the cycles after
-  that load, so a multi-core walk runs well below one move a cycle overall
-  (about 0.31 on a two-core walk at 16 PEs with short core crossings).
-* The gate-level netlist of ``make gate-test`` and ``make gate-reset`` (2
-  cores of 16 PEs) was made with the earlier walker and has not been made
-  again since the walker was rebuilt.
-* The scheduler keeps its per-core job contexts (16 × 278 bits) and the
-  information of its 16 slots (16 × 352 bits) in registers. The contexts are
-  16 separate ports driven to their cores every cycle, not an addressed array,
-  but ``make ram-audit`` lists them as one array of 4,448 bits. About 40% of
-  the scheduler's 82,000 cells at 16 cores are the per-slot gathers of every
-  core's event records, which a per-core gather would shrink.
-* The shared buffer has 186,000 cells at 16 cores beside its 64 macros,
-  mostly per-client queues of 4 × 264 bits in 51 copies.
+* A walk start spends 38 cycles and a handoff 39 before the first move, at 16
+  and at 64 PEs, most of it decoding the first segments (about 14 cycles from
+  taking a segment to its first row). The rate tests count only the cycles
+  after that load, so a walk with many core crossings runs well below one
+  move a cycle overall. At 16 PEs the decoders are about 88% busy on gap runs
+  and about half of the segments they decode are never read.
+* The walker's fetch ahead sees the walk's state five cycles late.
+* The shared buffer's ports are timed in layout against a virtual clock whose
+  latency (650 ps) is the depth of the slow corner's clock tree in one
+  floorplan. The other units time their ports against an ideal clock, which
+  holds only because their trees are 90 to 265 ps deep.
+* ``make ram-audit`` fails on one entry: the shared buffer's write data
+  entries (``wr_entries``), 8,704 bits in all. The audit counts together the
+  copies of one declaration that a generate loop makes in one module, and
+  the buffer has one copy per client, each two entries of 256 bits with its
+  own write and read port. A macro could not give every client one write a
+  cycle, so the entries stay flops. Every other register array of the
+  default build is at or under 4,096 bits.
+* The cores take every shared-buffer read return in the cycle it is offered,
+  and the buffer keeps a return queue for the DMA only. A core-side client
+  that stalls its returns would need the queue back; a checker assertion
+  fails if one does.
+* A shared-buffer bank holds one waiting scrub and loads none in the cycle it
+  issues one, so under sustained load a corrected word can stay unscrubbed.
+* The scheduler merges each core's events down its group to the group's
+  first core, which relies on every group being a run of cores that starts at
+  its slot. The proofs of the scheduler show this at 4 and 8 cores; at 16
+  cores it is checked by assertions in simulation. The host bench does not
+  check the contents of a retried job's context; only the top-level tests do.
+* The scheduler's descriptor check carries the whole job record through four
+  register stages, about 2,900 flops at any core count. At 4 cores the
+  scheduler has 28,831 cells against 27,415 before its job records moved
+  behind the RAM wrapper, whose 4 × 438 bits stay flops there.
+* A register write reaches the DMA one cycle after the host interface takes
+  it, and the descriptor enable and tail two cycles after. Rewriting a
+  queue's base or size while that queue is enabled with work pending is not
+  safe. The DMA's hold margin at the fast corner is 9 ps, into its
+  descriptor queue macro.
 * One mutant of the walker (m40) is proved equivalent with a SymbiYosys
   k-induction proof under the walk's reachable states, not with eqy or mcy,
   because eqy compares the two copies with free inputs. m02 and m22 stay
@@ -108,37 +130,48 @@ Limitations and weaknesses
   at depth 12, and link progress at depths 30 and 28 with at most one
   corrupted flit. A run with two corrupted flits passed at depth 40 in about
   15 minutes outside ``make formal``. The ring proof holds isolation fixed
-  and covers the clockwise direction.
+  and covers the clockwise direction. The shared buffer proof takes close to
+  its 600-second limit on a loaded machine.
 * The RAS manager remembers four corrected locations per source and job run,
   so a run that keeps reading more than four corrected locations of one
   source counts them again as they are replaced.
-* A shared-buffer scrub waits for a cycle with no request for its bank, and
-  each bank holds one waiting scrub, so under sustained load a corrected word
-  can stay unscrubbed.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
-* At 64 PEs with a 32 KiB store no top-level test makes the store's space
-  output drop; only the compression bench (``tbcode_64_behind``) does.
-* The benches repeat the AXI memory model (``tb_dma``, ``tb_sbuf`` and the
-  top-level bench), host-side tasks (``tb_dma``, ``tb_host``), the store read
-  harness and the per-test boilerplate of several ``tests.mk`` files.
-* Seven of the test plan's 61 cover points are missed in ``make coverage``
-  and listed with their reasons in ``coverage/cover_points.txt``. One of them,
-  a handoff in state E across a pass wrap, cannot occur. Three cover points
-  of the plan have no cover statement: a global leading insertion or
-  deletion, bases stored as codes 5 to 15, and the saturation floor across a
-  pass wrap.
+* The reference model of the traceback code numbers blocks from the first
+  step with a cell, while the store numbers them from its first written
+  step, so the model gives a core's store layout only in the compression
+  bench, not at the top level. ``top_store_neighbour`` reads the layout from
+  the block index as it is written.
+* The store read harness is still written three times (``tb_common_store_read``,
+  ``tb_walk`` and ``tb_tbcode``), and the macro models in ``dv/models``
+  repeat one body per macro (fifteen single-port and three register-file
+  models).
+* Verilator keeps the first of two nonblocking writes that one waiting
+  process makes to a variable in one time step, and shares the arguments of a
+  task with a ``fork`` between processes that call it at once. The segment
+  decoder and DMA benches avoid both, as ``coverage/README.rst`` says.
+* Three of the test plan's 66 cover points are missed in ``make coverage`` and
+  listed with their reasons in ``coverage/cover_points.txt``: the LINK_ERROR
+  status, a host abort while the slot asks for its CIGAR flush, and a
+  handoff in state E across a pass wrap, which cannot occur. The units of
+  ``rtl/common`` are counted at 45% of their lines, because the two RAM
+  wrappers' macro shape tables are functions evaluated only at elaboration,
+  whose lines Verilator counts as never run.
 * Tests left out of the coverage build, each with its reason in
-  ``coverage/benches.txt``: every segment decoder test, ``dma_fetch_crowded``,
-  ``walk_lane_error``, ``walk_ring``, ``top_abort_restart``,
-  ``top_corr_once`` and ``top_sram_double`` fail in the Verilator build while
-  they pass in the simulator, and the cause has not been found;
-  ``top_watchdog_hold`` and ``top_sram_single`` run for over 15 minutes in it;
-  ``top_wdog_handoff2`` and ``top_wdog_handoff16`` aim their expiries by
-  cycle offsets that the Verilator build does not reproduce.
-* CI (lint, test, elaboration, mutants, formal and coverage) ran for about
-  50 minutes on an 8-core machine before its coverage step was cut short for
-  the tests now left out, about nine of them in the default build's lint and
-  most of the rest in the coverage builds and runs. On two cores it will take
-  well over an hour, against the half hour it aims at.
+  ``coverage/benches.txt``: ``walk_ring`` and ``top_corr_once`` fail only in
+  the Verilator build and the cause has not been found; ``top_sram_double``
+  flips its word at a time set for 64 PEs, which the jobs at 16 PEs never
+  read; ``top_watchdog_hold`` needs more than four cores;
+  ``top_sram_single`` was fixed for the reduced build but has not yet run in
+  Verilator; ``top_store_neighbour`` needs the reference model of the
+  traceback code compiled in; ``walk_rate`` reads its rate monitor on the
+  edge that updates it, which Verilator orders differently.
+* A lint of the walker on its own (``make lint LINT_UNITS=tb_walk``) fails
+  on two parameters of the trace package that only the store's encoder uses.
+  The lint of the top level, which CI runs, passes.
+* CI (lint, test, elaboration, mutants, formal and coverage) took 26 minutes
+  49 seconds of wall time and 163 minutes of processor time in a clean-clone
+  run on an 8-core machine. On two cores it will take about an hour and a
+  half, against the half hour it aims at; most of the time is in the
+  Verilator builds and runs of ``make coverage`` and in the top-level tests.
