@@ -446,24 +446,8 @@ module msw_tb_walk
             phase <= WALK_PLACE;
             path_issued <= 1'b0;
           end
-          // the path loads its first segments while the end clip is staged, and moves and
-          // finishes only once the walker is in WALK_RUN
-          WALK_PLACE: begin
-            if (path_go) begin
-              path_step   <= pass_offset + lane_offset;
-              path_start  <= 1'b1;
-              path_issued <= 1'b1;
-            end
-            if (stage_ready) phase <= WALK_STEP;
-          end
-          WALK_STEP: begin
-            if (path_go) begin
-              path_step   <= pass_offset + lane_offset;
-              path_start  <= 1'b1;
-              path_issued <= 1'b1;
-            end
-            if (path_go || path_issued) phase <= WALK_RUN;
-          end
+          WALK_PLACE: if (stage_ready) phase <= WALK_STEP;
+          WALK_STEP: if (path_go || path_issued) phase <= WALK_RUN;
           WALK_RUN: begin
             if (path_finish && path_poisoned) begin
               poisoned <= 1'b1;
@@ -532,6 +516,14 @@ module msw_tb_walk
           WALK_STOP: if (stage_settled) phase <= WALK_IDLE;
           default: phase <= WALK_IDLE;
         endcase
+
+        // the path loads its first segments while the end clip is staged, and moves and
+        // finishes only once the walker is in WALK_RUN
+        if (path_go) begin
+          path_step   <= pass_offset + lane_offset;
+          path_start  <= 1'b1;
+          path_issued <= 1'b1;
+        end
       end
     end
   end
