@@ -275,7 +275,7 @@ module tb_ring;
         if (ras[c].source != RAS_SRC_RING || ras[c].core != core_id_t'(c))
           error($sformatf("stop %0d event with wrong source or core", c));
         if (ras[c].kind == RAS_LINK_CRC) ras_crc[c]++;
-        else if (ras[c].kind == RAS_LINK_REPLAY) ras_replay[c]++;
+        else if (ras[c].kind == RAS_LINK_FAIL) ras_replay[c]++;
         else if (ras[c].kind == RAS_FLIT_DROP) begin
           int dir;
           int dest;

@@ -248,6 +248,9 @@ package msw_pkg;
   localparam int LINK_SEQ_W = 5;
   localparam int LINK_CREDIT_W = 5;
   localparam int REPLAY_DEPTH = 16;
+  localparam int REPLAY_TIMEOUT = 16;
+  localparam int REPLAY_FAIL_LIMIT = 8;
+  localparam int LINK_DEAD_CYCLES = 16384;
   localparam int CRC_W = 16;
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
@@ -269,6 +272,9 @@ package msw_pkg;
 
   typedef struct packed {
     logic                     data;
+    logic                     gen;
+    logic                     rst;
+    logic                     seen;
     flit_hdr_t                hdr;
     logic [LINK_SEQ_W-1:0]    seq;
     logic [LINK_SEQ_W-1:0]    ack;
@@ -298,7 +304,7 @@ package msw_pkg;
     RAS_CORRECTED   = 4'd0,
     RAS_UNCORRECTED = 4'd1,
     RAS_LINK_CRC    = 4'd2,
-    RAS_LINK_REPLAY = 4'd3,
+    RAS_LINK_FAIL   = 4'd3,
     RAS_DMA_SLVERR  = 4'd4,
     RAS_DMA_DECERR  = 4'd5,
     RAS_WATCHDOG    = 4'd6,
@@ -313,6 +319,17 @@ package msw_pkg;
     RAS_SRC_DMA      = 4'd4,
     RAS_SRC_SCHED    = 4'd5
   } ras_source_e;
+
+  // data flit of a run discarded by a failed link pair
+  typedef struct packed {
+    logic   valid;
+    slot_t  slot;
+    epoch_t epoch;
+  } link_fail_t;
+
+  // link pair k joins core k and core k + 1, and pair NUM_CORES - 1 crosses the dateline
+  localparam int LINK_DIR_CW = 0;
+  localparam int LINK_DIR_CCW = 1;
 
   typedef struct packed {
     logic        valid;
@@ -381,6 +398,7 @@ package msw_pkg;
     logic [15:0] ras_corr_thresh;
     core_mask_t  ras_isolate;
     logic        ras_log_pop;
+    core_mask_t  link_clear;
   } host_cfg_t;
 
   typedef struct packed {
@@ -413,6 +431,8 @@ package msw_pkg;
     logic [63:0] log_head;
     logic        event_pulse;
     core_mask_t  isolate_request;
+    core_mask_t  link_down;
+    core_mask_t  link_dead;
   } ras_sts_t;
 
   // per-core performance pulses

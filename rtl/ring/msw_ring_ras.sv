@@ -81,7 +81,7 @@ module msw_ring_ras
       ras.source <= RAS_SRC_RING;
       ras.core <= core_id;
       if (|fail_take) begin
-        ras.kind <= RAS_LINK_REPLAY;
+        ras.kind <= RAS_LINK_FAIL;
         ras.info <= {15'd0, fail_take[1]};
       end else if (|drop_take) begin
         ras.kind <= RAS_FLIT_DROP;
