@@ -21,6 +21,11 @@ for macro in ${RAM_MACROS:-fakeram7_2048x39}; do
   libs+=("$lib_dir/$macro.lib")
 done
 
+# timing models of blocks synthesized apart, which stand in for the modules of their names
+for model in ${SYNTH_MODELS:-}; do
+  libs+=("$model")
+done
+
 args=(--top "$top" --sdc "${SYNTH_SDC:-syn/msw.sdc}" --same-polarity --threads "${SYNTH_THREADS:-2}" --mem-max-bits "${SYNTH_MEM_MAX_BITS:-4096}")
 for p in $params; do args+=(-G "$p"); done
 for box in ${SYNTH_BLACKBOX:-}; do args+=(--blackbox "$box" --boxes-by-parameters); done
@@ -35,3 +40,16 @@ if ! gatesyn "${args[@]}" --stat "$out/cells.txt" --stages "$out/stages" -o "$ou
   exit 1
 fi
 grep -i -E "slack|period|area|Warning" "$out/synth.log" | head -20 || true
+
+# worst setup slack of the estimate in ps, for the scripts outside tools/
+result=$(grep -E "^Note: \[FLOW-040\]" "$out/synth.log" | tail -1)
+if [[ $result =~ "is met with "([0-9.]+)" ps to spare" ]]; then
+  echo "${BASH_REMATCH[1]}" > "$out/slack.txt"
+elif [[ $result =~ "is missed by "([0-9.]+)" ps" ]]; then
+  echo "-${BASH_REMATCH[1]}" > "$out/slack.txt"
+else
+  echo "no slack in $out/synth.log"
+  rm -f "$out/slack.txt"
+  exit 1
+fi
+echo "worst setup slack $(cat "$out/slack.txt") ps"
