@@ -125,11 +125,3 @@ gate-test: $(GATE_DIR)/synth/netlist.v $(GATE_DIR)/cells.f
 	    || failed="$$failed $$test"; done; \
 	[ -z "$$failed" ] && echo "gate-level tests passed: $(GATE_TESTS)" \
 	  || { echo "gate-level tests failed:$$failed (logs in $(GATE_DIR)/test)"; exit 1; }
-
-# the default build in two parts, for when the whole does not fit in memory:
-# one core at full size, then the top with every core a black box whose pins
-# synthesis times by its default budget
-.PHONY: synth-split
-synth-split: $(LINT_DIR)/top.f
-	$(call synth_capped,msw_core,$(BUILD_DEFAULT) CORE_INDEX=0,$(LINT_DIR)/top.f,$(BUILD_DIR)/synth/split_core,syn/msw.sdc)
-	export SYNTH_BLACKBOX=msw_core && $(call synth_capped,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(BUILD_DIR)/synth/split_top,syn/msw.sdc)
