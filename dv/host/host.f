@@ -15,6 +15,7 @@ rtl/sched/msw_sched_alloc.sv
 rtl/sched/msw_sched_slot.sv
 rtl/sched/msw_sched.sv
 rtl/ras/msw_ras_repeat.sv
+rtl/ras/msw_ras_link.sv
 rtl/ras/msw_ras.sv
 dv/checkers/msw_handshake_chk.sv
 dv/checkers/msw_fifo_chk.sv

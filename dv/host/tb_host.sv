@@ -79,6 +79,8 @@ module tb_host
   // a test may mark a new job run of a core without dispatching one
   logic [NUM_CORES-1:0] test_run_start = '0;
   logic [NUM_CORES-1:0] ras_run_start;
+  // link pairs as the ring stops would report them
+  core_mask_t           pair_down = '0;
 
   msw_ras #(
       .NUM_CORES(NUM_CORES)
@@ -91,6 +93,7 @@ module tb_host
       .sched_evt(sched_ras),
       .store_evt(store_evt),
       .ring_evt (ring_evt),
+      .link_down(pair_down),
       .job_start(ras_run_start),
       .sts      (ras_sts)
   );

@@ -3,18 +3,22 @@ module msw_ras
 #(
     parameter int NUM_CORES = 16
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  host_cfg_t                 cfg,
+    input  host_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ras_evt_t                  sbuf_evt,
-    input  ras_evt_t                  dma_evt,
-    input  ras_evt_t                  sched_evt,
-    input  ras_evt_t  [NUM_CORES-1:0] store_evt,
-    input  ras_evt_t  [NUM_CORES-1:0] ring_evt,
-    input  logic      [NUM_CORES-1:0] job_start,
-    output ras_sts_t                  sts
+    input  ras_evt_t                   sbuf_evt,
+    input  ras_evt_t                   dma_evt,
+    input  ras_evt_t                   sched_evt,
+    input  ras_evt_t   [NUM_CORES-1:0] store_evt,
+    input  ras_evt_t   [NUM_CORES-1:0] ring_evt,
+    // pairs past the build's cores are never down
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  core_mask_t                 link_down,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [NUM_CORES-1:0] job_start,
+    output ras_sts_t                   sts
 );
 
   localparam int SOURCES = 3 + 2 * NUM_CORES;
@@ -60,15 +64,30 @@ module msw_ras
     if (!rst_n) begin
       dma_q <= '0;
       sched_q <= '0;
-      ring_q <= '0;
       job_start_q <= '0;
     end else begin
       dma_q <= dma_evt;
       sched_q <= sched_evt;
-      ring_q <= ring_evt;
       job_start_q <= job_start;
     end
   end
+
+  // link pairs, and ring events with repeated link failures dropped
+  logic [NUM_CORES-1:0] pair_down;
+  logic [NUM_CORES-1:0] pair_dead;
+
+  msw_ras_link #(
+      .NUM_CORES(NUM_CORES)
+  ) u_link (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_down (link_down[NUM_CORES-1:0]),
+      .link_clear(cfg.link_clear[NUM_CORES-1:0]),
+      .ring_evt  (ring_evt),
+      .ring_once (ring_q),
+      .pair_down (pair_down),
+      .pair_dead (pair_dead)
+  );
 
   assign source_evt = {ring_q, store_once, sched_q, dma_q, sbuf_once};
 
@@ -283,6 +302,8 @@ module msw_ras
     sts.log_head = log_valid ? log_head : '0;
     sts.event_pulse = taken;
     sts.isolate_request = core_mask_t'(isolate);
+    sts.link_down = core_mask_t'(pair_down);
+    sts.link_dead = core_mask_t'(pair_dead);
   end
 
 endmodule
