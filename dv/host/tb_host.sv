@@ -73,6 +73,8 @@ module tb_host
       .slot_clear_valid(slot_clear_valid),
       .slot_clear      (slot_clear),
       .isolate_request (ras_sts.isolate_request),
+      .link_down       (ras_sts.link_down),
+      .link_dead       (ras_sts.link_dead),
       .ras             (sched_ras)
   );
 

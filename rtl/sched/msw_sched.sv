@@ -19,6 +19,8 @@ module msw_sched
     // the request mask is sixteen wide, a smaller build reads only its own cores
     /* verilator lint_off UNUSEDSIGNAL */
     input  core_mask_t          isolate_request,
+    input  core_mask_t          link_down,
+    input  core_mask_t          link_dead,
     /* verilator lint_on UNUSEDSIGNAL */
     output ras_evt_t            ras
 );
@@ -250,11 +252,28 @@ module msw_sched
   assign available = (~owned | (retry_any ? retry_group : '0)) & ~target_isolated & ~isolated
       & ~core_busy & ~core_held;
 
+  // link pairs seen one cycle late; a run dispatched as its pair goes down fails
+  // with a link error and is retried
+  logic [NUM_CORES-1:0] pair_break;
+  logic [NUM_CORES-1:0] pair_dead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_break <= '0;
+      pair_dead  <= '0;
+    end else begin
+      pair_break <= link_down[NUM_CORES-1:0] | link_dead[NUM_CORES-1:0];
+      pair_dead  <= link_dead[NUM_CORES-1:0];
+    end
+  end
+
   msw_sched_alloc #(
       .NUM_CORES(NUM_CORES)
   ) u_alloc (
       .available (available),
       .healthy   (~target_isolated & ~(retry_any ? core_held : '0)),
+      .pair_up   (~pair_break),
+      .pair_alive(~pair_dead),
       .group_log2(head_rec.ctx.group_log2),
       .found     (alloc_found),
       .first_core(alloc_first),
@@ -486,12 +505,15 @@ module msw_sched
   end
 
   // slots
+  logic [NUM_CORES-1:0] slot_error;
+
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
     logic heads_group;
     logic fail_hit;
     logic flushed_hit;
 
     assign heads_group = owned[slot] && (owner[slot] == slot_t'(slot));
+    assign slot_error[slot] = heads_group && error_down[slot];
 
     assign fail_hit = fail_valid_q && (fail_slot_q == slot_t'(slot))
         && (fail_epoch_q == slot_epoch[slot]);
@@ -510,7 +532,7 @@ module msw_sched
         .result_evt         (result_evt_down[slot]),
         .walk_valid         (heads_group && walk_down[slot]),
         .walk_evt           (walk_evt_down[slot]),
-        .error_valid        (heads_group && error_down[slot]),
+        .error_valid        (slot_error[slot]),
         .error_poisoned     (poisoned_down[slot]),
         .fail_valid         (fail_hit),
         .fail_resp          (fail_resp_q),

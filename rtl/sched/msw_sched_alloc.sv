@@ -5,6 +5,8 @@ module msw_sched_alloc
 ) (
     input  logic     [NUM_CORES-1:0] available,
     input  logic     [NUM_CORES-1:0] healthy,
+    input  logic     [NUM_CORES-1:0] pair_up,
+    input  logic     [NUM_CORES-1:0] pair_alive,
     input  logic     [          2:0] group_log2,
     output logic                     found,
     output core_id_t                 first_core,
@@ -14,8 +16,15 @@ module msw_sched_alloc
 
   localparam int SIZES = MAX_GROUP_LOG2 + 1;
 
-  logic [SIZES-1:0][NUM_CORES-1:0] free_start;
-  logic [SIZES-1:0]                healthy_run;
+  logic [    SIZES-1:0][NUM_CORES-1:0] free_start;
+  logic [    SIZES-1:0]                healthy_run;
+  logic [NUM_CORES-1:0]                available_joined;
+  logic [NUM_CORES-1:0]                healthy_joined;
+
+  // a core whose pair to the next core is up can share a group with it; the pair
+  // terms come from registers, so they join the cores' own terms off the late path
+  assign available_joined = available & pair_up;
+  assign healthy_joined   = healthy & pair_alive;
 
   // windows of 2^g cores that stay inside the ring order, no wrap
   for (genvar size = 0; size < SIZES; size++) begin : gen_size
@@ -25,8 +34,18 @@ module msw_sched_alloc
 
     for (genvar start = 0; start < NUM_CORES; start++) begin : gen_start
       if (start + GROUP <= NUM_CORES) begin : gen_window
-        assign free_start[size][start] = &available[start+:GROUP];
-        assign healthy_start[start] = &healthy[start+:GROUP];
+        if (GROUP == NUM_CORES) begin : gen_ring
+          // the whole ring also joins its last core to its first over the dateline pair
+          assign free_start[size][start] = &available_joined;
+          assign healthy_start[start] = &healthy_joined;
+        end else if (GROUP == 1) begin : gen_single
+          assign free_start[size][start] = available[start];
+          assign healthy_start[start] = healthy[start];
+        end else begin : gen_run
+          assign free_start[size][start] = (&available_joined[start+:GROUP-1])
+              && available[start+GROUP-1];
+          assign healthy_start[start] = (&healthy_joined[start+:GROUP-1]) && healthy[start+GROUP-1];
+        end
       end else begin : gen_outside
         assign free_start[size][start] = 1'b0;
         assign healthy_start[start] = 1'b0;
