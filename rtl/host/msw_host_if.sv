@@ -56,6 +56,9 @@ module msw_host_if
     REG_RAS_LOG_POP     = WORD_ADDR_W'('h098 >> 2),
     REG_RAS_LOG_W0      = WORD_ADDR_W'('h0A0 >> 2),
     REG_RAS_LOG_W1      = WORD_ADDR_W'('h0A4 >> 2),
+    REG_RAS_LINK_DOWN   = WORD_ADDR_W'('h0B0 >> 2),
+    REG_RAS_LINK_DEAD   = WORD_ADDR_W'('h0B4 >> 2),
+    REG_RAS_LINK_CLEAR  = WORD_ADDR_W'('h0B8 >> 2),
     REG_PERF_CTRL       = WORD_ADDR_W'('h0C0 >> 2),
     REG_PERF_CYCLES_LO  = WORD_ADDR_W'('h0C4 >> 2),
     REG_PERF_CYCLES_HI  = WORD_ADDR_W'('h0C8 >> 2),
@@ -192,15 +195,16 @@ module msw_host_if
   end
 
   // command pulses
-  logic        abort_pulse;
-  logic [31:0] abort_tag;
-  logic        abort_all_pulse;
-  logic        dq_clear_pulse;
-  logic        cq_clear_pulse;
-  logic        corr_clear_pulse;
-  logic        uncorr_clear_pulse;
-  logic        log_pop_pulse;
-  logic        perf_clear_pulse;
+  logic              abort_pulse;
+  logic       [31:0] abort_tag;
+  logic              abort_all_pulse;
+  logic              dq_clear_pulse;
+  logic              cq_clear_pulse;
+  logic              corr_clear_pulse;
+  logic              uncorr_clear_pulse;
+  logic              log_pop_pulse;
+  logic              perf_clear_pulse;
+  core_mask_t        link_clear_pulse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +217,7 @@ module msw_host_if
       uncorr_clear_pulse <= 1'b0;
       log_pop_pulse <= 1'b0;
       perf_clear_pulse <= 1'b0;
+      link_clear_pulse <= '0;
     end else begin
       abort_pulse <= write_any && (write_addr == REG_ABORT);
       if (write_any && (write_addr == REG_ABORT)) abort_tag <= write_data & write_mask;
@@ -223,6 +228,8 @@ module msw_host_if
       uncorr_clear_pulse <= write_any && (write_addr == REG_RAS_UNCORR);
       log_pop_pulse <= write_any && (write_addr == REG_RAS_LOG_POP);
       perf_clear_pulse <= (write_fire && (write_addr == REG_PERF_CTRL)) && write_strb[0] && write_data[1];
+      link_clear_pulse <= (write_fire && (write_addr == REG_RAS_LINK_CLEAR))
+          ? core_mask_t'(NUM_CORES'(write_data & write_mask)) : '0;
     end
   end
 
@@ -402,6 +409,8 @@ module msw_host_if
       REG_RAS_LOG_COUNT: read_value = {23'd0, ras_sts.log_overflow, 3'd0, ras_sts.log_count};
       REG_RAS_LOG_W0: read_value = ras_sts.log_head[31:0];
       REG_RAS_LOG_W1: read_value = ras_sts.log_head[63:32];
+      REG_RAS_LINK_DOWN: read_value = 32'(ras_sts.link_down[NUM_CORES-1:0]);
+      REG_RAS_LINK_DEAD: read_value = 32'(ras_sts.link_dead[NUM_CORES-1:0]);
       REG_PERF_CTRL: read_value = {31'd0, perf_freeze};
       REG_PERF_CYCLES_LO: read_value = cycles_lo;
       REG_PERF_CYCLES_HI: read_value = cycles_hi_latch;
@@ -457,6 +466,7 @@ module msw_host_if
     cfg.ras_corr_thresh = ras_corr_thresh;
     cfg.ras_isolate = core_mask_t'(ras_isolate);
     cfg.ras_log_pop = log_pop_pulse;
+    cfg.link_clear = link_clear_pulse;
   end
 
 endmodule
