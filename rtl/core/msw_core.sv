@@ -23,6 +23,7 @@ module msw_core
 
     output ras_evt_t                       ras_store,
     output ras_evt_t                       ras_ring,
+    output logic     [                1:0] link_down,
     output logic     [PERF_PE_COUNT_W-1:0] perf_cells,
     output logic     [PERF_PE_COUNT_W-1:0] perf_active
 );
@@ -190,6 +191,8 @@ module msw_core
       .ccw_rx(ccw_rx),
       .ras(ras_ring)
   );
+
+  assign link_down = '0;
 
   // shared-buffer writes, spill ahead of staging
   msw_sbuf_wr_mux u_wr_mux (

@@ -99,6 +99,8 @@ module msw_top
   logic         [NUM_CORES-1:0][PERF_PE_COUNT_W-1:0] perf_active;
 
   logic         [NUM_CORES-1:0]                      job_start;
+  logic         [NUM_CORES-1:0][                1:0] core_link_down;
+  logic         [NUM_CORES-1:0]                      pair_down;
 
   // ring links, nets so that a testbench can force them by these names
   wire flit_t                                        ring_cw          [NUM_CORES];
@@ -195,6 +197,8 @@ module msw_top
       .slot_clear_valid(slot_clear_valid),
       .slot_clear(slot_clear),
       .isolate_request(ras_sts.isolate_request),
+      .link_down(ras_sts.link_down),
+      .link_dead(ras_sts.link_dead),
       .ras(sched_ras)
   );
 
@@ -241,6 +245,7 @@ module msw_top
       .sched_evt(sched_ras),
       .store_evt(store_ras),
       .ring_evt(ring_ras),
+      .link_down(core_mask_t'(pair_down)),
       .job_start(job_start),
       .sts(ras_sts)
   );
@@ -250,6 +255,9 @@ module msw_top
     localparam int PREV = (core + NUM_CORES - 1) % NUM_CORES;
 
     assign job_start[core] = job[core].start;
+
+    // pair k is down when either of its ends is
+    assign pair_down[core] = core_link_down[core][LINK_DIR_CW] | core_link_down[NEXT][LINK_DIR_CCW];
 
     // commit count of the core's group slot; a count only grows within a job,
     // so one cycle of delay is safe
@@ -280,6 +288,7 @@ module msw_top
         .ccw_out(ring_ccw[core]),
         .ras_store(store_ras[core]),
         .ras_ring(ring_ras[core]),
+        .link_down(core_link_down[core]),
         .perf_cells(perf_cells[core]),
         .perf_active(perf_active[core])
     );
