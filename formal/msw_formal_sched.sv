@@ -26,7 +26,9 @@ module msw_formal_sched
     input logic       [NUM_CORES-1:0] evt_valid,
     input core_evt_t  [NUM_CORES-1:0] evt,
     input logic       [NUM_CORES-1:0] busy,
-    input core_mask_t                 isolate_request
+    input core_mask_t                 isolate_request,
+    input core_mask_t                 link_down,
+    input core_mask_t                 link_dead
 );
 
   msw_desc_if desc_bus ();
@@ -74,6 +76,8 @@ module msw_formal_sched
       .slot_clear_valid(slot_clear_valid),
       .slot_clear      (slot_clear),
       .isolate_request (isolate_request),
+      .link_down       (link_down),
+      .link_dead       (link_dead),
       .ras             (ras)
   );
 
@@ -109,6 +113,14 @@ module msw_formal_sched
   assign owner       = u_sched.owner;
   assign slot_live   = ~u_sched.slot_free;
 
+  // the pair masks the scheduler allocates by, one cycle after its inputs
+  logic [NUM_CORES-1:0] pair_break;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pair_break <= '0;
+    else pair_break <= link_down[NUM_CORES-1:0] | link_dead[NUM_CORES-1:0];
+  end
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_ctx
     assign start[core] = job[core].start;
     assign abort[core] = job[core].abort;
@@ -140,6 +152,11 @@ module msw_formal_sched
 
     start_to_owned_core :
     assert property (@(posedge clk) !rst_n || !start[core] || owned[core]);
+
+    // pair k joins core k to the next core, so a group holding both spans it
+    dispatch_avoids_broken_pair :
+    assert property (@(posedge clk) !rst_n || !dispatch || !alloc_group[core]
+        || !alloc_group[(core+1)%NUM_CORES] || !pair_break[core]);
 
     abort_to_owned_core :
     assert property (@(posedge clk) !rst_n || !abort[core] || owned[core]);

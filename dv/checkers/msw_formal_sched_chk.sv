@@ -17,7 +17,8 @@ module msw_formal_sched_chk
     input logic     [NUM_CORES-1:0] isolated,
     input logic     [NUM_CORES-1:0] start,
     input logic     [NUM_CORES-1:0] abort,
-    input job_ctx_t [NUM_CORES-1:0] ctx
+    input job_ctx_t [NUM_CORES-1:0] ctx,
+    input logic     [NUM_CORES-1:0] pair_break
 );
 
   logic [NUM_CORES-1:0] slot_live;
@@ -55,6 +56,11 @@ module msw_formal_sched_chk
     start_to_owned_core :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && start[core] |-> owned[core])
     else $error("%m: start to unowned core %0d", core);
+
+    dispatch_avoids_broken_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && dispatch && alloc_group[core]
+        && alloc_group[(core+1)%NUM_CORES] |-> !pair_break[core])
+    else $error("%m: run dispatched across down or dead pair %0d", core);
 
     abort_to_owned_core :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && abort[core] |-> owned[core])
@@ -101,5 +107,6 @@ bind msw_sched msw_formal_sched_chk #(
     .isolated   (isolated),
     .start      (start_q),
     .abort      (abort_q),
-    .ctx        (core_ctx)
+    .ctx        (core_ctx),
+    .pair_break (pair_break)
 );

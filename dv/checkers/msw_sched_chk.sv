@@ -1,34 +1,43 @@
 module msw_sched_chk
   import msw_pkg::*;
+  import msw_sched_pkg::*;
 #(
     parameter int NUM_CORES = 16
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input host_cfg_t                 cfg,
-    input logic                      desc_ready,
-    input logic                      dispatch,
-    input logic                      head_retry,
-    input logic      [NUM_CORES-1:0] start,
-    input logic      [NUM_CORES-1:0] isolated,
-    input logic      [NUM_CORES-1:0] core_busy,
-    input logic      [NUM_CORES-1:0] owned,
-    input slot_t     [NUM_CORES-1:0] owner,
-    input logic      [NUM_CORES-1:0] held,
-    input logic      [NUM_CORES-1:0] alloc_group,
-    input job_ctx_t  [NUM_CORES-1:0] ctx,
-    input logic                      fetch_valid,
-    input logic                      fetch_ready,
-    input logic      [        255:0] fetch_payload,
-    input logic                      flush_valid,
-    input logic                      flush_ready,
-    input logic      [         21:0] flush_payload,
-    input logic                      stop_valid,
-    input slot_t                     stop_slot,
-    input logic                      stop_done,
-    input logic                      cpl_valid,
-    input logic                      cpl_ready,
-    input cpl_t                      cpl
+    input logic                        clk,
+    input logic                        rst_n,
+    input host_cfg_t                   cfg,
+    input logic                        desc_ready,
+    input logic                        dispatch,
+    input logic                        head_retry,
+    input logic        [NUM_CORES-1:0] start,
+    input logic        [NUM_CORES-1:0] isolated,
+    input logic        [NUM_CORES-1:0] core_busy,
+    input logic        [NUM_CORES-1:0] owned,
+    input slot_t       [NUM_CORES-1:0] owner,
+    input logic        [NUM_CORES-1:0] held,
+    input logic        [NUM_CORES-1:0] alloc_group,
+    input job_ctx_t    [NUM_CORES-1:0] ctx,
+    input logic                        fetch_valid,
+    input logic                        fetch_ready,
+    input logic        [        255:0] fetch_payload,
+    input logic                        flush_valid,
+    input logic                        flush_ready,
+    input logic        [         21:0] flush_payload,
+    input logic                        stop_valid,
+    input slot_t                       stop_slot,
+    input logic                        stop_done,
+    input logic                        cpl_valid,
+    input logic                        cpl_ready,
+    input cpl_t                        cpl,
+    input core_mask_t                  link_down,
+    input core_mask_t                  link_dead,
+    input slot_state_e [NUM_CORES-1:0] slot_state,
+    input logic        [NUM_CORES-1:0] slot_dispatch,
+    input logic        [NUM_CORES-1:0] slot_error,
+    input logic        [NUM_CORES-1:0] slot_poisoned,
+    input logic        [NUM_CORES-1:0] cpl_request,
+    input cpl_t        [NUM_CORES-1:0] slot_cpl
 );
 
   msw_handshake_chk #(
@@ -116,6 +125,14 @@ module msw_sched_chk
         && alloc_group[core]))
     else $error("%m: held core %0d dispatched", core);
 
+    // pair k joins core k to the next core, so a group holding both spans it
+    dispatch_avoids_broken_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) dispatch && alloc_group[core]
+        && alloc_group[(core+1)%NUM_CORES] |-> !$past(
+        link_down[core] || link_dead[core]
+    ))
+    else $error("%m: run dispatched across down or dead pair %0d", core);
+
     isolation_between_jobs :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         isolated[core]
@@ -125,6 +142,24 @@ module msw_sched_chk
         core_busy[core]
     ))
     else $error("%m: isolation of core %0d changed while it was busy", core);
+  end
+
+  // a run that failed on a link completes with its failure unless a retry runs
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_link_slot
+    logic watched;
+    logic link_failed;
+
+    assign watched = slot_state[slot] inside {SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED};
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || slot_dispatch[slot]) link_failed <= 1'b0;
+      else if (watched && slot_error[slot] && !slot_poisoned[slot]) link_failed <= 1'b1;
+    end
+
+    link_failure_never_good :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_request[slot] && link_failed
+        |-> !(slot_cpl[slot].status inside {STATUS_OK, STATUS_TB_OVERFLOW, STATUS_CIGAR_OVERFLOW}))
+    else $error("%m: slot %0d completes as good after a link failure", slot);
   end
 
 endmodule
@@ -168,5 +203,13 @@ bind msw_sched msw_sched_chk #(
     .stop_done(dma.stop_done),
     .cpl_valid(dma.cpl_valid),
     .cpl_ready(dma.cpl_ready),
-    .cpl(dma.cpl)
+    .cpl(dma.cpl),
+    .link_down(link_down),
+    .link_dead(link_dead),
+    .slot_state(slot_state),
+    .slot_dispatch(slot_dispatch),
+    .slot_error(slot_error),
+    .slot_poisoned(poisoned_down),
+    .cpl_request(cpl_request),
+    .slot_cpl(slot_cpl)
 );
