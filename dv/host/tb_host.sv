@@ -892,6 +892,9 @@ module tb_host
         '{REG_RAS_LOG_POP, 32'h0, 32'h0},
         '{REG_RAS_LOG_W0, 32'h0, 32'h0},
         '{REG_RAS_LOG_W1, 32'h0, 32'h0},
+        '{REG_RAS_LINK_DOWN, 32'h0, 32'h0},
+        '{REG_RAS_LINK_DEAD, 32'h0, 32'h0},
+        '{REG_RAS_LINK_CLEAR, 32'h0, 32'h0},
         '{REG_PERF_CTRL, 32'h0, 32'h1},
         '{REG_PERF_CYCLES_LO, 32'h0, 32'h0},
         '{REG_PERF_CYCLES_HI, 32'h0, 32'h0},
@@ -905,7 +908,7 @@ module tb_host
     foreach (rows[row]) reg_expect(rows[row].addr, rows[row].reset_value, "after reset");
 
     // unmapped addresses
-    unmapped = '{12'h00C, 12'h038, 12'h05C, 12'h0E0, 12'h100, 12'h7FC, 12'hFFC};
+    unmapped = '{12'h00C, 12'h038, 12'h05C, 12'h0AC, 12'h0BC, 12'h0E0, 12'h100, 12'h7FC, 12'hFFC};
     foreach (unmapped[index]) begin
       reg_write(unmapped[index], 32'hFFFF_FFFF);
       reg_expect(unmapped[index], 32'h0, "unmapped");
@@ -916,7 +919,8 @@ module tb_host
       logic [11:0] addr;
       addr = rows[row].addr;
       if (addr inside {REG_CTRL, REG_ABORT, REG_ABORT_ALL, REG_DQ_ERROR, REG_CQ_ERROR, REG_IRQ_STATUS,
-                       REG_RAS_CORR, REG_RAS_UNCORR, REG_RAS_LOG_POP, REG_PERF_CTRL, REG_RAS_ISOLATE}) begin
+                       REG_RAS_CORR, REG_RAS_UNCORR, REG_RAS_LOG_POP, REG_PERF_CTRL, REG_RAS_ISOLATE,
+                       REG_RAS_LINK_CLEAR}) begin
         continue;
       end
       reg_write(addr, 32'hFFFF_FFFF);
@@ -1884,6 +1888,380 @@ module tb_host
     check_all();
   endtask
 
+  // link pairs as the RAS manager reports them, and the clears the host sends
+  longint     link_down_rise   [MAX_CORES];
+  longint     link_dead_rise   [MAX_CORES];
+  core_mask_t link_down_seen;
+  core_mask_t link_dead_seen;
+  longint     link_clear_cycle;
+  core_mask_t link_clear_bits;
+  int         link_clear_pulses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_down_seen = '0;
+      link_dead_seen = '0;
+      link_clear_bits = '0;
+      link_clear_pulses = 0;
+    end else begin
+      for (int pair = 0; pair < MAX_CORES; pair++) begin
+        if (ras_sts.link_down[pair] && !link_down_seen[pair]) link_down_rise[pair] = cycle;
+        if (ras_sts.link_dead[pair] && !link_dead_seen[pair]) link_dead_rise[pair] = cycle;
+      end
+      link_down_seen = ras_sts.link_down;
+      link_dead_seen = ras_sts.link_dead;
+      if (cfg.link_clear != '0) begin
+        link_clear_cycle = cycle;
+        link_clear_bits = link_clear_bits | cfg.link_clear;
+        link_clear_pulses++;
+      end
+    end
+  end
+
+  task automatic wait_dead(input int pair);
+    int waited;
+    waited = 0;
+    while (!ras_sts.link_dead[pair] && waited < LINK_DEAD_CYCLES + 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ras_sts.link_dead[pair]) fail($sformatf("pair %0d never went dead", pair));
+
+    // the monitor samples on the next edge
+    @(negedge clk);
+  endtask
+
+  task automatic wait_cycle(input longint target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // status and clear registers, the dead bound, and a clear racing it
+  task automatic test_link_regs();
+    logic       [31:0] build_bits;
+    longint            start;
+    longint            latency;
+    longint            restart;
+    longint            restart_first;
+
+    build_bits = 32'((64'd1 << NUM_CORES) - 1);
+
+    // the down mask follows the stops, and bits past the build read 0
+    @(negedge clk);
+    pair_down = '1;
+    wait_cycles(3);
+    reg_expect(REG_RAS_LINK_DOWN, build_bits, "every pair down");
+    reg_write(REG_RAS_LINK_DOWN, 32'h0);
+    reg_write(REG_RAS_LINK_DEAD, 32'hFFFF_FFFF);
+    reg_expect(REG_RAS_LINK_DOWN, build_bits, "read-only");
+    reg_expect(REG_RAS_LINK_DEAD, 32'h0, "not dead yet");
+    @(negedge clk);
+    pair_down = core_mask_t'(32'h0000_8005);
+    wait_cycles(3);
+    reg_expect(REG_RAS_LINK_DOWN, 32'h0000_8005 & build_bits, "pairs 0, 2 and 15");
+    @(negedge clk);
+    pair_down = '0;
+    wait_cycles(3);
+    reg_expect(REG_RAS_LINK_DOWN, 32'h0, "all up");
+
+    // dead after LINK_DEAD_CYCLES down cycles in a row
+    @(negedge clk);
+    pair_down[1] = 1'b1;
+    wait_dead(1);
+    if (link_dead_rise[1] - link_down_rise[1] != LINK_DEAD_CYCLES) begin
+      fail($sformatf("pair 1 dead %0d cycles after going down",
+                     link_dead_rise[1] - link_down_rise[1]));
+    end
+    reg_expect(REG_RAS_LINK_DEAD, 32'h2, "pair 1 dead");
+
+    // one cycle up restarts the count
+    @(negedge clk);
+    pair_down[0] = 1'b1;
+    wait_cycles(3);
+    wait_cycle(link_down_rise[0] + LINK_DEAD_CYCLES - 3);
+    pair_down[0] = 1'b0;
+    @(negedge clk);
+    pair_down[0] = 1'b1;
+    wait_cycles(10);
+    if (ras_sts.link_dead[0]) fail("pair 0 dead across a cycle up");
+    wait_dead(0);
+    if (link_dead_rise[0] - link_down_rise[0] != LINK_DEAD_CYCLES) fail("pair 0 count not restarted");
+
+    // a clear pulses once, only for the build's pairs and the bytes written
+    reg_write(REG_RAS_LINK_CLEAR, 32'hFFFF_FFFF, 4'b0010);
+    wait_cycles(3);
+    if (link_clear_bits != core_mask_t'(32'h0000_FF00 & build_bits)) begin
+      fail($sformatf("clear bits 0x%04h from byte 1", link_clear_bits));
+    end
+    link_clear_bits = '0;
+    start = cycle;
+    reg_write(REG_RAS_LINK_CLEAR, 32'h0000_0001);
+    wait_cycles(3);
+    latency = link_clear_cycle - start;
+    if (link_clear_bits != core_mask_t'(1)) fail($sformatf("clear bits 0x%04h", link_clear_bits));
+    reg_expect(REG_RAS_LINK_DEAD, 32'h2, "pair 0 cleared, pair 1 kept");
+    reg_expect(REG_RAS_LINK_CLEAR, 32'h0, "write-only");
+    link_clear_bits = '0;
+    link_clear_pulses = 0;
+    reg_write(REG_RAS_LINK_CLEAR, 32'hFFFF_FFFF);
+    wait_cycles(3);
+    if (link_clear_bits != core_mask_t'(build_bits) || link_clear_pulses != 1) begin
+      fail($sformatf("clear of all pairs: bits 0x%04h in %0d pulses", link_clear_bits,
+                     link_clear_pulses));
+    end
+    reg_expect(REG_RAS_LINK_DEAD, 32'h0, "all cleared");
+
+    // a pair still down is dead again LINK_DEAD_CYCLES after its clear, also when the
+    // clear meets the cycle that makes it dead
+    @(negedge clk);
+    pair_down = '0;
+    wait_cycles(3);
+    for (int offset = -3; offset <= 3; offset++) begin
+      longint predicted;
+      @(negedge clk);
+      pair_down[2] = 1'b1;
+      wait_cycles(3);
+      predicted = link_down_rise[2] + LINK_DEAD_CYCLES;
+      wait_cycle(predicted - latency + offset - 1);
+      reg_write(REG_RAS_LINK_CLEAR, 32'h4);
+      wait_cycles(3);
+      if (ras_sts.link_dead[2]) fail($sformatf("clear at offset %0d lost", offset));
+      wait_dead(2);
+      restart = link_dead_rise[2] - link_clear_cycle;
+      if (offset == -3) restart_first = restart;
+      else if (restart != restart_first) begin
+        fail($sformatf("clear at offset %0d: dead %0d cycles after it, %0d at offset -3", offset,
+                       restart, restart_first));
+      end
+      @(negedge clk);
+      pair_down[2] = 1'b0;
+      reg_write(REG_RAS_LINK_CLEAR, 32'h4);
+      wait_cycles(3);
+    end
+    if (restart_first < LINK_DEAD_CYCLES || restart_first > LINK_DEAD_CYCLES + 1) begin
+      fail($sformatf("dead %0d cycles after a clear", restart_first));
+    end
+    @(negedge clk);
+    pair_down = '0;
+    reg_write(REG_RAS_LINK_CLEAR, 32'hFFFF);
+    reg_expect(REG_RAS_LINK_DEAD, 32'h0, "clean at the end");
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "no core isolated by a link");
+  endtask
+
+  // down and dead pairs break runs for allocation
+  task automatic test_link_alloc();
+    plan_t  plan;
+    plan_t  short_plan;
+    longint release_cycle;
+
+    enable_host();
+    plan = default_plan();
+    plan.run_cycles = 300;
+    short_plan = default_plan();
+
+    // pair 1 down: groups avoid it, and the whole ring waits for it
+    @(negedge clk);
+    pair_down[1] = 1'b1;
+    wait_cycles(3);
+    submit(make_desc(201, MODE_GLOBAL, 0, 2), plan);
+    submit(make_desc(202, MODE_GLOBAL, 0, 1), plan);
+    submit(make_desc(203, MODE_GLOBAL, 0, 1), short_plan);
+    submit(make_desc(204, MODE_GLOBAL, 0, 3), short_plan);
+    while (!start_count.exists(203)) @(posedge clk);
+    if (start_first[201] != 2 || start_first[202] != 0 || start_first[203] != 6) begin
+      fail($sformatf("groups at %0d %0d %0d, expected 2 0 6", start_first[201], start_first[202],
+                     start_first[203]));
+    end
+    wait_completions(3);
+    wait_cycles(100);
+    if (start_count.exists(204)) fail("whole ring dispatched across a down pair");
+    @(negedge clk);
+    pair_down[1] = 1'b0;
+    release_cycle = cycle;
+    wait_completions(4);
+    if (start_cycle[204] < release_cycle) fail("whole ring started before its pair came up");
+
+    // dead pairs 2 and 7, then an isolated core: jobs that no run can hold get NO_CORES
+    @(negedge clk);
+    pair_down[2] = 1'b1;
+    pair_down[7] = 1'b1;
+    wait_dead(2);
+    wait_dead(7);
+    reg_expect(REG_RAS_LINK_DEAD, 32'h84, "pairs 2 and 7 dead");
+    submit(make_desc(205, MODE_GLOBAL, 0, 3), short_plan, 1);
+    submit(make_desc(206, MODE_GLOBAL, 0, 2), short_plan);
+    wait_completions(6);
+    if (start_first[206] != 3) fail($sformatf("group of four at %0d, expected 3", start_first[206]));
+    reg_write(REG_RAS_ISOLATE, 32'h20);
+    wait_cycles(10);
+    submit(make_desc(207, MODE_GLOBAL, 0, 2), short_plan, 1);
+    submit(make_desc(208, MODE_GLOBAL, 0, 1), short_plan);
+    wait_completions(8);
+
+    // up again but still dead until the host clears them
+    @(negedge clk);
+    pair_down = '0;
+    reg_write(REG_RAS_ISOLATE, 32'h0);
+    wait_cycles(10);
+    submit(make_desc(209, MODE_GLOBAL, 0, 3), short_plan, 1);
+    wait_completions(9);
+    reg_write(REG_RAS_LINK_CLEAR, 32'h84);
+    reg_expect(REG_RAS_LINK_DEAD, 32'h0, "cleared");
+    submit(make_desc(210, MODE_GLOBAL, 0, 3), short_plan);
+    wait_completions(10);
+    wait_cycles(50);
+    check_all();
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "no core isolated by a link");
+  endtask
+
+  // link failures retry once, away from the pair or never as good
+  task automatic test_link_retry();
+    plan_t plan;
+    plan_t base;
+
+    enable_host(7, 4096);
+    base = default_plan();
+    base.run_cycles = 200;
+
+    // the pair under a two-core job goes down during its run
+    plan = base;
+    plan.link_mask = 1;
+    submit(make_desc(211, MODE_GLOBAL, 0, 1), plan);
+    while (!start_count.exists(211)) @(posedge clk);
+    @(negedge clk);
+    pair_down[0] = 1'b1;
+    wait_completions(1);
+    if (start_count[211] != 2 || start_first[211] != 1) begin
+      fail($sformatf("retry %0d at core %0d, expected at core 1", start_count[211],
+                     start_first[211]));
+    end
+    @(negedge clk);
+    pair_down[0] = 1'b0;
+
+    // two link failures complete with LINK_ERROR
+    plan = base;
+    plan.link_mask = 3;
+    submit(make_desc(212), plan);
+    wait_completions(2);
+
+    // a pair going down in the cycle of dispatch
+    plan = base;
+    plan.link_mask = 1;
+    submit(make_desc(213, MODE_GLOBAL, 0, 2), plan);
+    @(posedge clk iff u_sched.dispatch);
+    pair_down[1] = 1'b1;
+    wait_completions(3);
+    if (start_count[213] != 2 || start_first[213] != 2) begin
+      fail($sformatf("raced job started %0d times, retry at core %0d, expected at core 2",
+                     start_count[213], start_first[213]));
+    end
+    @(negedge clk);
+    pair_down[1] = 1'b0;
+
+    // a retry that only a dead pair keeps off completes with its first failure
+    plan = base;
+    plan.run_cycles = 2 * (LINK_DEAD_CYCLES + 200);
+    plan.link_mask = 1;
+    submit(make_desc(214, MODE_GLOBAL, 0, 3), plan);
+    expected[214].status = STATUS_LINK_ERROR;
+    expected[214].retried = 1'b0;
+    expected[214].score = 0;
+    expected[214].query_start = 0;
+    expected[214].query_end = 0;
+    expected[214].target_start = 0;
+    expected[214].target_end = 0;
+    expected[214].cigar_words = 0;
+    expected[214].cigar_first = 0;
+    while (!start_count.exists(214)) @(posedge clk);
+    @(negedge clk);
+    pair_down[5] = 1'b1;
+    wait_completions(4);
+    if (start_count[214] != 1) fail("retry dispatched across a dead pair");
+    @(negedge clk);
+    pair_down[5] = 1'b0;
+    reg_write(REG_RAS_LINK_CLEAR, 32'h20);
+    submit(make_desc(215, MODE_GLOBAL, 0, 3), base);
+    wait_completions(5);
+    wait_cycles(50);
+    check_all();
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "no core isolated by a link");
+  endtask
+
+  // link failures are logged once per pair and run
+  function automatic ras_evt_t link_fail_evt(input int core, input int direction, input int slot,
+                                             input int epoch, input int pair);
+    ras_evt_t evt;
+    evt = '0;
+    evt.valid = 1'b1;
+    evt.kind = RAS_LINK_FAIL;
+    evt.source = RAS_SRC_RING;
+    evt.core = core_id_t'(core);
+    evt.info = {4'(pair), 2'd0, 2'(epoch), 4'(slot), 3'd0, 1'(direction)};
+    return evt;
+  endfunction
+
+  task automatic link_events(input ras_evt_t first, input ras_evt_t second = '0);
+    @(negedge clk);
+    ring_evt[first.core] = first;
+    if (second.valid) ring_evt[second.core] = second;
+    @(negedge clk);
+    ring_evt = '0;
+    wait_cycles(8);
+  endtask
+
+  task automatic expect_log(input ras_evt_t evt, input string what);
+    reg_expect(REG_RAS_LOG_W0, {evt.info, 4'd0, evt.core, 4'(evt.source), 4'(evt.kind)}, what);
+    reg_write(REG_RAS_LOG_POP, 32'h0);
+  endtask
+
+  task automatic test_link_log();
+    ras_evt_t    first;
+    ras_evt_t    other_end;
+    ras_evt_t    crc;
+    logic [31:0] value;
+
+    enable_host();
+
+    // both ends of pair 2 report one run in the same cycle
+    first = link_fail_evt(2, 0, 1, 3, 2);
+    other_end = link_fail_evt(3, 1, 1, 3, 2);
+    link_events(first, other_end);
+    reg_expect(REG_RAS_LOG_COUNT, 32'd1, "one entry for both ends");
+    expect_log(first, "lower source kept");
+    reg_write(REG_IRQ_STATUS, 32'h8);
+
+    // the same run again is dropped before the log and the interrupt
+    link_events(other_end);
+    link_events(first);
+    reg_expect(REG_RAS_LOG_COUNT, 32'd0, "repeat dropped");
+    reg_read(REG_IRQ_STATUS, value);
+    if (value[3]) fail("dropped link failure raised the ras interrupt");
+
+    // a new epoch on the pair, and the old run on another pair, are logged
+    link_events(link_fail_evt(2, 0, 1, 0, 2), link_fail_evt(5, 0, 1, 3, 5));
+    reg_expect(REG_RAS_LOG_COUNT, 32'd2, "new epoch and other pair");
+    expect_log(link_fail_evt(2, 0, 1, 0, 2), "new epoch");
+    expect_log(link_fail_evt(5, 0, 1, 3, 5), "other pair");
+
+    // only the last logged run of a pair is remembered, and a slot is part of the run
+    link_events(other_end);
+    link_events(link_fail_evt(2, 0, 4, 3, 2));
+    reg_expect(REG_RAS_LOG_COUNT, 32'd2, "earlier run and other slot");
+    expect_log(other_end, "earlier run");
+    expect_log(link_fail_evt(2, 0, 4, 3, 2), "other slot");
+
+    // CRC events are never filtered
+    crc = '{valid: 1'b1, kind: RAS_LINK_CRC, source: RAS_SRC_RING, core: 4'd4, info: 16'h0001};
+    link_events(crc);
+    link_events(crc);
+    reg_expect(REG_RAS_LOG_COUNT, 32'd2, "CRC events");
+
+    // link events count nothing and isolate no core
+    reg_expect(REG_RAS_CORR, 32'd0);
+    reg_expect(REG_RAS_UNCORR, 32'd0);
+    if (ras_sts.isolate_request != '0) fail("link failure requested isolation");
+    reg_expect(REG_RAS_ISOLATED, 32'h0, "no core isolated by a link");
+  endtask
+
   // the split counter on its own, with steps large enough to carry often
   logic        probe_clear;
   logic        probe_freeze;
@@ -2036,6 +2414,12 @@ module tb_host
       "abort_waiting": test_abort_waiting();
       "abort_phases": test_abort_phases();
       "wdog_walk": test_wdog_walk();
+      "link_ras": begin
+        test_link_regs();
+        test_link_log();
+      end
+      "link_alloc": test_link_alloc();
+      "link_retry": test_link_retry();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

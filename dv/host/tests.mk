@@ -22,3 +22,7 @@ $(call msw_test,host_full_regs,dv/host/host.f,tb_host_full,+test=regs +name=host
 $(call msw_test,host_full_wdog,dv/host/host.f,tb_host_full,+test=wdog +name=host_full_wdog,1)
 $(call msw_test,host_full_results,dv/host/host.f,tb_host_full,+test=results +name=host_full_results,1)
 $(call msw_test,host_full_random,dv/host/host.f,tb_host_full,+test=random +name=host_full_random,1)
+$(call msw_test,host_link_ras,dv/host/host.f,tb_host,+test=link_ras +name=host_link_ras,1)
+$(call msw_test,host_link_alloc,dv/host/host.f,tb_host,+test=link_alloc +name=host_link_alloc,1)
+$(call msw_test,host_link_retry,dv/host/host.f,tb_host,+test=link_retry +name=host_link_retry,1)
+$(call msw_test,host_full_link_ras,dv/host/host.f,tb_host_full,+test=link_ras +name=host_full_link_ras,1)
