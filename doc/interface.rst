@@ -414,9 +414,8 @@ when any of these holds:
 * The mode is semi-global and row Nq-1 has no computed cell.
 * The mode is local and the job has no computed cell.
 
-A valid descriptor whose group is larger than ``NUM_CORES``, or larger than
-the longest run of consecutive healthy cores (without wrapping), completes
-with status NO_CORES.
+A valid descriptor whose group is larger than ``NUM_CORES``, or that no run of
+healthy cores can hold (see Dispatch), completes with status NO_CORES.
 
 Sequences
 ---------
@@ -717,7 +716,7 @@ Completion entry
      - A transfer of the job got DECERR
    * - 10
      - LINK_ERROR
-     - A ring link failed during the last run
+     - A ring link pair of the group went down and lost flits of the last run
 
 .. list-table:: Result fields by outcome
    :header-rows: 1
@@ -769,11 +768,20 @@ Descriptors are validated and dispatched strictly in ring order, and a
 descriptor at the head of dispatch blocks the ones behind it. A job of
 G = 2\ :sup:`g` cores is given the first run of G consecutive cores, in core
 index order and without wrapping past core ``NUM_CORES - 1``, whose cores are
-healthy and idle. A core is idle when it holds no job and no DMA transfer of a
-stopped group is open on its behalf (see Retry). A core is healthy when it is
-neither isolated nor waiting to be isolated. When healthy runs of length G
-exist but none is idle, the head waits. The group's first core names the job's
-slot in the shared buffer.
+healthy and idle and whose link pairs are up. A core is idle when it holds no
+job and no DMA transfer of a stopped group is open on its behalf (see Retry).
+A core is healthy when it is neither isolated nor waiting to be isolated.
+
+Link pair k joins core k and core (k + 1) mod ``NUM_CORES``, so pair
+``NUM_CORES - 1`` joins the last core to core 0. A run uses the pairs between
+its cores, and a run of ``NUM_CORES`` cores also uses pair ``NUM_CORES - 1``.
+A pair is up when it is neither down nor dead (see Link pairs). A dead pair
+breaks runs like an isolated core, and a down pair breaks them like a busy
+core. When runs of G healthy cores exist whose pairs are not dead, but each of
+them holds a core that is not idle or a pair that is down, the head waits.
+When no such run exists, the job completes with NO_CORES.
+
+The group's first core names the job's slot in the shared buffer.
 
 Dispatch starts the watchdog, clears the slot's spill count and starts the
 fetch of the target window and query. A job runs until it commits or fails.
@@ -816,13 +824,17 @@ Retry
 ~~~~~
 
 A run fails on a watchdog expiry, an uncorrectable memory error read by the
-job, a SLVERR on one of its transfers or a ring link failure. The group is
-then stopped, and the job is queued once more at the head of dispatch, ahead
-of all first-time descriptors. The retry is allocated like any dispatch, may
-use the same cores and sets ``retried``. A second failure completes the job
-with the status of that failure. A DECERR is not retried, and the job
-completes at once with DMA_DECERR. If no run of healthy cores can hold the
-retry any more, the job completes with the status of its first failure.
+job, a SLVERR on one of its transfers or a ring link failure. A run has a link
+failure, and fails with LINK_ERROR, when a link pair that it uses goes down and
+discards a data flit of the run. The group is then stopped, and the job is
+queued once more at the head of dispatch, ahead of all first-time
+descriptors. The retry is allocated like any dispatch, may use the same cores
+and sets ``retried``. After a link failure it therefore runs on cores that do
+not span the down pair, or waits until the pair is up again. A second failure
+completes the job with the status of that failure. A DECERR is not retried,
+and the job completes at once with DMA_DECERR. If no run of healthy cores can
+hold the retry any more, for example because the pair has become dead, the
+job completes with the status of its first failure.
 
 Stopping a group aborts its cores, makes flits and DMA returns of the old run
 be discarded where they arrive, waits for the slot's outstanding DMA transfers
@@ -879,6 +891,27 @@ the same cores. Writing ``RAS_UNCORR`` or ``RAS_CORR``
 clears the per-core counts of that kind and withdraws the RAS manager's
 requests that it raised. A core is restored once neither its ``RAS_ISOLATE``
 bit nor a RAS request is set.
+
+A link failure isolates no core. The pair masks of dispatch already keep
+jobs off a failed pair, and a core next to it stays usable by runs that do not
+span it.
+
+Link pairs
+~~~~~~~~~~
+
+Each ring stop reports whether its end of each of its two pairs is down, and
+a pair is down while either end reports it. The ring link protocol describes
+when a pair goes down and how it comes back up. ``RAS_LINK_DOWN`` shows the
+pairs that are down now.
+
+A pair whose ``RAS_LINK_DOWN`` bit stays set for 16,384 consecutive cycles
+becomes dead, 16,384 cycles after the bit was set, and shows in
+``RAS_LINK_DEAD``. A cycle in which the pair is up restarts the count. A dead
+pair stays dead when it comes up again, until the host writes 1 to its bit of
+``RAS_LINK_CLEAR``. The write clears the dead flag and restarts the count, so
+a pair that is still down becomes dead again 16,384 cycles after the clear.
+Bits of pairs at and above ``NUM_CORES`` read 0 in both status registers and
+are ignored in ``RAS_LINK_CLEAR``.
 
 DMA transfers
 -------------
@@ -1136,6 +1169,21 @@ data.
      - RO
      - 0
      - Oldest entry: 31:0 cycle stamp
+   * - 0x0B0
+     - ``RAS_LINK_DOWN``
+     - RO
+     - 0
+     - 15:0 link pairs down now
+   * - 0x0B4
+     - ``RAS_LINK_DEAD``
+     - RO
+     - 0
+     - 15:0 link pairs dead
+   * - 0x0B8
+     - ``RAS_LINK_CLEAR``
+     - WO
+     -
+     - 15:0 a 1 clears the pair's dead flag and restarts its count
    * - 0x0C0
      - ``PERF_CTRL``
      - RW
@@ -1253,8 +1301,8 @@ the event enters the log.
      - LINK_CRC
      - A ring link received a flit with a bad CRC
    * - 3
-     - LINK_REPLAY
-     - A ring link's replay failed
+     - LINK_FAIL
+     - A link pair was down and discarded a data flit of a job run
    * - 4
      - DMA_SLVERR
      - An AXI response was SLVERR
@@ -1297,7 +1345,36 @@ the event enters the log.
 
 The info field carries detail of the source, such as a RAM address or a ring
 index, and is not checked, apart from the FLIT_DROP entry described in the
-ring link protocol (section "Errors and events").
+ring link protocol (section "Errors and events") and the LINK_FAIL entry
+below.
+
+.. list-table:: Info field of a LINK_FAIL entry
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 0
+     - Direction of the link that discarded the flit, 0 clockwise and 1
+       counter-clockwise
+   * - 7:4
+     - Slot of the job run
+   * - 9:8
+     - Epoch of the job run
+   * - 15:12
+     - Link pair
+   * - 3:1, 11:10
+     - 0
+
+A LINK_FAIL entry comes from the ring stop of the core in the core field, and
+both stops of a pair can report the same run. The RAS manager remembers, for
+each pair, the slot and epoch of the last LINK_FAIL event it passed to the
+log. An event whose pair, slot and epoch equal those is dropped before the log
+and has no other effect, so each pair logs a run once. When both ends report
+the same run in one cycle, one of the two is logged. Only the last run of a
+pair is remembered, and the epoch has two bits, so a failure of a later run
+of the same slot whose epoch has come round to the remembered value is not
+logged either. Link events are not counted in ``RAS_CORR`` or ``RAS_UNCORR``.
 
 A corrected location counts once per job run. The RAS manager remembers, for
 the shared buffer and for the traceback memories of every core, the last four
@@ -1372,6 +1449,20 @@ Concurrent requests
    * - Two failures of one run in the same cycle
      - One retry follows. Which status a second run's double failure reports
        is free.
+   * - A second link event of one run, from another core or another pair
+     - The run has already failed. Its events carry the old epoch and are
+       ignored, and the RAS log keeps one entry per pair and run.
+   * - Dispatch and a pair of the new run going down
+     - The run is dispatched. If it loses a data flit at the pair it fails
+       with LINK_ERROR and is retried once, like any link failure.
+   * - Write of 1 to a ``RAS_LINK_CLEAR`` bit in the cycle its pair becomes
+       dead
+     - The clear wins. The pair is not dead afterwards, and a pair still down
+       becomes dead again 16,384 cycles after the clear.
+   * - A pair becoming dead while the job at the head of dispatch waits for
+       it
+     - A first-time job that no run can hold any more completes with
+       NO_CORES, and a retry with the status of its first failure.
    * - ``RAS_ISOLATE`` write for a core in a job
      - The job runs on. The core is isolated when it becomes idle.
    * - Drain set while a job's first run fails
