@@ -2249,6 +2249,12 @@ module tb_host
     expect_log(other_end, "earlier run");
     expect_log(link_fail_evt(2, 0, 4, 3, 2), "other slot");
 
+    // one run failing on two pairs in one cycle is logged for each pair
+    link_events(link_fail_evt(3, 0, 0, 0, 3), link_fail_evt(6, 1, 0, 0, 5));
+    reg_expect(REG_RAS_LOG_COUNT, 32'd2, "one run on two pairs");
+    expect_log(link_fail_evt(3, 0, 0, 0, 3), "first pair");
+    expect_log(link_fail_evt(6, 1, 0, 0, 5), "second pair");
+
     // CRC events are never filtered
     crc = '{valid: 1'b1, kind: RAS_LINK_CRC, source: RAS_SRC_RING, core: 4'd4, info: 16'h0001};
     link_events(crc);
