@@ -1,20 +1,25 @@
-module msw_host_if_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        awready,
-    input logic        wready,
-    input logic        bvalid,
-    input logic        bready,
-    input logic [ 1:0] bresp,
-    input logic        arready,
-    input logic        rvalid,
-    input logic        rready,
-    input logic [31:0] rdata,
-    input logic [ 1:0] rresp,
-    input logic [ 4:0] irq_status,
-    input logic [ 4:0] irq_enable,
-    input logic [ 4:0] irq_set,
-    input logic        irq
+module msw_host_if_chk
+  import msw_pkg::*;
+#(
+    parameter int NUM_CORES = 16
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              awready,
+    input logic              wready,
+    input logic              bvalid,
+    input logic              bready,
+    input logic       [ 1:0] bresp,
+    input logic              arready,
+    input logic              rvalid,
+    input logic              rready,
+    input logic       [31:0] rdata,
+    input logic       [ 1:0] rresp,
+    input logic       [ 4:0] irq_status,
+    input logic       [ 4:0] irq_enable,
+    input logic       [ 4:0] irq_set,
+    input logic              irq,
+    input core_mask_t        link_clear
 );
 
 
@@ -66,9 +71,19 @@ module msw_host_if_chk (
   )))
   else $error("%m: hardware set lost");
 
+  link_clear_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) (link_clear >> NUM_CORES) == '0)
+  else $error("%m: link clear for a pair outside the build");
+
+  link_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (link_clear != '0) |=> (link_clear == '0))
+  else $error("%m: link clear held past one cycle");
+
 endmodule
 
-bind msw_host_if msw_host_if_chk u_host_if_chk (
+bind msw_host_if msw_host_if_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_host_if_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .awready   (axil.awready),
@@ -84,5 +99,6 @@ bind msw_host_if msw_host_if_chk u_host_if_chk (
     .irq_status(irq_status),
     .irq_enable(irq_enable),
     .irq_set   (irq_set),
-    .irq       (irq)
+    .irq       (irq),
+    .link_clear(cfg.link_clear)
 );
