@@ -24,6 +24,14 @@ receiver hands the acknowledgement, replay request and credit fields of every
 good flit to its paired transmitter, and the transmitter sends the
 receiver's own acknowledgement, replay request and freed counts back.
 
+Because each link carries the acknowledgements and credits of the other, the
+two links between neighbouring cores form a link pair. Pair k joins core k and
+core k+1 (modulo NUM_CORES), so pair NUM_CORES-1 is the dateline pair. A stop
+holds one end of two pairs. Its clockwise end belongs to pair core_id and
+contains the clockwise transmitter and the counter-clockwise receiver. Its
+counter-clockwise end belongs to pair core_id-1 and contains the
+counter-clockwise transmitter and the clockwise receiver.
+
 .. list-table:: Stop ports
    :header-rows: 1
 
@@ -48,6 +56,12 @@ receiver's own acknowledgement, replay request and freed counts back.
    * - cw_rx, ccw_rx
      - source
      - local delivery, valid and ready, from a register
+   * - link_down
+     - out
+     - registered, bit 0 (LINK_DIR_CW) set while the clockwise end is down, bit 1 (LINK_DIR_CCW) while the counter-clockwise end is down
+   * - link_fail
+     - out
+     - registered, slot and epoch of a discarded data flit (link_fail_t), at most one a cycle
    * - ras
      - out
      - link events
@@ -55,7 +69,7 @@ receiver's own acknowledgement, replay request and freed counts back.
 Flit format
 -----------
 
-A flit (flit_t) is a 164-bit body followed by a CRC-16-CCITT over the body
+A flit (flit_t) is a 167-bit body followed by a CRC-16-CCITT over the body
 (polynomial 0x1021, initial value 0xFFFF, most significant bit first, no
 reflection and no final inversion). The body fields are listed from the most
 significant bit.
@@ -68,7 +82,16 @@ significant bit.
      - Meaning
    * - data
      - 1
-     - 1 for a data flit, 0 for an idle flit
+     - 1 for a data flit, 0 for an idle flit or a reset flit
+   * - gen
+     - 1
+     - link generation of the sending end
+   * - rst
+     - 1
+     - 1 for a reset flit of the link handshake
+   * - seen
+     - 1
+     - in a reset flit, the sender has received a reset flit of this generation
    * - hdr
      - 14
      - type, VC, destination core, job slot and epoch
@@ -88,7 +111,8 @@ significant bit.
      - 128
      - message contents
 
-The header and payload of an idle flit are zero. The vc bit of the header is
+The header and payload of an idle flit are zero, and its rst and seen bits are
+0. The vc bit of the header is
 rewritten at every hop to the VC the flit uses on that link. After reset a
 transmitter sends an idle flit with an all-zero body and its correct CRC, which
 matches the reset state of the receiver, so leaving reset raises no CRC error.
@@ -199,6 +223,22 @@ isolated or missing core cannot hold VC1 indefinitely, and the stop reports
 the drop as a RAS event. While no core changes its isolation, a flit whose
 destination is a healthy core of the ring is never dropped.
 
+Routing within a group
+----------------------
+
+No flit leaves its group, so a link carries the traffic of at most one job, and
+a link between two groups or next to an isolated core carries none. Row and
+reduction flits go clockwise to the next core of the group. Walk-start and
+handoff flits go counter-clockwise to a core of lower position, except the
+handoff from the group's first core to its last core (previous pass). That
+handoff crosses the dateline counter-clockwise only when the group is the whole
+ring. In a smaller group the first core injects it clockwise, it passes through
+the other cores of the group, and the last core takes it from its clockwise
+delivery port to its walker. The group's clockwise traffic has ended by then,
+because the reduction has passed. In a one-core group the handoff stays inside
+the core. The core picks the direction from the group size and position in the
+job context, and the stop forwards both directions alike.
+
 Bypass
 ------
 
@@ -207,12 +247,163 @@ locally and holds the ready of both injection ports low. Its links keep
 running the full protocol. A flit already in the delivery register when the
 core is isolated stays there until it is taken.
 
+Link failure
+------------
+
+Each end of a link pair is either up or down and has a one-bit link
+generation. Out of reset both ends are up in generation 0. While an end is up
+its transmitter sends the generation in every flit, with rst and seen at 0.
+
+Going down
+~~~~~~~~~~
+
+An end goes down when its transmitter has counted REPLAY_FAIL_LIMIT (8)
+consecutive replay timeouts with no acknowledgement progress, and then targets
+the other generation with its peer-seen bit clear. An up end also goes down
+when it receives a good reset flit of the other generation, and then targets
+the generation of that flit with peer-seen set. The acknowledgement of a pair
+rides on the opposite link, so when one direction fails the other end is
+brought down by the reset flits.
+
+Going down discards everything the end holds for the pair:
+
+* the flits of its replay buffer that are not acknowledged, oldest first, one
+  a cycle,
+* then the flits of its receiver's VC0 buffer and then of its VC1 buffer, one a
+  cycle, while the heads of these buffers are hidden from the router,
+* and every flit that the stop's router passes to the end's transmitter while
+  the end is down, a local injection or a flit of the other receiver that was
+  bound for the pair.
+
+A down transmitter shows an open window and a credit on both VCs, so the flits
+waiting in the stop to enter the pair drain and the injection port stays
+ready. A data flit that arrives from the wire at a down end is dropped without
+a report, because its sender still holds it in a replay buffer and discards it
+when its own end goes down, or resends it after the restart.
+
+Each end keeps the slot and epoch of the last data flit it reported since it
+went down. A discarded data flit of another slot or epoch is reported, and the
+end then takes no flit of yet another slot and epoch until that report has
+left the stop. It holds its buffer discards and closes its transmitter's window
+meanwhile. The stop sends one report a cycle, taking its two ends in turn when
+both hold one, as a link_fail output and a RAS_LINK_FAIL event in the same
+cycle. The core of the stop turns a link_fail with its run's slot and epoch
+into an error event with link_error set, once per run.
+
+Reset flits
+~~~~~~~~~~~
+
+A down end sends a reset flit every cycle. Its body has data 0, gen set to the
+target generation, rst 1, seen set to the end's peer-seen bit, and every other
+field 0. Its CRC is correct.
+
+Handshake
+~~~~~~~~~
+
+An end acts on every good flit by its own state and the flit's rst and gen
+bits. A flit with a bad CRC changes nothing but raises the CRC event.
+
+.. list-table:: Actions on a good flit
+   :header-rows: 1
+
+   * - End
+     - Flit
+     - Action
+   * - up in generation g
+     - not a reset, generation g
+     - the transmitter and receiver rules above
+   * - up in g
+     - not a reset, other generation
+     - dropped
+   * - up in g
+     - reset of g, seen 0
+     - dropped, and answered by one reset flit of g with seen 1
+   * - up in g
+     - reset of g, seen 1
+     - dropped
+   * - up in g
+     - reset of the other generation
+     - the end goes down, targets the flit's generation, peer-seen set
+   * - down, target t
+     - reset of t
+     - peer-seen set, and the end restarts if the flit's seen bit is 1 and its discards are finished
+   * - down, target t
+     - not a reset, generation t
+     - the end restarts if its discards are finished
+   * - down, target t
+     - reset of the other generation
+     - at the counter-clockwise end, the target becomes the flit's generation and peer-seen is set; at the clockwise end, dropped
+   * - down, target t
+     - not a reset, other generation
+     - dropped
+
+A restart brings the end up in its target generation. The sequence numbers,
+acknowledged sequence, replay pointer, expected sequence, replay request state,
+replay timer, failure count and freed counts return to zero and each VC has 8
+credits again. The buffers are already empty. The flit that causes a restart
+is not processed further, so a data flit that restarts an end is resent later
+by the replay timer. The answer to a reset flit replaces the flit that the
+transmitter would have sent in that cycle, and the replay pointer holds for
+that cycle. An up end never starts a handshake on a reset flit of its own
+generation.
+
+Acknowledgement, replay request and credit fields are taken only from
+non-reset flits of the end's current generation while it is up. Reset flits
+carry no counts, and the counts restart at zero at both ends, so once both ends
+are up the credit sum of each VC is 8 again and no replay entry is freed by a
+count of the earlier generation. A flit of the earlier generation that is still
+on the wire is dropped.
+
+Only the counter-clockwise end follows a reset flit of the other generation
+while it is down. Two down ends can target different generations when an end
+fails again before its peer has restarted. If neither followed, they would wait
+for each other for ever, and if both followed they could swap generations on
+every exchange.
+
+Timing
+~~~~~~
+
+The figures below follow from the pipeline and count clock edges. They hold
+for an end with nothing to discard. Each data flit held by an end when it goes
+down adds at most one cycle before it can restart, at most 32 in all, and a
+report of a new slot and epoch that waits for the stop's event port adds the
+wait.
+
+.. list-table:: Handshake timing
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - replay timeout that reaches the limit to the end being down
+     - 2
+   * - end going down to its first reset flit on the wire
+     - 1
+   * - flit on the wire to the receiving end's state change (down, peer-seen or restart)
+     - 2
+   * - reset flit on the wire to the first flit of the receiving end's reaction on the wire
+     - 3
+   * - failing end going down to both ends up, one reset flit exchanged each way
+     - 9
+
+Dead pairs
+~~~~~~~~~~
+
+The system takes pair k as down while either of its ends is down (link_down
+bit 0 of core k or bit 1 of core k+1). A pair that stays down for
+LINK_DEAD_CYCLES (16,384) consecutive cycles is dead. The RAS manager keeps the
+count and the dead flag for each pair. The flag stays set until the host clears
+it through the link clear register, which also restarts the count. The stops
+keep running the handshake whether or not the pair is dead.
+
 Errors and events
 -----------------
 
 The stop reports link events and dropped flits on its ras port with source
 RAS_SRC_RING and its own core index. Bit 0 of info is 0 for the clockwise
-direction and 1 for the counter-clockwise direction. A RAS_FLIT_DROP event
+direction and 1 for the counter-clockwise direction, or for a RAS_LINK_FAIL
+event the clockwise or the counter-clockwise end. A RAS_LINK_FAIL event also
+carries the slot of the discarded flit in info bits 7:4, its epoch in bits 9:8
+and the pair index in bits 15:12, and the other bits are 0. A RAS_FLIT_DROP event
 also carries the destination core of the dropped flit in info bits 7:4 and
 its type in bits 10:8, and the other bits are 0. The RAS log therefore shows
 the entry as kind 7, source 3, the dateline core (NUM_CORES-1 for clockwise
@@ -225,12 +416,12 @@ flits, 0 for counter-clockwise ones) and that info word.
      - Raised when
    * - RAS_LINK_CRC
      - a receiver drops a flit with a bad CRC
-   * - RAS_LINK_REPLAY
-     - a transmitter's replay timer has fired 4 times in a row without the acknowledgement advancing
+   * - RAS_LINK_FAIL
+     - a down end discards a data flit of a slot and epoch it has not reported since it went down
    * - RAS_FLIT_DROP
      - a router drops a VC1 flit at the dateline because it circled the ring
 
-One event leaves per cycle, replay failures first, then drops, then CRC
+One event leaves per cycle, link failures first, then drops, then CRC
 errors. An event that repeats while the same event is still waiting is
 counted once, and a waiting drop keeps the fields of the first flit.
 
