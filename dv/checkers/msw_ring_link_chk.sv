@@ -27,7 +27,11 @@ module msw_ring_link_chk
 
     // corrupted flits seen by the receivers of this link and of its return link
     input logic forward_error,
-    input logic return_error
+    input logic return_error,
+
+    // pair ends of the sender and of the receiver
+    input logic sender_down,
+    input logic receiver_down
 );
 
   localparam int ENTRY_W = $bits(flit_hdr_t) + FLIT_PAYLOAD_W;
@@ -46,6 +50,10 @@ module msw_ring_link_chk
   endfunction
 
   int held[2];
+  logic pair_up;
+
+  // counts hold per generation, once both ends are up
+  assign pair_up = !sender_down && !receiver_down;
 
   always_comb begin
     held[0] = int'(credits0) + unaccepted(0) + int'(level0) +
@@ -56,27 +64,29 @@ module msw_ring_link_chk
 
   receiver_behind_sender :
   assert property (@(posedge clk) disable iff (!rst_n)
-      LINK_SEQ_W'(next_seq - expected) <= LINK_SEQ_W'(REPLAY_DEPTH))
+      pair_up |-> LINK_SEQ_W'(next_seq - expected) <= LINK_SEQ_W'(REPLAY_DEPTH))
   else $error("%m: receiver expects %0d, sender next is %0d", expected, next_seq);
 
   credits_conserved_vc0 :
-  assert property (@(posedge clk) disable iff (!rst_n) held[0] == VC_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) pair_up |-> held[0] == VC_DEPTH)
   else $error("%m: vc0 holds %0d credits", held[0]);
 
   credits_conserved_vc1 :
-  assert property (@(posedge clk) disable iff (!rst_n) held[1] == VC_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) pair_up |-> held[1] == VC_DEPTH)
   else $error("%m: vc1 holds %0d credits", held[1]);
 
   accepted_as_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> ({rx_flit.body.hdr, rx_flit.body.payload} ==
+      (pair_up && accept) |-> ({rx_flit.body.hdr, rx_flit.body.payload} ==
                   replay_entry[expected[INDEX_W-1:0]]))
   else $error("%m: flit %0d taken with other contents than were sent", expected);
 
   // link progress: a pushed flit is accepted FIRST_BOUND cycles after its push
   // plus one cycle for every flit still to be sent ahead of it. Each corrupted
   // flit on the pair near the transfer may add a replay (ERROR_BOUND), the
-  // replay timer and the resending of a full window ahead of the flit.
+  // replay timer and the resending of a full window ahead of the flit. A cycle
+  // with an end down counts as a corrupted flit, and a flit pushed while the
+  // sender is down is not tracked.
   localparam int HISTORY = 1024;
   localparam int PER_ERROR = ERROR_BOUND + REPLAY_TIMEOUT + REPLAY_DEPTH - 1;
   localparam int LOOKBACK = REPLAY_TIMEOUT + FIRST_BOUND + ERROR_BOUND;
@@ -101,13 +111,13 @@ module msw_ring_link_chk
       tx_ptr_q = '0;
       foreach (error_history[k]) error_history[k] = 0;
     end else begin
-      if (next_seq != next_seq_q) begin
+      if (!sender_down && (next_seq != next_seq_q)) begin
         push_cycle[next_seq_q] = cycle - 1;
         push_ahead[next_seq_q] = int'(LINK_SEQ_W'(next_seq_q - tx_ptr_q));
       end
       next_seq_q = next_seq;
       tx_ptr_q   = tx_ptr;
-      errors_total += int'(forward_error) + int'(return_error);
+      errors_total += int'(forward_error) + int'(return_error) + int'(!pair_up);
       error_history[cycle%HISTORY] = errors_total;
       cycle++;
     end
@@ -122,7 +132,7 @@ module msw_ring_link_chk
       int since;
       age = cycle - push_cycle[expected] - 1;
       since = push_cycle[expected] - LOOKBACK;
-      errors_near = errors_total + int'(forward_error) + int'(return_error) -
+      errors_near = errors_total + int'(forward_error) + int'(return_error) + int'(!pair_up) -
           ((since > 0) ? error_history[since%HISTORY] : 0);
       bound = FIRST_BOUND + push_ahead[expected] + PER_ERROR * errors_near;
       progress_ok = (age < HISTORY - LOOKBACK) && (age < bound);
@@ -130,7 +140,7 @@ module msw_ring_link_chk
   end
 
   flit_accepted_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) progress_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) pair_up |-> progress_ok)
   else
     $error(
         "%m: flit %0d accepted %0d cycles after its push, bound %0d with %0d errors near",

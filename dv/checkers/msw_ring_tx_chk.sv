@@ -5,6 +5,8 @@ module msw_ring_tx_chk
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       up,
+    input logic                       answer,
     input logic                       push_valid,
     input flit_hdr_t                  push_hdr,
     input logic                       window_open,
@@ -15,7 +17,8 @@ module msw_ring_tx_chk
     input logic      [LINK_SEQ_W-1:0] ack_seq,
     input logic      [LINK_SEQ_W-1:0] tx_ptr,
     input logic      [           3:0] credits0,
-    input logic      [           3:0] credits1
+    input logic      [           3:0] credits1,
+    input flit_t                      link_out
 );
 
   logic [LINK_SEQ_W-1:0] outstanding;
@@ -27,7 +30,7 @@ module msw_ring_tx_chk
   else $error("%m: flit written into a full replay buffer");
 
   push_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> credit_ok[push_hdr.vc])
+  assert property (@(posedge clk) disable iff (!rst_n) (push_valid && up) |-> credit_ok[push_hdr.vc])
   else $error("%m: flit sent on vc %0d without a credit", push_hdr.vc);
 
   window_bound :
@@ -35,7 +38,7 @@ module msw_ring_tx_chk
   else $error("%m: %0d flits outstanding", outstanding);
 
   pointer_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_ptr - ack_seq) <= outstanding)
+  assert property (@(posedge clk) disable iff (!rst_n) up |-> (tx_ptr - ack_seq) <= outstanding)
   else $error("%m: replay pointer %0d outside the window %0d..%0d", tx_ptr, ack_seq, next_seq);
 
   ack_in_window :
@@ -48,6 +51,27 @@ module msw_ring_tx_chk
       (credits0 <= 4'(VC_DEPTH)) && (credits1 <= 4'(VC_DEPTH)))
   else $error("%m: credit count above the buffer depth");
 
+  // link failure
+  no_counts_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !up |-> !peer_valid)
+  else $error("%m: counts taken while down");
+
+  down_sends_resets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !up |=> link_out.body.rst && !link_out.body.data && (link_out.body.hdr == '0))
+  else $error("%m: a down end sent other than a reset flit");
+
+  only_answer_resets_when_up :
+  assert property (@(posedge clk) disable iff (!rst_n) (up && !answer) |=> !link_out.body.rst)
+  else $error("%m: an up end sent a reset flit unasked");
+
+  restart_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      !up
+  ) && up) |-> (next_seq == '0) && (ack_seq == '0) && (tx_ptr == '0) &&
+      (credits0 == 4'(VC_DEPTH)) && (credits1 == 4'(VC_DEPTH)))
+  else $error("%m: restart with sequence %0d, credits %0d and %0d", next_seq, credits0, credits1);
+
 endmodule
 
 bind msw_ring_link_tx msw_ring_tx_chk #(
@@ -55,6 +79,8 @@ bind msw_ring_link_tx msw_ring_tx_chk #(
 ) u_ring_tx_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .up(up),
+    .answer(answer),
     .push_valid(push_valid),
     .push_hdr(push_hdr),
     .window_open(window_open),
@@ -65,5 +91,6 @@ bind msw_ring_link_tx msw_ring_tx_chk #(
     .ack_seq(ack_seq),
     .tx_ptr(tx_ptr),
     .credits0(credits[0]),
-    .credits1(credits[1])
+    .credits1(credits[1]),
+    .link_out(link_out)
 );

@@ -105,6 +105,8 @@ module tb_ring;
         .ccw_tx(ccw_tx),
         .cw_rx(cw_rx),
         .ccw_rx(ccw_rx),
+        .link_down(),
+        .link_fail(),
         .ras(ras[c])
     );
 
@@ -129,7 +131,9 @@ module tb_ring;
         .freed0(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.freed[0]),
         .freed1(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.freed[1]),
         .forward_error(gen_stop[(c+1)%N].u_stop.gen_dir[CW].u_rx.crc_error),
-        .return_error(u_stop.gen_dir[CCW].u_rx.crc_error)
+        .return_error(u_stop.gen_dir[CCW].u_rx.crc_error),
+        .sender_down(u_stop.link_down[CW]),
+        .receiver_down(gen_stop[(c+1)%N].u_stop.link_down[CCW])
     );
 
     msw_ring_link_chk #(
@@ -152,7 +156,9 @@ module tb_ring;
         .freed0(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.freed[0]),
         .freed1(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.freed[1]),
         .forward_error(gen_stop[(c+N-1)%N].u_stop.gen_dir[CCW].u_rx.crc_error),
-        .return_error(u_stop.gen_dir[CW].u_rx.crc_error)
+        .return_error(u_stop.gen_dir[CW].u_rx.crc_error),
+        .sender_down(u_stop.link_down[CCW]),
+        .receiver_down(gen_stop[(c+N-1)%N].u_stop.link_down[CW])
     );
 
     // sources

@@ -6,7 +6,15 @@ module msw_ring_link_rx
     input logic clk,
     input logic rst_n,
 
+    input logic up,
+    input logic gen,
+
     input flit_t link_in,
+
+    output logic flit_good,
+    output logic flit_rst,
+    output logic flit_gen,
+    output logic flit_seen,
 
     output logic                     peer_valid,
     output logic [   LINK_SEQ_W-1:0] peer_ack,
@@ -24,6 +32,9 @@ module msw_ring_link_rx
     output logic      [FLIT_PAYLOAD_W-1:0] head_payload[2],
     input  logic      [               1:0] head_pop,
 
+    output logic [1:0] held_valid,
+    input  logic [1:0] drain_pop,
+
     output logic crc_error
 );
 
@@ -35,6 +46,7 @@ module msw_ring_link_rx
   logic rx_live;
   logic [CRC_W-1:0] rx_crc;
   logic crc_ok;
+  logic current;
   seq_t expected;
   seq_t distance;
   logic in_gap;
@@ -67,19 +79,28 @@ module msw_ring_link_rx
   assign crc_ok = rx_live && (rx_crc == rx_flit.crc);
   assign crc_error = rx_live && !crc_ok;
   assign distance = rx_flit.body.seq - expected;
+
+  // handshake fields to the end, and only non-reset flits of the current generation
+  // count while up
+  assign flit_good = crc_ok;
+  assign flit_rst = rx_flit.body.rst;
+  assign flit_gen = rx_flit.body.gen;
+  assign flit_seen = rx_flit.body.seen;
+  assign current = crc_ok && up && !rx_flit.body.rst && (rx_flit.body.gen == gen);
+
   // a flit that finds its buffer full is left unacknowledged and comes back in a replay
-  assign accept = crc_ok && rx_flit.body.data && (distance == '0) &&
+  assign accept = current && rx_flit.body.data && (distance == '0) &&
       fifo_in_ready[rx_flit.body.hdr.vc];
 
   // a resent flit can trail the expected sequence by a whole window, so a data
   // flit that far ahead is a duplicate, while an idle flit that far ahead is a loss
   always_comb begin
-    if (rx_flit.body.data) gap = crc_ok && (distance != '0) && (distance < seq_t'(REPLAY_DEPTH));
-    else gap = crc_ok && (distance != '0) && (distance <= seq_t'(REPLAY_DEPTH));
+    if (rx_flit.body.data) gap = current && (distance != '0) && (distance < seq_t'(REPLAY_DEPTH));
+    else gap = current && (distance != '0) && (distance <= seq_t'(REPLAY_DEPTH));
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !up) begin
       expected <= '0;
       in_gap <= 1'b0;
       nak_pending <= 1'b0;
@@ -95,7 +116,7 @@ module msw_ring_link_rx
   end
 
   // link fields of every good flit go to the paired transmitter
-  assign peer_valid = crc_ok;
+  assign peer_valid = current;
   assign peer_ack = rx_flit.body.ack;
   assign peer_nak = rx_flit.body.nak;
   assign peer_credit0 = rx_flit.body.credit0;
@@ -106,9 +127,12 @@ module msw_ring_link_rx
   assign return_credit0 = freed[0];
   assign return_credit1 = freed[1];
 
-  // vc buffers
+  // vc buffers, hidden from the router and emptied while down
   for (genvar v = 0; v < 2; v++) begin : gen_vc
     logic [ENTRY_W-1:0] out_data;
+    logic               out_ready;
+
+    assign out_ready = up ? head_pop[v] : drain_pop[v];
 
     msw_fifo #(
         .WIDTH(ENTRY_W),
@@ -119,16 +143,17 @@ module msw_ring_link_rx
         .in_valid(accept && (rx_flit.body.hdr.vc == v)),
         .in_ready(fifo_in_ready[v]),
         .in_data({rx_flit.body.hdr, rx_flit.body.payload}),
-        .out_valid(head_valid[v]),
-        .out_ready(head_pop[v]),
+        .out_valid(held_valid[v]),
+        .out_ready(out_ready),
         .out_data(out_data),
         .level(fifo_level[v])
     );
 
+    assign head_valid[v] = held_valid[v] && up;
     assign {head_hdr[v], head_payload[v]} = out_data;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) freed[v] <= '0;
+      if (!rst_n || !up) freed[v] <= '0;
       else if (head_pop[v] && head_valid[v]) freed[v] <= freed[v] + 1'b1;
     end
   end

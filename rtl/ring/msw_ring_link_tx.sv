@@ -2,11 +2,17 @@ module msw_ring_link_tx
   import msw_pkg::*;
 #(
     parameter int VC_DEPTH = 8,
-    parameter int REPLAY_TIMEOUT = 16,
-    parameter int REPLAY_FAIL_LIMIT = 4
+    parameter int TIMEOUT = REPLAY_TIMEOUT,
+    parameter int FAIL_LIMIT = REPLAY_FAIL_LIMIT
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic up,
+    input logic gen,
+    input logic seen,
+    input logic answer,
+    input logic down_open,
 
     input  logic                           push_valid,
     input  flit_hdr_t                      push_hdr,
@@ -25,6 +31,10 @@ module msw_ring_link_tx
     input logic [LINK_CREDIT_W-1:0] return_credit0,
     input logic [LINK_CREDIT_W-1:0] return_credit1,
 
+    output logic      drain_valid,
+    output flit_hdr_t drain_hdr,
+    input  logic      drain_go,
+
     output flit_t link_out,
     output logic  replay_fail
 );
@@ -32,8 +42,8 @@ module msw_ring_link_tx
   localparam int INDEX_W = $clog2(REPLAY_DEPTH);
   localparam int ENTRY_W = $bits(flit_hdr_t) + FLIT_PAYLOAD_W;
   localparam int COUNT_W = $clog2(VC_DEPTH + 1);
-  localparam int TIMER_W = $clog2(REPLAY_TIMEOUT);
-  localparam int FAIL_W = $clog2(REPLAY_FAIL_LIMIT + 1);
+  localparam int TIMER_W = $clog2(TIMEOUT);
+  localparam int FAIL_W = $clog2(FAIL_LIMIT + 1);
 
   typedef logic [LINK_SEQ_W-1:0] seq_t;
 
@@ -73,10 +83,20 @@ module msw_ring_link_tx
   flit_body_t body;
   logic [CRC_W-1:0] body_crc;
 
+  logic written;
+  logic drained;
+
+  // a down end takes every push and discards it
   assign outstanding = next_seq - ack_seq;
-  assign window_open = rst_n && (outstanding < seq_t'(REPLAY_DEPTH));
-  assign credit_ok[0] = rst_n && (credits[0] != '0);
-  assign credit_ok[1] = rst_n && (credits[1] != '0);
+  assign window_open = rst_n && (up ? (outstanding < seq_t'(REPLAY_DEPTH)) : down_open);
+  assign credit_ok[0] = rst_n && (!up || (credits[0] != '0));
+  assign credit_ok[1] = rst_n && (!up || (credits[1] != '0));
+  assign written = push_valid && up;
+
+  // discard of the unacknowledged entries, oldest first
+  assign drained = (ack_seq == next_seq);
+  assign drain_valid = !up && !drained;
+  assign drain_hdr = flit_hdr_t'(replay_entry[ack_seq[INDEX_W-1:0]][ENTRY_W-1-:$bits(flit_hdr_t)]);
 
   // acknowledgement from the paired receiver
   assign ack_delta = peer_ack - ack_seq;
@@ -85,8 +105,8 @@ module msw_ring_link_tx
   assign rewind = ack_ok && peer_nak;
   assign ack_next = ack_ok ? peer_ack : ack_seq;
   assign timeout = !progress && !rewind && (ack_next != next_seq) &&
-      (timer == TIMER_W'(REPLAY_TIMEOUT - 1));
-  assign sending = (tx_ptr != next_seq);
+      (timer == TIMER_W'(TIMEOUT - 1));
+  assign sending = up && !answer && (tx_ptr != next_seq);
 
   // a rewind or an acknowledgement past the replay pointer wins over the advance
   always_comb begin
@@ -97,7 +117,7 @@ module msw_ring_link_tx
 
   // replay buffer
   always_ff @(posedge clk) begin
-    if (push_valid) replay_entry[next_seq[INDEX_W-1:0]] <= {push_hdr, push_payload};
+    if (written) replay_entry[next_seq[INDEX_W-1:0]] <= {push_hdr, push_payload};
   end
 
   // sequence state and timer
@@ -109,8 +129,19 @@ module msw_ring_link_tx
       timer <= '0;
       fail_count <= '0;
       replay_fail <= 1'b0;
+    end else if (!up) begin
+      if (drained) begin
+        next_seq <= '0;
+        ack_seq  <= '0;
+      end else if (drain_go) begin
+        ack_seq <= ack_seq + 1'b1;
+      end
+      tx_ptr <= '0;
+      timer <= '0;
+      fail_count <= '0;
+      replay_fail <= 1'b0;
     end else begin
-      if (push_valid) next_seq <= next_seq + 1'b1;
+      if (written) next_seq <= next_seq + 1'b1;
       ack_seq <= ack_next;
       tx_ptr  <= tx_ptr_next;
 
@@ -121,7 +152,7 @@ module msw_ring_link_tx
       if (progress) begin
         fail_count <= '0;
       end else if (timeout) begin
-        if (fail_count == FAIL_W'(REPLAY_FAIL_LIMIT - 1)) begin
+        if (fail_count == FAIL_W'(FAIL_LIMIT - 1)) begin
           fail_count  <= '0;
           replay_fail <= 1'b1;
         end else begin
@@ -139,20 +170,23 @@ module msw_ring_link_tx
     assign credit_return[v] = peer_valid ? peer_credit[v] - credit_seen[v] : '0;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !up) begin
         credits[v] <= COUNT_W'(VC_DEPTH);
         credit_seen[v] <= '0;
       end else begin
         credits[v] <= credits[v] + COUNT_W'(credit_return[v])
-            - COUNT_W'(push_valid && (push_hdr.vc == v));
+            - COUNT_W'(written && (push_hdr.vc == v));
         if (peer_valid) credit_seen[v] <= peer_credit[v];
       end
     end
   end
 
   // transmit stage
+  // a down end sends reset flits, and an up end answers a reset flit of its own
+  // generation that lacks peer-seen with one reset flit in place of the next flit
   always_comb begin
     body = '0;
+    body.gen = gen;
     body.seq = tx_ptr;
     body.ack = return_ack;
     body.nak = return_nak;
@@ -161,6 +195,12 @@ module msw_ring_link_tx
     if (sending) begin
       body.data = 1'b1;
       {body.hdr, body.payload} = replay_entry[tx_ptr[INDEX_W-1:0]];
+    end
+    if (!up || answer) begin
+      body = '0;
+      body.gen = gen;
+      body.rst = 1'b1;
+      body.seen = up || seen;
     end
   end
 

@@ -19,12 +19,12 @@ module msw_ring_stop
     msw_flit_stream_if.source cw_rx,
     msw_flit_stream_if.source ccw_rx,
 
-    output ras_evt_t ras
+    output logic       [1:0] link_down,
+    output link_fail_t       link_fail,
+    output ras_evt_t         ras
 );
 
   localparam int VC_DEPTH = 8;
-  localparam int REPLAY_TIMEOUT = 16;
-  localparam int REPLAY_FAIL_LIMIT = 4;
 
   typedef struct packed {
     logic [LINK_SEQ_W-1:0]    ack;
@@ -51,6 +51,25 @@ module msw_ring_stop
   logic         [               1:0] dateline;
   logic         [               1:0] crc_error;
   logic         [               1:0] replay_fail;
+  logic         [               1:0] end_up;
+  logic         [               1:0] end_gen;
+  logic         [               1:0] end_seen;
+  logic         [               1:0] end_answer;
+  logic         [               1:0] down_open;
+  logic         [               1:0] flit_good;
+  logic         [               1:0] flit_rst;
+  logic         [               1:0] flit_gen;
+  logic         [               1:0] flit_seen;
+  logic         [               1:0] tx_drain_valid;
+  flit_hdr_t                         tx_drain_hdr   [2];
+  logic         [               1:0] tx_drain_go;
+  logic         [               1:0] rx_held_valid  [2];
+  logic         [               1:0] rx_drain_pop   [2];
+  logic         [               1:0] report_valid;
+  slot_t                             report_slot    [2];
+  epoch_t                            report_epoch   [2];
+  core_id_t                          report_pair    [2];
+  logic         [               1:0] report_take;
   logic         [               1:0] drop;
   flit_type_e                        drop_type      [2];
   core_id_t                          drop_dest      [2];
@@ -91,15 +110,25 @@ module msw_ring_stop
   assign ccw_rx.payload = deliver_payload[1];
   assign deliver_ready[1] = ccw_rx.ready;
 
+  assign report_pair[0] = core_id;
+  assign report_pair[1] = (core_id == '0) ? core_id_t'(NUM_CORES - 1) : core_id - 1'b1;
+
   // a flit arriving in one direction acknowledges the other direction's link,
-  // so every receiver is paired with the transmitter of the opposite direction
+  // so every receiver is paired with the transmitter of the opposite direction,
+  // and end d of a link pair holds transmitter d and receiver 1-d
   for (genvar d = 0; d < 2; d++) begin : gen_dir
     msw_ring_link_rx #(
         .VC_DEPTH(VC_DEPTH)
     ) u_rx (
         .clk(clk),
         .rst_n(rst_n),
+        .up(end_up[1-d]),
+        .gen(end_gen[1-d]),
         .link_in(link_in[d]),
+        .flit_good(flit_good[d]),
+        .flit_rst(flit_rst[d]),
+        .flit_gen(flit_gen[d]),
+        .flit_seen(flit_seen[d]),
         .peer_valid(peer_valid[d]),
         .peer_ack(peer[d].ack),
         .peer_nak(peer[d].nak),
@@ -113,6 +142,8 @@ module msw_ring_stop
         .head_hdr(head_hdr[d]),
         .head_payload(head_payload[d]),
         .head_pop(head_pop[d]),
+        .held_valid(rx_held_valid[d]),
+        .drain_pop(rx_drain_pop[1-d]),
         .crc_error(crc_error[d])
     );
 
@@ -146,11 +177,16 @@ module msw_ring_stop
 
     msw_ring_link_tx #(
         .VC_DEPTH(VC_DEPTH),
-        .REPLAY_TIMEOUT(REPLAY_TIMEOUT),
-        .REPLAY_FAIL_LIMIT(REPLAY_FAIL_LIMIT)
+        .TIMEOUT(REPLAY_TIMEOUT),
+        .FAIL_LIMIT(REPLAY_FAIL_LIMIT)
     ) u_tx (
         .clk(clk),
         .rst_n(rst_n),
+        .up(end_up[d]),
+        .gen(end_gen[d]),
+        .seen(end_seen[d]),
+        .answer(end_answer[d]),
+        .down_open(down_open[d]),
         .push_valid(push_valid[d]),
         .push_hdr(push_hdr[d]),
         .push_payload(push_payload[d]),
@@ -165,8 +201,42 @@ module msw_ring_stop
         .return_nak(give_back[1-d].nak),
         .return_credit0(give_back[1-d].credit0),
         .return_credit1(give_back[1-d].credit1),
+        .drain_valid(tx_drain_valid[d]),
+        .drain_hdr(tx_drain_hdr[d]),
+        .drain_go(tx_drain_go[d]),
         .link_out(link_out[d]),
         .replay_fail(replay_fail[d])
+    );
+
+    // the counter-clockwise end follows the peer's generation in a handshake
+    msw_ring_link_end #(
+        .FOLLOWS_PEER(d == LINK_DIR_CCW)
+    ) u_end (
+        .clk(clk),
+        .rst_n(rst_n),
+        .replay_fail(replay_fail[d]),
+        .flit_good(flit_good[1-d]),
+        .flit_rst(flit_rst[1-d]),
+        .flit_gen(flit_gen[1-d]),
+        .flit_seen(flit_seen[1-d]),
+        .down(link_down[d]),
+        .up(end_up[d]),
+        .gen(end_gen[d]),
+        .seen(end_seen[d]),
+        .answer(end_answer[d]),
+        .down_open(down_open[d]),
+        .tx_drain_valid(tx_drain_valid[d]),
+        .tx_drain_hdr(tx_drain_hdr[d]),
+        .tx_drain_go(tx_drain_go[d]),
+        .rx_held_valid(rx_held_valid[1-d]),
+        .rx_head_hdr(head_hdr[1-d]),
+        .rx_drain_pop(rx_drain_pop[d]),
+        .push_valid(push_valid[d]),
+        .push_hdr(push_hdr[d]),
+        .report_valid(report_valid[d]),
+        .report_slot(report_slot[d]),
+        .report_epoch(report_epoch[d]),
+        .report_take(report_take[d])
     );
   end
 
@@ -176,11 +246,16 @@ module msw_ring_stop
       .rst_n(rst_n),
       .core_id(core_id),
       .crc_error(crc_error),
-      .replay_fail(replay_fail),
       .drop(drop),
       .drop_type(drop_type),
       .drop_dest(drop_dest),
-      .ras(ras)
+      .fail_valid(report_valid),
+      .fail_slot(report_slot),
+      .fail_epoch(report_epoch),
+      .fail_pair(report_pair),
+      .fail_take(report_take),
+      .ras(ras),
+      .link_fail(link_fail)
   );
 
 endmodule

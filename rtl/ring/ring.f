@@ -5,6 +5,7 @@ rtl/common/msw_fifo.sv
 rtl/common/msw_rr_arb.sv
 rtl/ring/msw_ring_link_tx.sv
 rtl/ring/msw_ring_link_rx.sv
+rtl/ring/msw_ring_link_end.sv
 rtl/ring/msw_ring_router.sv
 rtl/ring/msw_ring_ras.sv
 rtl/ring/msw_ring_stop.sv
