@@ -4,4 +4,6 @@
 -f rtl/ring/ring.f
 rtl/core/msw_sbuf_wr_mux.sv
 rtl/core/msw_core_evt_merge.sv
+rtl/core/msw_core_ring_route.sv
+rtl/core/msw_core_link_evt.sv
 rtl/core/msw_core.sv

@@ -16,10 +16,11 @@ module msw_core
           msw_sbuf_wr_if.client sbuf_wr,
     input spill_count_t         spill_commit,
 
-    input  flit_t cw_in,
-    input  flit_t ccw_in,
+    input flit_t cw_in,
+    input flit_t ccw_in,
     output flit_t cw_out,
     output flit_t ccw_out,
+    output logic [1:0] link_down,
 
     output ras_evt_t                       ras_store,
     output ras_evt_t                       ras_ring,
@@ -35,6 +36,10 @@ module msw_core
   msw_flit_stream_if cw_rx ();
   msw_flit_stream_if ccw_tx ();
   msw_flit_stream_if ccw_rx ();
+  msw_flit_stream_if wave_tx ();
+  msw_flit_stream_if wave_rx ();
+  msw_flit_stream_if walk_tx ();
+  msw_flit_stream_if walk_rx ();
   msw_ptr_if #(.PES(PES_PER_CORE)) ptr ();
   msw_sbuf_wr_if spill_wr ();
   msw_sbuf_wr_if stage_wr ();
@@ -50,6 +55,9 @@ module msw_core
   logic                             walk_start_valid;
   walk_start_t                      walk_start;
   logic                             writes_in_flight;
+  link_fail_t                       link_fail;
+  logic                             first_evt_valid;
+  core_evt_t                        first_evt;
 
   logic                             index_req_valid;
   logic                             index_req_ready;
@@ -89,8 +97,8 @@ module msw_core
       .sbuf_rd(sbuf_rd),
       .sbuf_wr(spill_wr),
       .spill_commit(spill_commit),
-      .cw_tx(cw_tx),
-      .cw_rx(cw_rx),
+      .cw_tx(wave_tx),
+      .cw_rx(wave_rx),
       .ptr(ptr),
       .tb_overflow(tb_overflow),
       .ptr_space(ptr_space),
@@ -146,8 +154,8 @@ module msw_core
       .core_id(CORE_ID),
       .walk_start_valid(walk_start_valid),
       .walk_start(walk_start),
-      .ccw_tx(ccw_tx),
-      .ccw_rx(ccw_rx),
+      .ccw_tx(walk_tx),
+      .ccw_rx(walk_rx),
       .sbuf_wr(stage_wr),
       .cigar_staged(fill.cigar_staged),
       .cigar_drained(fill.cigar_drained),
@@ -188,7 +196,27 @@ module msw_core
       .ccw_tx(ccw_tx),
       .cw_rx(cw_rx),
       .ccw_rx(ccw_rx),
+      .link_down(link_down),
+      .link_fail(link_fail),
       .ras(ras_ring)
+  );
+
+  msw_core_ring_route #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ring_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(job.start),
+      .group_log2(job.ctx.group_log2),
+      .core_id(CORE_ID),
+      .wave_tx(wave_tx),
+      .wave_rx(wave_rx),
+      .walk_tx(walk_tx),
+      .walk_rx(walk_rx),
+      .cw_tx(cw_tx),
+      .ccw_tx(ccw_tx),
+      .cw_rx(cw_rx),
+      .ccw_rx(ccw_rx)
   );
 
   // shared-buffer writes, spill ahead of staging
@@ -201,12 +229,26 @@ module msw_core
       .in_flight(writes_in_flight)
   );
 
-  // events to the scheduler
+  // events to the scheduler, a link failure of the run beside the pass controller's
+  msw_core_link_evt u_link_evt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(job.start),
+      .abort(job.abort),
+      .slot(job.ctx.slot),
+      .epoch(job.ctx.epoch),
+      .link_fail(link_fail),
+      .wave_valid(wave_evt_valid),
+      .wave_evt(wave_evt),
+      .out_valid(first_evt_valid),
+      .out_evt(first_evt)
+  );
+
   msw_core_evt_merge u_evt_merge (
       .clk(clk),
       .rst_n(rst_n),
-      .first_valid(wave_evt_valid),
-      .first_evt(wave_evt),
+      .first_valid(first_evt_valid),
+      .first_evt(first_evt),
       .second_valid(walk_evt_valid),
       .second_evt(walk_evt),
       .out_valid(job.evt_valid),
