@@ -259,7 +259,10 @@ Going down
 
 An end goes down when its transmitter has counted REPLAY_FAIL_LIMIT (8)
 consecutive replay timeouts with no acknowledgement progress, and then targets
-the other generation with its peer-seen bit clear. An up end also goes down
+the other generation with its peer-seen bit clear. After a restart the
+transmitter counts timeouts toward the limit only once its end has received a
+good non-reset flit of its generation, so an end never fails while its peer is
+still down in the same handshake. Out of reset both ends count at once. An up end also goes down
 when it receives a good reset flit of the other generation, and then targets
 the generation of that flit with peer-seen set. The acknowledgement of a pair
 rides on the opposite link, so when one direction fails the other end is
@@ -331,10 +334,7 @@ bits. A flit with a bad CRC changes nothing but raises the CRC event.
      - not a reset, generation t
      - the end restarts if its discards are finished
    * - down, target t
-     - reset of the other generation
-     - at the counter-clockwise end, the target becomes the flit's generation and peer-seen is set; at the clockwise end, dropped
-   * - down, target t
-     - not a reset, other generation
+     - any flit of the other generation
      - dropped
 
 A restart brings the end up in its target generation. The sequence numbers,
@@ -354,11 +354,12 @@ are up the credit sum of each VC is 8 again and no replay entry is freed by a
 count of the earlier generation. A flit of the earlier generation that is still
 on the wire is dropped.
 
-Only the counter-clockwise end follows a reset flit of the other generation
-while it is down. Two down ends can target different generations when an end
-fails again before its peer has restarted. If neither followed, they would wait
-for each other for ever, and if both followed they could swap generations on
-every exchange.
+Two down ends always target the same generation, because an end fails only
+after it has seen its peer up in its own generation. A down end therefore never
+changes its target. An end that followed a reset flit of the other generation
+while down could take a late reset flit of the handshake just finished and
+restart in the generation its peer is still up in, with counts that do not
+match.
 
 Timing
 ~~~~~~
@@ -374,8 +375,8 @@ wait.
 
    * - Step
      - Cycles
-   * - replay timeout that reaches the limit to the end being down
-     - 2
+   * - rewind by the last replay timeout of the limit to the end being down
+     - 1
    * - end going down to its first reset flit on the wire
      - 1
    * - flit on the wire to the receiving end's state change (down, peer-seen or restart)

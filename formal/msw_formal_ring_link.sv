@@ -76,6 +76,12 @@ module msw_formal_ring_link
   ) u_a_tx (
       .clk           (clk),
       .rst_n         (rst_n),
+      .up            (1'b1),
+      .gen           (1'b0),
+      .seen          (1'b0),
+      .answer        (1'b0),
+      .live          (1'b1),
+      .down_open     (1'b0),
       .push_valid    (a_push),
       .push_hdr      (a_push_hdr),
       .push_payload  (a_push_payload),
@@ -90,6 +96,9 @@ module msw_formal_ring_link
       .return_nak    (a_give_nak),
       .return_credit0(a_give_credit0),
       .return_credit1(a_give_credit1),
+      .drain_valid   (),
+      .drain_hdr     (),
+      .drain_go      (1'b0),
       .link_out      (forward_out),
       .replay_fail   (a_replay_fail)
   );
@@ -122,7 +131,13 @@ module msw_formal_ring_link
   ) u_b_rx (
       .clk           (clk),
       .rst_n         (rst_n),
+      .up            (1'b1),
+      .gen           (1'b0),
       .link_in       (forward_in),
+      .flit_good     (),
+      .flit_rst      (),
+      .flit_gen      (),
+      .flit_seen     (),
       .peer_valid    (b_peer_valid),
       .peer_ack      (b_peer_ack),
       .peer_nak      (b_peer_nak),
@@ -136,6 +151,8 @@ module msw_formal_ring_link
       .head_hdr      (head_hdr),
       .head_payload  (head_payload),
       .head_pop      (pop),
+      .held_valid    (),
+      .drain_pop     (2'b00),
       .crc_error     (forward_crc_error)
   );
 
@@ -144,6 +161,12 @@ module msw_formal_ring_link
   ) u_b_tx (
       .clk           (clk),
       .rst_n         (rst_n),
+      .up            (1'b1),
+      .gen           (1'b0),
+      .seen          (1'b0),
+      .answer        (1'b0),
+      .live          (1'b1),
+      .down_open     (1'b0),
       .push_valid    (1'b0),
       .push_hdr      ('0),
       .push_payload  ('0),
@@ -158,6 +181,9 @@ module msw_formal_ring_link
       .return_nak    (b_give_nak),
       .return_credit0(b_give_credit0),
       .return_credit1(b_give_credit1),
+      .drain_valid   (),
+      .drain_hdr     (),
+      .drain_go      (1'b0),
       .link_out      (return_out),
       .replay_fail   (b_replay_fail)
   );
@@ -167,7 +193,13 @@ module msw_formal_ring_link
   ) u_a_rx (
       .clk           (clk),
       .rst_n         (rst_n),
+      .up            (1'b1),
+      .gen           (1'b0),
       .link_in       (return_in),
+      .flit_good     (),
+      .flit_rst      (),
+      .flit_gen      (),
+      .flit_seen     (),
       .peer_valid    (a_peer_valid),
       .peer_ack      (a_peer_ack),
       .peer_nak      (a_peer_nak),
@@ -181,6 +213,8 @@ module msw_formal_ring_link
       .head_hdr      (a_head_hdr),
       .head_payload  (a_head_payload),
       .head_pop      (2'b00),
+      .held_valid    (),
+      .drain_pop     (2'b00),
       .crc_error     (return_crc_error)
   );
 

@@ -1,8 +1,6 @@
 module msw_ring_link_end
   import msw_pkg::*;
-#(
-    parameter bit FOLLOWS_PEER = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -17,6 +15,7 @@ module msw_ring_link_end
     output logic gen,
     output logic seen,
     output logic answer,
+    output logic live,
     output logic down_open,
 
     // only the slot and epoch of a discarded flit are reported
@@ -75,6 +74,7 @@ module msw_ring_link_end
       gen <= 1'b0;
       seen <= 1'b0;
       answer <= 1'b0;
+      live <= 1'b1;
     end else begin
       answer <= up && !go_down && flit_good && flit_rst && same_gen && !flit_seen;
       if (go_down) begin
@@ -84,16 +84,14 @@ module msw_ring_link_end
       end else if (restart) begin
         down <= 1'b0;
         seen <= 1'b0;
-      end else if (down && flit_good && flit_rst) begin
-        // only one end of a pair follows the peer's generation, so two down ends
-        // that target different generations meet without swapping for ever
-        if (same_gen) begin
-          seen <= 1'b1;
-        end else if (FOLLOWS_PEER) begin
-          gen  <= flit_gen;
-          seen <= 1'b1;
-        end
+      end else if (down && flit_good && flit_rst && same_gen) begin
+        seen <= 1'b1;
       end
+
+      // a restarted end fails its link only once the peer is seen up in the same
+      // generation, so that two down ends never target different generations
+      if (go_down) live <= 1'b0;
+      else if (flit_good && !flit_rst && same_gen) live <= 1'b1;
     end
   end
 

@@ -53,11 +53,11 @@ module msw_ring_link_rx
   logic nak_pending;
   logic accept;
   logic gap;
-  logic [LINK_CREDIT_W-1:0] freed[2];
+  logic [1:0][LINK_CREDIT_W-1:0] freed;
   logic [1:0] fifo_in_ready;
   // levels are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(VC_DEPTH+1)-1:0] fifo_level[2];
+  logic [1:0][$clog2(VC_DEPTH+1)-1:0] fifo_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // input register

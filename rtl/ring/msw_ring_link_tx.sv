@@ -12,6 +12,7 @@ module msw_ring_link_tx
     input logic gen,
     input logic seen,
     input logic answer,
+    input logic live,
     input logic down_open,
 
     input  logic                           push_valid,
@@ -64,8 +65,8 @@ module msw_ring_link_tx
   seq_t next_seq;
   seq_t ack_seq;
   seq_t tx_ptr;
-  logic [COUNT_W-1:0] credits[2];
-  logic [LINK_CREDIT_W-1:0] credit_seen[2];
+  logic [1:0][COUNT_W-1:0] credits;
+  logic [1:0][LINK_CREDIT_W-1:0] credit_seen;
   logic [TIMER_W-1:0] timer;
   logic [FAIL_W-1:0] fail_count;
 
@@ -151,7 +152,7 @@ module msw_ring_link_tx
       replay_fail <= 1'b0;
       if (progress) begin
         fail_count <= '0;
-      end else if (timeout) begin
+      end else if (timeout && live) begin
         if (fail_count == FAIL_W'(FAIL_LIMIT - 1)) begin
           fail_count  <= '0;
           replay_fail <= 1'b1;

@@ -55,6 +55,7 @@ module msw_ring_stop
   logic         [               1:0] end_gen;
   logic         [               1:0] end_seen;
   logic         [               1:0] end_answer;
+  logic         [               1:0] end_live;
   logic         [               1:0] down_open;
   logic         [               1:0] flit_good;
   logic         [               1:0] flit_rst;
@@ -186,6 +187,7 @@ module msw_ring_stop
         .gen(end_gen[d]),
         .seen(end_seen[d]),
         .answer(end_answer[d]),
+        .live(end_live[d]),
         .down_open(down_open[d]),
         .push_valid(push_valid[d]),
         .push_hdr(push_hdr[d]),
@@ -209,9 +211,7 @@ module msw_ring_stop
     );
 
     // the counter-clockwise end follows the peer's generation in a handshake
-    msw_ring_link_end #(
-        .FOLLOWS_PEER(d == LINK_DIR_CCW)
-    ) u_end (
+    msw_ring_link_end u_end (
         .clk(clk),
         .rst_n(rst_n),
         .replay_fail(replay_fail[d]),
@@ -224,6 +224,7 @@ module msw_ring_stop
         .gen(end_gen[d]),
         .seen(end_seen[d]),
         .answer(end_answer[d]),
+        .live(end_live[d]),
         .down_open(down_open[d]),
         .tx_drain_valid(tx_drain_valid[d]),
         .tx_drain_hdr(tx_drain_hdr[d]),
