@@ -259,10 +259,7 @@ Going down
 
 An end goes down when its transmitter has counted REPLAY_FAIL_LIMIT (8)
 consecutive replay timeouts with no acknowledgement progress, and then targets
-the other generation with its peer-seen bit clear. After a restart the
-transmitter counts timeouts toward the limit only once its end has received a
-good non-reset flit of its generation, so an end never fails while its peer is
-still down in the same handshake. Out of reset both ends count at once. An up end also goes down
+the other generation with its peer-seen bit clear. An up end also goes down
 when it receives a good reset flit of the other generation, and then targets
 the generation of that flit with peer-seen set. The acknowledgement of a pair
 rides on the opposite link, so when one direction fails the other end is
@@ -334,7 +331,13 @@ bits. A flit with a bad CRC changes nothing but raises the CRC event.
      - not a reset, generation t
      - the end restarts if its discards are finished
    * - down, target t
-     - any flit of the other generation
+     - reset of the other generation, seen 0
+     - the target becomes the flit's generation and peer-seen is set
+   * - down, target t
+     - reset of the other generation, seen 1
+     - dropped
+   * - down, target t
+     - not a reset, other generation
      - dropped
 
 A restart brings the end up in its target generation. The sequence numbers,
@@ -354,12 +357,12 @@ are up the credit sum of each VC is 8 again and no replay entry is freed by a
 count of the earlier generation. A flit of the earlier generation that is still
 on the wire is dropped.
 
-Two down ends always target the same generation, because an end fails only
-after it has seen its peer up in its own generation. A down end therefore never
-changes its target. An end that followed a reset flit of the other generation
-while down could take a late reset flit of the handshake just finished and
-restart in the generation its peer is still up in, with counts that do not
-match.
+Two down ends can target different generations when an end fails again
+before its peer has restarted. The fresh reset flits of the new handshake, with
+seen 0, bring the other end to the new target. A late reset flit of the
+handshake just finished carries seen 1 and is ignored, because an end that
+followed it could restart in the generation its peer is still up in, with
+counts that do not match.
 
 Timing
 ~~~~~~

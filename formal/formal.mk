@@ -9,7 +9,7 @@ FORMAL_PROOFS := \
   sched.cores4 sched.cores8 \
   sbuf.cores2 \
   ring_link.bmc ring_link_progress.clean ring_link_progress.error1 \
-  ring_pair.bmc ring_pair.fast ring_pair.cover \
+  ring_pair.bmc ring_pair.fast ring_pair.cover ring_pair.follow \
   ring_router.prove \
   ring.stops3
 

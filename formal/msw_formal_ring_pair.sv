@@ -2,7 +2,8 @@ module msw_formal_ring_pair
   import msw_pkg::*;
 #(
     parameter int TIMEOUT = 4,
-    parameter int FAIL_LIMIT = 1
+    parameter int FAIL_LIMIT = 1,
+    parameter bit FOLLOW_COVER = 1'b0
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -83,14 +84,12 @@ module msw_formal_ring_pair
   logic                           a_gen;
   logic                           a_seen;
   logic                           a_answer;
-  logic                           a_live;
   logic                           a_down_open;
   logic                           b_down;
   logic                           b_up;
   logic                           b_gen;
   logic                           b_seen;
   logic                           b_answer;
-  logic                           b_live;
   logic                           b_down_open;
   logic                           a_drain_valid;
   flit_hdr_t                      a_drain_hdr;
@@ -156,7 +155,6 @@ module msw_formal_ring_pair
       .gen           (a_gen),
       .seen          (a_seen),
       .answer        (a_answer),
-      .live          (a_live),
       .down_open     (a_down_open),
       .push_valid    (a_push),
       .push_hdr      (a_push_hdr),
@@ -222,7 +220,6 @@ module msw_formal_ring_pair
       .gen           (a_gen),
       .seen          (a_seen),
       .answer        (a_answer),
-      .live          (a_live),
       .down_open     (a_down_open),
       .tx_drain_valid(a_drain_valid),
       .tx_drain_hdr  (a_drain_hdr),
@@ -250,7 +247,6 @@ module msw_formal_ring_pair
       .gen           (b_gen),
       .seen          (b_seen),
       .answer        (b_answer),
-      .live          (b_live),
       .down_open     (b_down_open),
       .push_valid    (b_push),
       .push_hdr      (b_push_hdr),
@@ -316,7 +312,6 @@ module msw_formal_ring_pair
       .gen           (b_gen),
       .seen          (b_seen),
       .answer        (b_answer),
-      .live          (b_live),
       .down_open     (b_down_open),
       .tx_drain_valid(b_drain_valid),
       .tx_drain_hdr  (b_drain_hdr),
@@ -413,13 +408,22 @@ module msw_formal_ring_pair
     end
   end
 
-  pair_restarted :
-  cover property (@(posedge clk) rst_n && pair_up && a_was_down && b_was_down);
+  // a shorter timer fails the pair again while the peer is still down, which the
+  // follow of a fresh reset needs, but it leaves no time for a delivery
+  if (FOLLOW_COVER) begin : gen_follow_cover
+    generation_followed :
+    cover property (@(posedge clk) rst_n &&
+        ((a_down && a_flit_good && a_flit_rst && (a_flit_gen != a_gen) && !a_flit_seen) ||
+         (b_down && b_flit_good && b_flit_rst && (b_flit_gen != b_gen) && !b_flit_seen)));
+  end else begin : gen_cover
+    pair_restarted :
+    cover property (@(posedge clk) rst_n && pair_up && a_was_down && b_was_down);
 
-  delivery_after_restart :
-  cover property (@(posedge clk) rst_n && delivered_after);
+    delivery_after_restart :
+    cover property (@(posedge clk) rst_n && delivered_after);
 
-  report_raised :
-  cover property (@(posedge clk) rst_n && a_report_valid && b_report_valid);
+    report_raised :
+    cover property (@(posedge clk) rst_n && a_report_valid && b_report_valid);
+  end
 
 endmodule

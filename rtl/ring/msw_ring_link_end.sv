@@ -15,7 +15,6 @@ module msw_ring_link_end
     output logic gen,
     output logic seen,
     output logic answer,
-    output logic live,
     output logic down_open,
 
     // only the slot and epoch of a discarded flit are reported
@@ -74,7 +73,6 @@ module msw_ring_link_end
       gen <= 1'b0;
       seen <= 1'b0;
       answer <= 1'b0;
-      live <= 1'b1;
     end else begin
       answer <= up && !go_down && flit_good && flit_rst && same_gen && !flit_seen;
       if (go_down) begin
@@ -84,14 +82,12 @@ module msw_ring_link_end
       end else if (restart) begin
         down <= 1'b0;
         seen <= 1'b0;
-      end else if (down && flit_good && flit_rst && same_gen) begin
+      end else if (down && flit_good && flit_rst && (same_gen || !flit_seen)) begin
+        // a down end follows the fresh reset of a new handshake, but never a late
+        // reset of the one just finished, which carries peer-seen
+        gen  <= flit_gen;
         seen <= 1'b1;
       end
-
-      // a restarted end fails its link only once the peer is seen up in the same
-      // generation, so that two down ends never target different generations
-      if (go_down) live <= 1'b0;
-      else if (flit_good && !flit_rst && same_gen) live <= 1'b1;
     end
   end
 

@@ -12,7 +12,6 @@ module msw_ring_link_tx
     input logic gen,
     input logic seen,
     input logic answer,
-    input logic live,
     input logic down_open,
 
     input  logic                           push_valid,
@@ -152,7 +151,7 @@ module msw_ring_link_tx
       replay_fail <= 1'b0;
       if (progress) begin
         fail_count <= '0;
-      end else if (timeout && live) begin
+      end else if (timeout) begin
         if (fail_count == FAIL_W'(FAIL_LIMIT - 1)) begin
           fail_count  <= '0;
           replay_fail <= 1'b1;

@@ -55,7 +55,6 @@ module msw_ring_stop
   logic         [               1:0] end_gen;
   logic         [               1:0] end_seen;
   logic         [               1:0] end_answer;
-  logic         [               1:0] end_live;
   logic         [               1:0] down_open;
   logic         [               1:0] flit_good;
   logic         [               1:0] flit_rst;
@@ -187,7 +186,6 @@ module msw_ring_stop
         .gen(end_gen[d]),
         .seen(end_seen[d]),
         .answer(end_answer[d]),
-        .live(end_live[d]),
         .down_open(down_open[d]),
         .push_valid(push_valid[d]),
         .push_hdr(push_hdr[d]),
@@ -224,7 +222,6 @@ module msw_ring_stop
         .gen(end_gen[d]),
         .seen(end_seen[d]),
         .answer(end_answer[d]),
-        .live(end_live[d]),
         .down_open(down_open[d]),
         .tx_drain_valid(tx_drain_valid[d]),
         .tx_drain_hdr(tx_drain_hdr[d]),
