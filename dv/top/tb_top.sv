@@ -1033,6 +1033,7 @@ module tb_top;
 
   // tests
   `include "msw_top_tests.svh"
+  `include "msw_top_link_tests.svh"
 
   initial begin
     int seed;

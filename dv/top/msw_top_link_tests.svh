@@ -1,0 +1,441 @@
+// Ring link faults. A wire is held at one idle flit that it carried, whose CRC is good, so the
+// pair makes no progress and goes down while no CRC event fills the RAS log. Bursts corrupt
+// consecutive flits of a wire, each forced flit one bit off the flit the core drives.
+
+localparam int RAS_KIND_LINK_FAIL = 3;
+localparam int RAS_SOURCE_RING = 3;
+
+bit link_hold[2*NUM_CORES];
+bit link_held[2*NUM_CORES];
+int link_burst_permille = 0;
+int link_bursts = 0;
+int link_credit_bursts_first = 0;
+int link_credit_bursts_later = 0;
+int link_release_errors = 0;
+
+// wire index 2*c+d is ring_cw[c] for d = 0 and ring_ccw[c] for d = 1; pair k is carried by
+// ring_cw[k] and ring_ccw[k+1]
+function automatic int link_wire(input int pair, input int d);
+  return (d == 0) ? 2 * pair : 2 * ((pair + 1) % NUM_CORES) + 1;
+endfunction
+
+`ifndef MSW_GATE_LEVEL
+for (genvar c = 0; c < NUM_CORES; c++) begin : gen_link_fault
+  for (genvar d = 0; d < 2; d++) begin : gen_dir
+    flit_t stale;
+    flit_t previous;
+    flit_t forced_value;
+    bit forced = 0;
+    bit flipped = 0;
+    int left = 0;
+    bit with_credit = 0;
+    bit credit;
+    longint last_burst = 0;
+    longint last_credit = -100;
+
+    always @(negedge clk) begin
+      flit_t now;
+      flit_t mask;
+      bit corrupt;
+      if (forced) begin
+        if (d == 0) release u_top.ring_cw[c];
+        else release u_top.ring_ccw[c];
+        forced = 0;
+        #0;
+      end
+      now = (d == 0) ? u_top.ring_cw[c] : u_top.ring_ccw[c];
+
+      // a flipped flit has a bad CRC, so the driven flit never equals it
+      if (flipped && now === forced_value) link_release_errors++;
+      flipped = 0;
+      corrupt = 0;
+      mask = '0;
+
+      if (!rst_n || !link_hold[2*c+d]) link_held[2*c+d] = 0;
+      else if (!link_held[2*c+d] && !now.body.data && !now.body.rst) begin
+        stale = now;
+        link_held[2*c+d] = 1;
+      end
+
+      // a burst starts on a credit return, or on a wire that returned credits a few flits ago so
+      // that the next return may fall inside it
+      credit = now.body.credit0 != previous.body.credit0 || now.body.credit1 != previous.body.credit1;
+      if (rst_n && !link_held[2*c+d] && link_burst_permille > 0) begin
+        if (left > 0) begin
+          left--;
+          corrupt = 1;
+          if (!with_credit && credit) begin
+            with_credit = 1;
+            link_credit_bursts_later++;
+          end
+        end else if (cycle - last_burst > 40 &&
+                     ((credit && $urandom_range(0, 999) < link_burst_permille) ||
+                      (cycle - last_credit < 8 && $urandom_range(0, 999) < link_burst_permille))) begin
+          last_burst = cycle;
+          link_bursts++;
+          left = $urandom_range(1, 4);
+          corrupt = 1;
+          with_credit = credit;
+          if (credit) link_credit_bursts_first++;
+        end
+      end
+      if (credit) last_credit = cycle;
+      previous = now;
+
+      if (link_held[2*c+d]) forced_value = stale;
+      else if (corrupt) begin
+        mask[$urandom_range(0, FLIT_W - 1)] = 1'b1;
+        forced_value = now ^ mask;
+        flipped = 1;
+      end
+      if (link_held[2*c+d] || corrupt) begin
+        if (d == 0) force u_top.ring_cw[c] = forced_value;
+        else force u_top.ring_ccw[c] = forced_value;
+        forced = 1;
+      end
+    end
+  end
+end
+`endif
+
+// the first row flit of a run on the clockwise wire of a pair
+task automatic wait_row_flit(input int pair, input longint timeout, output bit seen);
+  longint start;
+  refuse_on_netlist();
+  start = cycle;
+  seen  = 0;
+  while (!seen && cycle - start < timeout) begin
+    @(posedge clk);
+    seen = u_top.ring_cw[pair].body.data && u_top.ring_cw[pair].body.hdr.ftype == FLIT_ROW;
+  end
+endtask
+
+task automatic hold_link(input int pair, input int d);
+  refuse_on_netlist();
+  link_hold[link_wire(pair, d)] = 1;
+  while (!link_held[link_wire(pair, d)]) @(posedge clk);
+endtask
+
+task automatic release_link(input int pair, input int d);
+  link_hold[link_wire(pair, d)] = 0;
+  @(posedge clk);
+endtask
+
+task automatic read_link_masks(output logic [15:0] down, output logic [15:0] dead);
+  logic [31:0] value;
+  reg_read(REG_RAS_LINK_DOWN, value);
+  down = value[15:0];
+  reg_read(REG_RAS_LINK_DEAD, value);
+  dead = value[15:0];
+  if (value[31:16] != 0 || (NUM_CORES < 16 && (value[15:0] >> NUM_CORES) != 0))
+    fail($sformatf("RAS_LINK_DEAD reads %08h", value));
+endtask
+
+// polls RAS_LINK_DOWN until the pair's bit is as asked; returns the cycle it was seen
+task automatic wait_link_down(input int pair, input bit down, input longint timeout,
+                              output longint seen_at);
+  logic [15:0] down_mask;
+  logic [15:0] dead_mask;
+  longint start;
+  start = cycle;
+  seen_at = -1;
+  do begin
+    read_link_masks(down_mask, dead_mask);
+    if (down_mask[pair] == down) seen_at = cycle;
+    else repeat (20) @(posedge clk);
+  end while (seen_at < 0 && cycle - start < timeout);
+  if (seen_at < 0)
+    fail($sformatf("pair %0d never read %s in RAS_LINK_DOWN", pair, down ? "down" : "up"));
+endtask
+
+// one LINK_FAIL entry of each listed pair and slot, and no other entry
+task automatic check_link_log(input int pairs[$], input int slots[$]);
+  int found;
+  collect_ras_log();
+  foreach (ras_entries[k]) begin
+    if (ras_entries[k].kind != RAS_KIND_LINK_FAIL)
+      fail($sformatf("RAS log holds an entry of kind %0d source %0d core %0d info %04h",
+                     ras_entries[k].kind, ras_entries[k].source, ras_entries[k].core,
+                     ras_entries[k].info));
+  end
+  foreach (pairs[p]) begin
+    found = 0;
+    foreach (ras_entries[k]) begin
+      if (ras_entries[k].kind == RAS_KIND_LINK_FAIL && ras_entries[k].info[15:12] == pairs[p]) begin
+        found++;
+        if (ras_entries[k].source != RAS_SOURCE_RING ||
+            (ras_entries[k].core != pairs[p] && ras_entries[k].core != (pairs[p] + 1) % NUM_CORES))
+          fail($sformatf("LINK_FAIL of pair %0d from source %0d core %0d", pairs[p],
+                         ras_entries[k].source, ras_entries[k].core));
+        if (ras_entries[k].info[7:4] != slots[p] || ras_entries[k].info[3:1] != 0 ||
+            ras_entries[k].info[11:10] != 0)
+          fail($sformatf("LINK_FAIL of pair %0d has info %04h, expected slot %0d", pairs[p],
+                         ras_entries[k].info, slots[p]));
+      end
+    end
+    if (found != 1) fail($sformatf("RAS log holds %0d LINK_FAIL entries of pair %0d", found, pairs[p]));
+  end
+  if (ras_kind_count(RAS_KIND_LINK_FAIL) != pairs.size())
+    fail($sformatf("RAS log holds %0d LINK_FAIL entries, expected %0d",
+                   ras_kind_count(RAS_KIND_LINK_FAIL), pairs.size()));
+  ras_entries.delete();
+endtask
+
+task automatic check_no_memory_events();
+  logic [31:0] value;
+  reg_read(REG_RAS_CORR, value);
+  if (value != 0) fail($sformatf("RAS_CORR reads %0d", value));
+  reg_read(REG_RAS_UNCORR, value);
+  if (value != 0) fail($sformatf("RAS_UNCORR reads %0d", value));
+endtask
+
+// a traceback job of several passes on a group starting at core 0
+task automatic pass_job(output tb_job_t t, input int mode, input int group_log2,
+                        input bit score_only, input int passes);
+  int rows;
+  rows = passes * (PES_PER_CORE << group_log2) - PES_PER_CORE / 2;
+  random_job(t, mode, group_log2, score_only, rows, rows + 100, 128);
+endtask
+
+// A pair inside a run is held past the replay failure limit and then released. The run
+// fails with LINK_ERROR and logs one LINK_FAIL, and its retry completes bit-exact.
+task automatic link_transient(input int group_log2, input int pair);
+  tb_job_t t;
+  bit seen;
+  longint down_at;
+  longint up_at;
+  logic [15:0] down_mask;
+  logic [15:0] dead_mask;
+  int pairs[$];
+  int slots[$];
+
+  pass_job(t, 0, group_log2, 0, 5);
+  submit(t);
+  pending[t.tag].retried = 1;
+  wait_row_flit(pair, 100000, seen);
+  if (!seen) fail($sformatf("no row flit crossed pair %0d", pair));
+  hold_link(pair, 0);
+  wait_link_down(pair, 1, 2000, down_at);
+  repeat (400) @(posedge clk);
+  release_link(pair, 0);
+  wait_link_down(pair, 0, 2000, up_at);
+  read_link_masks(down_mask, dead_mask);
+  if (dead_mask != 0) fail($sformatf("RAS_LINK_DEAD reads %04h after a short fault", dead_mask));
+  wait_all(1000000);
+  wait_idle(5000);
+  pairs.push_back(pair);
+  slots.push_back(0);
+  check_link_log(pairs, slots);
+  $display("pair %0d held inside a group of %0d: down seen at %0d, up at %0d", pair,
+           1 << group_log2, down_at, up_at);
+endtask
+
+// A run fails on one pair and its retry, which avoids that pair, fails on the next one,
+// so the job completes LINK_ERROR with retried.
+task automatic link_twice();
+  tb_job_t t;
+  bit seen;
+  longint at;
+  int pairs[$];
+  int slots[$];
+
+  pass_job(t, 1, 1, 0, 5);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_LINK_ERROR;
+  pending[t.tag].retried = 1;
+  wait_row_flit(0, 100000, seen);
+  hold_link(0, 0);
+  wait_link_down(0, 1, 2000, at);
+
+  // the retry's first run that avoids pair 0 starts at core 1
+  wait_row_flit(1, 100000, seen);
+  if (!seen) fail("the retry sent no row flit over pair 1");
+  hold_link(1, 0);
+  wait_all(1000000);
+  release_link(0, 0);
+  release_link(1, 0);
+  wait_link_down(0, 0, 2000, at);
+  wait_link_down(1, 0, 2000, at);
+  wait_idle(5000);
+  pairs = '{0, 1};
+  slots = '{0, 1};
+  check_link_log(pairs, slots);
+endtask
+
+task automatic test_link_fail();
+  tb_job_t t;
+  expect_clean_ras = 0;
+  start(5, 5);
+  link_transient(1, 0);
+  link_transient((NUM_CORES >= 4) ? 2 : 1, 1 % NUM_CORES);
+  link_twice();
+
+  // later jobs
+  submit_random(plusarg_int("jobs", 6), (NUM_CORES >= 4) ? 2 : 1, 300, 400, 200, 300);
+  wait_all(1000000);
+  wait_idle(5000);
+  collect_ras_log();
+  if (ras_entries.size() != 0) fail($sformatf("%0d RAS entries after the faults", ras_entries.size()));
+  check_no_memory_events();
+endtask
+
+// A wire held broken for good: the whole-ring run that meets it fails, its retry waits for the
+// pair until it is dead and then completes LINK_ERROR. Later jobs avoid the pair, a whole-ring
+// job completes NO_CORES until the host clears the pair after the wire is released.
+task automatic whole_ring_job(output tb_job_t t);
+  pass_job(t, 0, $clog2(NUM_CORES), 1, 3);
+endtask
+
+task automatic test_link_dead();
+  tb_job_t t;
+  bit seen;
+  longint down_at;
+  longint dead_at;
+  longint at;
+  logic [15:0] down_mask;
+  logic [15:0] dead_mask;
+  int pairs[$];
+  int slots[$];
+  int group_log2;
+
+  expect_clean_ras = 0;
+  start(5, 5);
+  whole_ring_job(t);
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_LINK_ERROR;
+  pending[t.tag].retried = -1;
+  wait_row_flit(0, 100000, seen);
+  if (!seen) fail("no row flit crossed pair 0");
+  hold_link(0, 0);
+  wait_link_down(0, 1, 2000, down_at);
+
+  // the dead bound
+  dead_at = -1;
+  while (dead_at < 0 && cycle - down_at < LINK_DEAD_CYCLES + 2000) begin
+    repeat (50) @(posedge clk);
+    read_link_masks(down_mask, dead_mask);
+    if (!down_mask[0]) fail("pair 0 came up with its wire held");
+    if (dead_mask[0]) dead_at = cycle;
+    if (dead_mask & ~16'h1) fail($sformatf("RAS_LINK_DEAD reads %04h", dead_mask));
+  end
+  if (dead_at < 0) fail("pair 0 never became dead");
+  else if (dead_at - down_at < LINK_DEAD_CYCLES - 100 || dead_at - down_at > LINK_DEAD_CYCLES + 200)
+    fail($sformatf("pair 0 dead %0d cycles after it read down", dead_at - down_at));
+  wait_all(100000);
+  pairs = '{0};
+  slots = '{0};
+  check_link_log(pairs, slots);
+
+  // later jobs avoid the pair
+  for (int n = 0; n < 6; n++) begin
+    group_log2 = n % $clog2(NUM_CORES);
+    random_job(t, n % 3, group_log2, n % 2, $urandom_range(50, 3 * (PES_PER_CORE << group_log2)),
+               300, 160);
+    submit(t);
+  end
+  whole_ring_job(t);
+  t.allowed = 1 << STATUS_NO_CORES;
+  submit(t);
+  wait_all(1000000);
+
+  // released, the pair comes up and stays dead until cleared
+  release_link(0, 0);
+  wait_link_down(0, 0, 2000, at);
+  read_link_masks(down_mask, dead_mask);
+  if (dead_mask != 16'h1) fail($sformatf("RAS_LINK_DEAD reads %04h after the release", dead_mask));
+  whole_ring_job(t);
+  t.allowed = 1 << STATUS_NO_CORES;
+  submit(t);
+  wait_all(100000);
+  reg_write(REG_RAS_LINK_CLEAR, 32'h1);
+  read_link_masks(down_mask, dead_mask);
+  if (dead_mask != 0 || down_mask != 0)
+    fail($sformatf("RAS_LINK_DOWN %04h and RAS_LINK_DEAD %04h after the clear", down_mask, dead_mask));
+  whole_ring_job(t);
+  submit(t);
+  wait_all(1000000);
+  wait_idle(5000);
+  collect_ras_log();
+  if (ras_entries.size() != 0) fail($sformatf("%0d RAS entries after the clear", ras_entries.size()));
+  check_no_memory_events();
+  $display("pair 0 dead %0d cycles after it read down", dead_at - down_at);
+endtask
+
+// A group of half the ring walks back over several passes while a pair on the other half,
+// on the way a wrap handoff would take counter-clockwise across the dateline, is held in both
+// directions. No flit leaves the group, so the pair never goes down.
+task automatic test_link_outside();
+  tb_job_t t;
+  int pair;
+  logic [15:0] down_mask;
+  logic [15:0] dead_mask;
+  longint start_cycle;
+  expect_clean_ras = 0;
+  start(5, 5);
+  pair = NUM_CORES / 2 + NUM_CORES / 4 - 1;
+  hold_link(pair, 0);
+  hold_link(pair, 1);
+  for (int n = 0; n < 2; n++) begin
+    pass_job(t, 1, $clog2(NUM_CORES) - 1, 0, 3);
+    submit(t);
+    pending[t.tag].retried = 0;
+    start_cycle = cycle;
+    while (pending.size() > 0 && cycle - start_cycle < 1000000) begin
+      repeat (200) @(posedge clk);
+      read_link_masks(down_mask, dead_mask);
+      if (down_mask != 0) begin
+        fail($sformatf("RAS_LINK_DOWN reads %04h while pair %0d is held outside the group",
+                       down_mask, pair));
+        break;
+      end
+    end
+    wait_all(1000000);
+  end
+  release_link(pair, 0);
+  release_link(pair, 1);
+  wait_idle(5000);
+  collect_ras_log();
+  if (ras_entries.size() != 0) fail($sformatf("%0d RAS entries", ras_entries.size()));
+  check_no_memory_events();
+endtask
+
+// bursts of two to five corrupted flits on every wire, with a credit return first in some and
+// later in others; the replay recovers every one and every result is bit-exact
+task automatic test_link_crc_burst();
+  logic [15:0] down_mask;
+  logic [15:0] dead_mask;
+  int fails;
+  logic [31:0] value;
+  expect_clean_ras = 0;
+  start(5, 5);
+  link_burst_permille = plusarg_int("burst_permille", 300);
+  submit_random(plusarg_int("jobs", 12), (NUM_CORES >= 8) ? 3 : $clog2(NUM_CORES), 400, 500, 200,
+                300);
+  wait_all(1000000);
+  link_burst_permille = 0;
+  wait_idle(3000);
+  $display("%0d bursts, a credit return first in %0d and later in %0d", link_bursts,
+           link_credit_bursts_first, link_credit_bursts_later);
+  if (link_credit_bursts_first < 20 || link_credit_bursts_later < 20)
+    fail("too few bursts with a credit return in each place");
+  if (link_release_errors != 0) fail("a released wire kept its forced flit");
+  read_link_masks(down_mask, dead_mask);
+  if (down_mask != 0 || dead_mask != 0)
+    fail($sformatf("RAS_LINK_DOWN %04h and RAS_LINK_DEAD %04h", down_mask, dead_mask));
+
+  // the log overflows with CRC events; none of them is a link failure
+  fails = 0;
+  do begin
+    collect_ras_log();
+    fails += ras_kind_count(RAS_KIND_LINK_FAIL);
+    ras_entries.delete();
+    reg_read(REG_RAS_LOG_COUNT, value);
+  end while (value[4:0] != 0);
+  if (fails != 0) fail($sformatf("%0d LINK_FAIL entries after CRC bursts", fails));
+  check_no_memory_events();
+endtask
+
+`MSW_TOP_TEST("link_fail", test_link_fail())
+`MSW_TOP_TEST("link_dead", test_link_dead())
+`MSW_TOP_TEST("link_outside", test_link_outside())
+`MSW_TOP_TEST("link_crc_burst", test_link_crc_burst())
