@@ -264,3 +264,82 @@ revised plan was reviewed again by working cases through it.
        only by an error in its own lanes.
      - ``walk_lane_error``, ``walk_lane_next_64``, ``segdec_errors_64_32``,
        ``segdec_errors_16_128``, ``top_store_neighbour``
+
+Review of the link failure revision
+-----------------------------------
+
+The first release logged a replay failure and kept replaying, so a failed
+link never produced LINK_ERROR and held each job until its watchdog. The plan
+gained the Link failure subsection of the Ring section, and the revised plan
+was reviewed again by working cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - The wrap handoff from a group's first core to its last core went
+       counter-clockwise through every core outside a group smaller than the
+       ring. With 8-core groups on cores 0 to 7 and 8 to 15 and the pair of
+       cores 3 and 4 dead, the second group's wrap handoffs crossed it and
+       failed twice. Isolating a core never took a link out of a route,
+       because an isolated stop keeps forwarding.
+     - high
+     - No flit leaves its group. The wrap handoff crosses the dateline only
+       when the group is the whole ring, and otherwise goes clockwise through
+       the group to its last core.
+     - ``top_link_outside``, ``top_c4p16s32_link_outside`` (a half-ring
+       group walks over three passes while a pair on the old handoff route
+       is held in both directions)
+   * - 19
+     - Flits of a stopped run waited at a link in its handshake for an
+       unbounded time. The retry's rows queued behind them and hung until
+       the watchdog, and after a long transient the slot's 2-bit epoch could
+       come round, so old rows were taken as the live run's and the job
+       completed good with a wrong score.
+     - high
+     - Going down discards everything held for the pair (replay buffers, VC
+       buffers and flits waiting to enter), and a down end discards every
+       flit that reaches it.
+     - ``ring_fail_full`` (a full replay window on both VCs, full entry
+       queues and a full receiver), ``ring_fail_dead``, ``top_link_fail``
+   * - 20
+     - Reset flits of the new generation that trailed the peer's restart
+       carried its counts from before the reset. The restarted end took them,
+       so credits jumped and replay entries were freed unacknowledged.
+     - high
+     - Counts are taken only from non-reset flits of the current generation,
+       and they restart at zero at both ends.
+     - ``make model`` (reset model, trailing reset flits),
+       ``ring_fail_handshake``, ``ring_fail_full``
+   * - 21
+     - An end could leave the handshake on the peer's first reset while its
+       own single reset was lost, which stranded the peer, or toggle the
+       one-bit generation on a late reset so that neither end knew which was
+       older.
+     - high
+     - Reset flits carry a peer-seen bit. An end restarts only on a reset of
+       its generation with peer-seen or on a good non-reset flit of that
+       generation, answers a reset without the bit, and never starts a
+       handshake from one.
+     - ``make model`` (reset model, lost and duplicated reset flits),
+       ``ring_fail_handshake``. The model also found that a down end may
+       follow a reset of the other generation only when that reset lacks
+       peer-seen, and ``ring_stale_reset`` fails until the stop follows
+       that rule (Known issues)
+   * - 22
+     - The retry was dispatched at once to the same two cores while the
+       handshake still ran, so one transient fault lost the job and isolated
+       a core, and a permanent fault lost the first job that met it with 14
+       healthy cores free.
+     - high
+     - A down pair is a break between runs for allocation. A pair down past
+       a bound is dead until the host clears it, a job that no run can hold
+       completes with NO_CORES, and no core is isolated for a link failure.
+     - ``top_link_fail``, ``top_link_dead``, their 4-core twins,
+       ``host_link_alloc``, ``host_link_retry``, ``host_link_ras``

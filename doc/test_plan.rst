@@ -84,7 +84,8 @@ The testbench instantiates ``msw_top`` with three bus-functional models:
   released,
 * bit flips in the shared buffer's and traceback stores' macros through the
   macro model's ``flip_bit`` task, and forced single-bit errors on the ring
-  links ``ring_cw`` and ``ring_ccw``.
+  links ``ring_cw`` and ``ring_ccw``, alone or in bursts of consecutive
+  flits, and a ring link held at one idle flit that it carried.
 
 The memory model can also stall its write address and data channels, and
 report the address of a read burst that it answered with an error. The
@@ -217,6 +218,38 @@ memories held at reset.
        still bit-exact and the errors logged
    * - ``top_crc_seed3``
      - ``top_crc`` on seed 3
+   * - ``top_link_fail``
+     - The clockwise wire of a pair inside a two-core and then a four-core
+       run is held at one idle flit past the replay failure limit and
+       released 400 cycles after ``RAS_LINK_DOWN`` shows the pair. Each run
+       fails with LINK_ERROR, the RAS log holds one LINK_FAIL entry with the
+       pair and the slot, ``RAS_LINK_DEAD`` stays 0, and the retry completes
+       bit-exact with ``retried``. A third job's retry, which avoids the
+       first held pair, meets a second one and completes LINK_ERROR with
+       ``retried``. Later random jobs are bit-exact.
+   * - ``top_link_dead``
+     - A wire of pair 0 is held for good under a whole-ring job. The run
+       fails, the retry waits, and ``RAS_LINK_DEAD`` shows the pair 16,384
+       cycles (within 100 before and 200 after) after ``RAS_LINK_DOWN`` did,
+       when the job completes LINK_ERROR. Jobs of up to half the ring then
+       avoid the pair and are bit-exact, and a whole-ring job completes
+       NO_CORES before and after the wire is released, until the host writes
+       ``RAS_LINK_CLEAR``. The next whole-ring job is bit-exact.
+   * - ``top_link_outside``
+     - Two global jobs of half the ring walk back over three passes while
+       both wires of a pair on the other half, on the route that a
+       counter-clockwise wrap handoff would take, are held. Both jobs are
+       bit-exact without ``retried``, ``RAS_LINK_DOWN`` stays 0 and the RAS
+       log stays empty.
+   * - ``top_link_crc_burst``
+     - Twelve random jobs while every wire has bursts of two to five
+       consecutive corrupted flits, at least 20 of them starting on a
+       credit return and 20 with a credit return later in the burst. Every
+       result is bit-exact, no pair goes down and no LINK_FAIL is logged.
+   * - ``top_c4p16s32_link_*``
+     - The four tests above at 4 cores of 16 PEs with 32 KiB stores, where
+       the four-core run and the whole ring are one group and half the ring
+       is two cores
    * - ``top_sram_single``
      - Single-bit flips in target words of running jobs: results unchanged
        and ``RAS_CORR`` counting
@@ -338,6 +371,66 @@ Unit benches
    * - ``dv/host``
      - ``host_*``
      - Host interface, scheduler and RAS manager
+   * - ``dv/ring``
+     - ``ring_*``
+     - Ring stops and links
+
+Ring bench
+----------
+
+The ring bench connects four stops in a ring, drives every injection port and
+takes every delivery port with random flits and ready, and corrupts the wires
+between the stops. Its scoreboard keeps the flits of every source,
+destination and direction in order. A flit may be lost only when a pair on its
+route went down while it was queued or was sent into a down pair, and every
+flit that arrives must be the oldest one still expected after those losses.
+The slot and epoch of every lost flit must appear in a link failure report of
+an end of its pair, and each ``link_fail`` output must come in the cycle of
+its RAS_LINK_FAIL event with the same slot and epoch. In the tests that stop
+the traffic over a pair while it is down, a flow that lost a flit takes no
+flit sent before the pair came back up. The tests of corrupted flits check
+that no pair goes down and no flit is lost.
+
+.. list-table:: Link failure tests (bench ``dv/ring``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Make test
+     - Checks
+   * - ``ring_short_break``
+     - A wire broken for five replay timeouts costs replays only. Nothing is
+       lost and no pair goes down.
+   * - ``ring_crc_credit_burst``
+     - Bursts of two to five consecutive corrupted flits on every wire, at
+       least 20 starting on a credit return and 20 with a credit return later
+       in the burst. ``ring_credit_error`` corrupts a credit return and up to
+       three flits after it, so it covers only the first case.
+   * - ``ring_fail_full``
+     - Stop 0's counter-clockwise buffers fill, then the clockwise wire of
+       pair 0 breaks while stop 0 sends. The window holds 16 flits on both
+       VCs and flits wait at least 100 cycles to enter the pair. The pair
+       goes down 120 to 212 cycles after the break and discards all of it,
+       the down end takes every local flit within four cycles once its held
+       flits are gone, and the pair comes up within 64 cycles of the release
+       and then carries random traffic.
+   * - ``ring_fail_dead``
+     - The counter-clockwise wire of pair 1 stays broken for 8,000 cycles of
+       random traffic. The pair goes down once and stays down, and every
+       flow that does not cross it is delivered whole.
+   * - ``ring_fail_handshake``
+     - Twelve trials over every pair and both wires. The broken wire is
+       released while one end waits, both wires then lose three flits in ten
+       for 20 to 185 cycles, and in every third trial the wire breaks again
+       after one end is up. Reset flits are lost and reach ends that are
+       already up, and the pair comes up within 64 cycles of the last fault.
+   * - ``ring_stale_reset``
+     - The counter-clockwise end of pair 0 sends to stop 0, fails, restarts
+       on stop 0's reset and fails again while stop 0 still waits. Flits of
+       its ended period reach stop 0 in the cycles before it goes down, and
+       its resets of the next generation are lost for 60 cycles. Once the
+       wires are clean the pair must come up in one handshake and stay up,
+       with no flit lost while it is up and the checkers' counts and windows
+       intact. This is the reset model's counterexample 3.
 
 Cover points
 ------------
@@ -367,7 +460,8 @@ reason. Each point names the test meant to hit it.
    * - Every status code from 0 to 10, OK with and without traceback
      - ``cg_completion.status``, ``cg_completion.kind`` (completion writer)
      - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``,
-       ``top_cigar_poison``
+       ``top_cigar_poison``, ``top_link_fail`` and ``top_link_dead``
+       (LINK_ERROR)
    * - TB_OVERFLOW and CIGAR_OVERFLOW
      - ``cg_completion.status.tb_overflow``,
        ``cg_completion.status.cigar_overflow``
@@ -402,7 +496,7 @@ reason. Each point names the test meant to hit it.
        flit that carried a credit return followed by the replay request
      - ``cov_crc_error``, ``cov_crc_consecutive``,
        ``cov_crc_credit_return`` (link receiver)
-     - ``top_crc``, ``top_crc_seed3``
+     - ``top_crc``, ``top_crc_seed3``, ``top_link_crc_burst``
    * - Replay after a NAK and after a time-out
      - ``cov_replay_nak``, ``cov_replay_timeout`` (link transmitter)
      - ``top_crc``, ``top_crc_seed3``
