@@ -242,9 +242,10 @@ memories held at reset.
        bit-exact without ``retried``, ``RAS_LINK_DOWN`` stays 0 and the RAS
        log stays empty.
    * - ``top_link_crc_burst``
-     - Twelve random jobs while every wire has bursts of two to five
-       consecutive corrupted flits, at least 20 of them starting on a
-       credit return and 20 with a credit return later in the burst. Every
+     - Batches of six random jobs, up to six batches, while every wire has
+       bursts of two to five consecutive corrupted flits, until at least 20
+       bursts have started on a credit return and 20 have a credit return
+       later in the burst. Every
        result is bit-exact, no pair goes down and no LINK_FAIL is logged.
    * - ``top_c4p16s32_link_*``
      - The four tests above at 4 cores of 16 PEs with 32 KiB stores, where

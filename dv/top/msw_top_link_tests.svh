@@ -409,9 +409,12 @@ task automatic test_link_crc_burst();
   expect_clean_ras = 0;
   start(5, 5);
   link_burst_permille = plusarg_int("burst_permille", 300);
-  submit_random(plusarg_int("jobs", 12), (NUM_CORES >= 8) ? 3 : $clog2(NUM_CORES), 400, 500, 200,
-                300);
-  wait_all(1000000);
+  for (int batch = 0; batch < 6 && (link_credit_bursts_first < 20 || link_credit_bursts_later < 20);
+       batch++) begin
+    submit_random(plusarg_int("jobs", 6), (NUM_CORES >= 8) ? 3 : $clog2(NUM_CORES), 400, 500, 200,
+                  300);
+    wait_all(1000000);
+  end
   link_burst_permille = 0;
   wait_idle(3000);
   $display("%0d bursts, a credit return first in %0d and later in %0d", link_bursts,
