@@ -1060,6 +1060,9 @@ module tb_ring;
     stall_max[N-1][CW] = 0;
     break_cycle = cycle;
     hold_wire[wire_of(0, CW)] = 1'b1;
+
+    // flits sent before the break are acknowledged within 40 cycles, and the window then holds
+    clocks(40);
     window_wire = wire_of(0, CW);
     wait_pair(0, 1'b1, 2000, waited);
     window_wire = -1;
