@@ -331,8 +331,11 @@ bits. A flit with a bad CRC changes nothing but raises the CRC event.
      - not a reset, generation t
      - the end restarts if its discards are finished
    * - down, target t
-     - reset of the other generation
-     - at the counter-clockwise end, the target becomes the flit's generation and peer-seen is set; at the clockwise end, dropped
+     - reset of the other generation, seen 0
+     - the target becomes the flit's generation and peer-seen is set
+   * - down, target t
+     - reset of the other generation, seen 1
+     - dropped
    * - down, target t
      - not a reset, other generation
      - dropped
@@ -354,11 +357,12 @@ are up the credit sum of each VC is 8 again and no replay entry is freed by a
 count of the earlier generation. A flit of the earlier generation that is still
 on the wire is dropped.
 
-Only the counter-clockwise end follows a reset flit of the other generation
-while it is down. Two down ends can target different generations when an end
-fails again before its peer has restarted. If neither followed, they would wait
-for each other for ever, and if both followed they could swap generations on
-every exchange.
+Two down ends can target different generations when an end fails again
+before its peer has restarted. The fresh reset flits of the new handshake, with
+seen 0, bring the other end to the new target. A late reset flit of the
+handshake just finished carries seen 1 and is ignored, because an end that
+followed it could restart in the generation its peer is still up in, with
+counts that do not match.
 
 Timing
 ~~~~~~
@@ -374,8 +378,8 @@ wait.
 
    * - Step
      - Cycles
-   * - replay timeout that reaches the limit to the end being down
-     - 2
+   * - rewind by the last replay timeout of the limit to the end being down
+     - 1
    * - end going down to its first reset flit on the wire
      - 1
    * - flit on the wire to the receiving end's state change (down, peer-seen or restart)

@@ -1,8 +1,6 @@
 module msw_ring_link_end
   import msw_pkg::*;
-#(
-    parameter bit FOLLOWS_PEER = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -84,15 +82,11 @@ module msw_ring_link_end
       end else if (restart) begin
         down <= 1'b0;
         seen <= 1'b0;
-      end else if (down && flit_good && flit_rst) begin
-        // only one end of a pair follows the peer's generation, so two down ends
-        // that target different generations meet without swapping for ever
-        if (same_gen) begin
-          seen <= 1'b1;
-        end else if (FOLLOWS_PEER) begin
-          gen  <= flit_gen;
-          seen <= 1'b1;
-        end
+      end else if (down && flit_good && flit_rst && (same_gen || !flit_seen)) begin
+        // a down end follows the fresh reset of a new handshake, but never a late
+        // reset of the one just finished, which carries peer-seen
+        gen  <= flit_gen;
+        seen <= 1'b1;
       end
     end
   end

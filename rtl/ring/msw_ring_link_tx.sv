@@ -64,8 +64,8 @@ module msw_ring_link_tx
   seq_t next_seq;
   seq_t ack_seq;
   seq_t tx_ptr;
-  logic [COUNT_W-1:0] credits[2];
-  logic [LINK_CREDIT_W-1:0] credit_seen[2];
+  logic [1:0][COUNT_W-1:0] credits;
+  logic [1:0][LINK_CREDIT_W-1:0] credit_seen;
   logic [TIMER_W-1:0] timer;
   logic [FAIL_W-1:0] fail_count;
 

@@ -209,9 +209,7 @@ module msw_ring_stop
     );
 
     // the counter-clockwise end follows the peer's generation in a handshake
-    msw_ring_link_end #(
-        .FOLLOWS_PEER(d == LINK_DIR_CCW)
-    ) u_end (
+    msw_ring_link_end u_end (
         .clk(clk),
         .rst_n(rst_n),
         .replay_fail(replay_fail[d]),
