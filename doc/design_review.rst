@@ -328,10 +328,9 @@ was reviewed again by working cases through it.
        generation, answers a reset without the bit, and never starts a
        handshake from one.
      - ``make model`` (reset model, lost and duplicated reset flits),
-       ``ring_fail_handshake``. The model also found that a down end may
-       follow a reset of the other generation only when that reset lacks
-       peer-seen, and ``ring_stale_reset`` fails until the stop follows
-       that rule (Known issues)
+       ``ring_fail_handshake``, ``ring_stale_reset``. The model also found
+       that a down end may follow a reset of the other generation only when
+       that reset lacks peer-seen, which the ring link protocol now states
    * - 22
      - The retry was dispatched at once to the same two cores while the
        handshake still ran, so one transient fault lost the job and isolated
