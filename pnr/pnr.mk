@@ -17,7 +17,7 @@ pnr:
 pnr-%: $(LINT_DIR)/all.f
 	@test -f pnr/$*/config.mk || { echo "no layout run $*"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*
-	$(call synth_capped,$(call pnr_top,$*),$(call pnr_params,$*),$(LINT_DIR)/all.f,$(PNR_DIR)/$*/synth,pnr/$*/constraint.sdc)
+	$(call synth_capped,$(call pnr_top,$*),$(call pnr_params,$*),$(LINT_DIR)/all.f,$(PNR_DIR)/$*/synth,pnr/constraint.sdc)
 	$(call pnr_flow_cmd,pnr/$*/config.mk,$(PNR_DIR)/$*,$(PNR_CORES)) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@pnr/check_reports.py $(PNR_DIR)/$* pnr/$*/config.mk

@@ -4,7 +4,7 @@ export VERILOG_TOP_PARAMS = NUM_CORES 4 PES_PER_CORE 16
 export PLATFORM = asap7
 
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/netlist.v
-export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+export SDC_FILE = $(dir $(DESIGN_CONFIG))../constraint.sdc
 
 # slow corner for setup, fast corner for hold
 export CORNER = WC
