@@ -29,3 +29,13 @@ set out [open $report a]
 puts $out "signal nets $signal_nets"
 puts $out "unrouted nets $unrouted"
 close $out
+
+# clock tree depth per corner, which the port delays count from
+set latency $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency w]
+foreach corner $::env(CORNERS) {
+  set out [open $latency a]
+  puts $out "corner $corner"
+  close $out
+  report_clock_latency -corner $corner -digits 1 >> $latency
+}
