@@ -54,21 +54,6 @@ Missed targets
      - 0.623 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, as the word width allows
      - ``walk_rate_32k`` (printed, no threshold)
-   * - Place and route of the shared buffer at 4 cores of 16 PEs
-     - -75 ps hold at the fast corner on output ports such as
-       ``core_rd[0].rsp_data``; setup is met at both corners and hold at the
-       slow corner. The ports are timed against a virtual clock 650 ps late,
-       the depth of the slow corner's clock tree, while the fast corner's
-       tree is about 350 ps deep. With the ports timed against an ideal
-       clock, hold buffers on the input paths ate the setup budget (-22 ps at
-       best, on an earlier revision)
-     - ``make pnr-sbuf``
-   * - Full default build synthesized and timed as one netlist
-     - not run. ``make synth-split`` synthesizes one core at full size and
-       the top with the cores as black boxes whose pins are timed by a fixed
-       budget, so paths through a core's pins are timed against that budget
-       rather than the core's own logic
-     - ``make synth``, ``make synth-split``
    * - ``msw_top`` at 2 cores of 16 PEs with 32 KiB stores
      - -12 ps by the synthesis estimate, on a path from the lane array's gap
        extend register into a PE's H output, in the netlist made for the
@@ -90,10 +75,18 @@ Limitations and weaknesses
   move a cycle overall. At 16 PEs the decoders are about 88% busy on gap runs
   and about half of the segments they decode are never read.
 * The walker's fetch ahead sees the walk's state five cycles late.
-* The shared buffer's ports are timed in layout against a virtual clock whose
-  latency (650 ps) is the depth of the slow corner's clock tree in one
-  floorplan. The other units time their ports against an ideal clock, which
-  holds only because their trees are 90 to 265 ps deep.
+* Every layout run times its ports from the clock's arrival at one flop of
+  the unit at each corner, which stands for the registers of the
+  neighbouring units on the chip's tree. The spread of the unit's own flops
+  around it (873 to 912 ps against 888 ps at the slow corner in the shared
+  buffer) is left to the clock uncertainty and to hold repair.
+* The default build cannot be synthesized as one netlist here: ``make synth``
+  stopped out of memory under its 12 GB cap after 28 minutes (10.8 GB
+  resident). ``make synth-split`` times the whole through a timing model of
+  core 0, which stands for all 16 cores, with its delays scaled by 1.10 to
+  match the synthesis estimate on the core's worst path. A combinational path
+  crosses each core from ``fill.cigar_drained`` to ``sbuf_wr.req_valid``
+  (about 900 ps inside the core) and meets with +817 ps.
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
@@ -119,8 +112,8 @@ Limitations and weaknesses
 * A register write reaches the DMA one cycle after the host interface takes
   it, and the descriptor enable and tail two cycles after. Rewriting a
   queue's base or size while that queue is enabled with work pending is not
-  safe. The DMA's hold margin at the fast corner is 9 ps, into its
-  descriptor queue macro.
+  safe. The DMA's hold margin at the fast corner is 12 ps, from ``axi.rid``
+  into its read data queue.
 * One mutant of the walker (m40) is proved equivalent with a SymbiYosys
   k-induction proof under the walk's reachable states, not with eqy or mcy,
   because eqy compares the two copies with free inputs. m02 and m22 stay
@@ -135,6 +128,11 @@ Limitations and weaknesses
 * The RAS manager remembers four corrected locations per source and job run,
   so a run that keeps reading more than four corrected locations of one
   source counts them again as they are replaced.
+* The RAS manager remembers the last logged run of each link pair only, so a
+  link failure of a later run of the same slot whose two-bit epoch has come
+  round to the remembered value is not logged.
+* A dispatch within about two cycles of a stop reporting its link pair down
+  is not held back. That run fails with LINK_ERROR and is retried.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
