@@ -10,7 +10,7 @@ pass. The last core's bottom row goes back to the first core through a spill
 row in the shared buffer, and a group covers any query length in
 P = ceil(Nq / N) passes. Pointers are compressed into a per-core traceback
 store, and a walker on each core reads them backward and hands the path from
-core to core over the counter-clockwise ring.
+core to core over the ring.
 
 Units
 -----
@@ -33,8 +33,8 @@ Units
      - ``msw_sched``
      - 1
      - ``msw_desc_if.sink``, ``msw_dma_job_if.sched``, one
-       ``msw_job_if.sched`` per core, slot clear, isolation requests, a
-       watchdog event
+       ``msw_job_if.sched`` per core, slot clear, isolation requests, link
+       pair down and dead masks, a watchdog event
    * - DMA engine
      - ``msw_dma``
      - 1
@@ -49,12 +49,14 @@ Units
    * - RAS manager
      - ``msw_ras``
      - 1
-     - ``ras_evt_t`` from the other units, ``ras_sts_t`` out
+     - ``ras_evt_t`` from the other units, the link pair down mask, link
+       clears from the host interface, ``ras_sts_t`` out
    * - Core
      - ``msw_core``
      - ``NUM_CORES``
      - ``msw_job_if.core``, ``msw_fill_if.core``, one shared buffer read and
-       write client, spill commit count, CW and CCW flits in and out
+       write client, spill commit count, CW and CCW flits in and out, link
+       down flags of the stop's two ends
    * - Pass and band controller
      - ``msw_pass_ctrl``
      - per core
@@ -74,7 +76,8 @@ Units
    * - Ring stop
      - ``msw_ring_stop``
      - per core
-     - CW and CCW links, ``msw_flit_stream_if`` injection and delivery
+     - CW and CCW links, ``msw_flit_stream_if`` injection and delivery,
+       link down flags, discarded-flit reports, link events
 
 Inside ``msw_core`` the pass controller and the walker share the core's write
 client through a mux that serves the pass controller first. The core merges
@@ -249,16 +252,16 @@ fakeregfile_64x64 macros at 64 PEs (12 a core, 192 in the default build), from
 two at 32 PEs and from flops at 16 PEs. The fetcher decodes only the segments
 that the walk can reach, in walk order along the run that the walker's state
 predicts (diagonal, up or left) and across the jump to the previous pass, and
-a move that waits for a row may take the oldest slot that is neither
-the walker's nor being written. The walk reads one row a cycle and sustains one
+a move that waits for a row may take the oldest slot that is neither the
+walker's nor being written. The walk reads one row a cycle and sustains one
 move a cycle, diagonal moves and pass jumps included, with the default store.
 Gap runs stay below one move a cycle. When the path leaves a core's top row,
-the walker sends a handoff counter-clockwise to the previous core of the
-group, or from the first core to the last core for the previous pass. The
-handoff carries the position, the state, the open CIGAR run, the staging write
-position and the progress. In a one-core group the handoff stays inside the
-core. The fetch order, the slots and the measured rates are given in the
-Walker decode section of Traceback code.
+the walker sends a handoff to the previous core of the group, or from the
+first core to the last core for the previous pass (see Routing within a
+group). The handoff carries the position, the state, the open CIGAR run, the
+staging write position and the progress. In a one-core group the handoff stays
+inside the core. The fetch order, the slots and the measured rates are given
+in the Walker decode section of Traceback code.
 
 CIGAR staging
 ~~~~~~~~~~~~~
@@ -423,6 +426,25 @@ core of its group, and the slot follows the job from dispatch to its
 completion entry or its retry. It holds the job's state, epoch, watchdog count
 and result.
 
+Allocation
+~~~~~~~~~~
+
+The scheduler checks every window of G consecutive cores that does not wrap
+past core ``NUM_CORES - 1``. A window is free when its cores are available
+(idle, healthy and not held) and the link pairs between them (see Ring) are
+up. It can hold the job when its cores are healthy and none of those pairs is
+dead. The window of the whole ring also uses the dateline pair. The head of
+dispatch takes the free window with the lowest first core. It waits while some
+window can hold it but none is free, and completes with NO_CORES when none can
+hold it. For a retry, a window with a held core cannot hold the job, so a
+retry that only held cores could take is refused.
+
+The pair masks reach the allocation from registers, so a run can be
+dispatched in the cycle in which one of its pairs goes down. Such a run fails
+with LINK_ERROR if it loses a flit at the pair and is retried like any link
+failure. A retry is allocated like a first dispatch, so after a link failure
+it takes cores that do not span the down pair, or waits until the pair is up.
+
 Job context
 ~~~~~~~~~~~
 
@@ -551,15 +573,37 @@ Ring
 
 Each ring stop has a clockwise and a counter-clockwise link to each
 neighbour, carrying one flit per cycle in each direction, idle flits included.
-Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and the
-next column's base) and
-the best-cell reduction (``FLIT_REDUCE``). Counter-clockwise links carry the
-walk start (``FLIT_WALK_START``) and the handoffs (``FLIT_HANDOFF``). A stop
-delivers a flit whose destination is its core and forwards the rest. A
-flit whose slot or epoch does not match the receiver's job is dropped on
-receipt. The stop of an isolated core forwards in both directions and
-delivers nothing. The link protocol (sequence numbers, acknowledgements,
-credits, replay and the dateline) is given in the Ring protocol section.
+Clockwise links carry row flits (``FLIT_ROW``, two cells of H, F and the next
+column's base) and the best-cell reduction (``FLIT_REDUCE``).
+Counter-clockwise links carry the walk start (``FLIT_WALK_START``) and the
+handoffs (``FLIT_HANDOFF``), except the wrap handoff of a group smaller than
+the ring. A stop delivers a flit whose destination is its core and forwards
+the rest. A flit whose slot or epoch does not match the receiver's job is
+dropped on receipt. The stop of an isolated core forwards in both directions
+and delivers nothing. The link protocol (sequence numbers, acknowledgements,
+credits, replay, the dateline and link failure) is given in the Ring protocol
+section.
+
+Stop structure
+~~~~~~~~~~~~~~
+
+Each direction of a stop has a link receiver (``msw_ring_link_rx``), a router
+(``msw_ring_router``) and a link transmitter (``msw_ring_link_tx``), and every
+link output leaves a register. A link carries the acknowledgements and credits
+of the opposite link, so the two links between neighbouring cores form a link
+pair. Pair k joins core k and core (k + 1) mod ``NUM_CORES``, and pair
+``NUM_CORES - 1`` is the dateline pair. A stop holds one end of each of two
+pairs. Its clockwise end, with the clockwise transmitter and the
+counter-clockwise receiver, belongs to pair ``core_id``, and its
+counter-clockwise end to pair ``core_id - 1``. An end controller
+(``msw_ring_link_end``) per end keeps the end's state, link generation and
+peer-seen bit, and runs its discards and their reports. ``msw_ring_ras``
+passes the events of both directions to the stop's one RAS port, one a cycle,
+and drives the ``link_fail`` output in the cycle of each RAS_LINK_FAIL event.
+
+In the core, ``msw_core_ring_route`` connects the pass controller and the
+walker to the stop's injection and delivery ports, and ``msw_core_link_evt``
+turns a link failure of the core's run into its error event.
 
 .. list-table:: Flit, in ``flit_t`` order from the most significant bit
    :header-rows: 1
@@ -570,7 +614,16 @@ credits, replay and the dateline) is given in the Ring protocol section.
      - Content
    * - ``data``
      - 1
-     - 1 for a data flit, 0 for an idle flit
+     - 1 for a data flit, 0 for an idle or reset flit
+   * - ``gen``
+     - 1
+     - Link generation of the sending end
+   * - ``rst``
+     - 1
+     - 1 for a reset flit of the link handshake
+   * - ``seen``
+     - 1
+     - In a reset flit, the sender's peer-seen bit
    * - ``ftype``
      - 3
      - ``FLIT_ROW``, ``FLIT_REDUCE``, ``FLIT_WALK_START``, ``FLIT_HANDOFF``
@@ -599,6 +652,61 @@ credits, replay and the dateline) is given in the Ring protocol section.
 
 The dateline links are the CW link out of core ``NUM_CORES - 1`` and the CCW
 link out of core 0.
+
+Routing within a group
+~~~~~~~~~~~~~~~~~~~~~~
+
+No flit leaves its group, so a link carries the traffic of at most one job,
+and a link between two groups or next to an isolated core carries none. Rows
+and the reduction go clockwise to the next core of the group, and the walk
+start and the handoffs go counter-clockwise to a core of lower position. The
+wrap handoff from the group's first core to its last core crosses the
+dateline counter-clockwise only when the group is the whole ring. In a smaller
+group the first core injects it clockwise, it passes the other cores of the
+group, and the last core takes it from its clockwise delivery port to its
+walker. The group's rows and reduction have passed by then. In a one-core group
+the handoff stays inside the core. ``msw_core_ring_route`` picks the direction
+from the group size taken at job start, and at the clockwise injection port it
+serves rows and reductions ahead of a handoff. The stop forwards both
+directions alike.
+
+Link failure
+~~~~~~~~~~~~
+
+Out of reset both ends of every pair are up. An end goes down when its
+transmitter has counted ``REPLAY_FAIL_LIMIT`` (8) consecutive replay timeouts
+without acknowledgement progress, and the reset flits that it then sends bring
+the other end of the pair down. A down end discards, one flit a cycle, the
+unacknowledged entries of its replay buffer, the flits of its receiver's two VC
+buffers and every flit that the router passes to its transmitter while it is
+down. Its transmitter shows an open window and credits meanwhile, so the flits
+waiting to enter the pair drain and the injection port stays ready. The end
+reports the slot and epoch of a discarded data flit, as a RAS_LINK_FAIL event
+and on ``link_fail``, when they differ from the last ones it reported since it
+went down.
+
+The pair comes back up through a handshake of reset flits. Each down end sends
+a reset flit every cycle with its target generation and its peer-seen bit. It
+restarts in that generation, with its sequence numbers and counts at zero and
+8 credits per VC, once its discards are finished and a reset flit of that
+generation with the seen bit set, or a good flit of that generation that is
+not a reset, arrives. With nothing to discard, a pair is up again 9 cycles
+after its failing end goes down.
+
+The core turns a ``link_fail`` report that carries its run's slot and epoch
+into one error event with ``link_error`` set, and the run fails with
+LINK_ERROR and is retried once, as the interface specification gives under
+"Retry". ``msw_top`` takes pair k as down while bit 0 of core k's
+``link_down`` or bit 1 of core k+1's is set. The RAS manager
+(``msw_ras_link``) counts the consecutive down cycles of each pair, and a pair
+down for ``LINK_DEAD_CYCLES`` (16,384) cycles is dead until the host writes
+its bit of ``RAS_LINK_CLEAR``. The down and dead masks show in
+``RAS_LINK_DOWN`` and ``RAS_LINK_DEAD`` and go to the scheduler's allocation.
+Both stops of a pair can report one run, so the RAS manager drops a
+RAS_LINK_FAIL event whose pair, slot and epoch equal the last one it logged for
+that pair, and the log holds one LINK_FAIL entry (kind 3) per pair and run.
+A link failure isolates no core, because allocation already keeps runs off a
+down or dead pair and the cores beside it stay usable.
 
 Budgets
 -------
@@ -682,7 +790,9 @@ lane array contains its PEs, so these rows overlap. The walker row comes from
 ``make synth-unit UNIT=msw_tb_walk`` at 64 PEs and at 16 PEs, both with a
 128 KiB store. At 16 PEs its decoded rows are flops. The shared buffer row
 comes from ``make synth-unit UNIT=msw_sbuf``, run later with the same
-settings (``UNIT_PARAMS=NUM_CORES=4`` for 4 cores).
+settings (``UNIT_PARAMS=NUM_CORES=4`` for 4 cores). The ring stop, scheduler,
+host interface and RAS rows were synthesized from the RTL before the ring's
+link failure path.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
 sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
@@ -779,13 +889,61 @@ the pass controller the same path starts at a register and meets.
      - 2,729
      - 0
 
-Every unit has also been placed and routed on its own at 4 cores of 16 PEs
-with 32 KiB stores (``make pnr``). A run passes when every net is routed, the
-router reports no violation and no setup or hold slack is negative at the
-slow (WC) and fast (BC) corners, with separate minimum and maximum delays on
-every port. The reset is timed from clock tree synthesis on. The figures below
-are the standard cells after layout (hold buffers included), their area, and
-the worst setup slack at the slow corner and hold slack at the fast corner.
+Default build
+~~~~~~~~~~~~~
+
+The flat synthesis of the default build (``make synth``) stopped out of
+memory under its 12 GB cap after about 28 minutes. ``make synth-split``
+therefore times the default build in two parts. One core (``msw_core`` with
+``CORE_INDEX=0``) is synthesized at full size. The timing engine then writes a
+timing model of the core's netlist, with a setup and a hold check on each
+input pin, a clock-to-output delay on each output and a combinational arc for
+each path that crosses the core without a register. Its delays are scaled by
+``MODEL_DERATE`` (1.10), because the engine sees no wires and an ideal clock.
+The top is synthesized with that model standing for all 16 cores, so every
+path through a core pin is timed against the core's own logic, and the timing
+engine finally reports the worst path through any core pin. The build's slack
+is the lower of the core's and the top's, and its cells and macros are the
+top's plus 16 times the core's. The model is taken from core 0, and the cores
+differ only in their core number.
+
+.. list-table:: Default build at the slow corner (``make synth-split``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Worst setup slack
+     - Cells
+     - Macros
+   * - Core
+     - +8 ps
+     - 435,632
+     - 29
+   * - Top with the 16 core models
+     - +0 ps
+     - 306,912
+     - 80
+   * - Default build
+     - +0 ps
+     - 7,277,024
+     - 544
+
+In the same run the timing engine finds +817 ps of slack on the worst path
+through a core pin.
+
+Layout
+------
+
+Every unit is placed and routed on its own at 4 cores of 16 PEs with 32 KiB
+stores (``make pnr``, or ``make pnr-<run>`` for one run). A run passes when
+every net is routed, the router reports no violation and no setup or hold
+slack is negative at the slow (WC) and fast (BC) corners. The reset is timed
+from clock tree synthesis on. The figures below are the standard cells after
+layout (hold buffers included), their area, and the worst setup slack at the
+slow corner and hold slack at the fast corner. All ten runs close. The ring
+stop, scheduler, host interface and RAS rows were laid out from the RTL before
+the ring's link failure path, and the traceback store and walker rows from the
+RTL before the present traceback code.
 
 .. list-table:: Layout of each unit at 4 cores of 16 PEs, 32 KiB stores
    :header-rows: 1
@@ -798,74 +956,75 @@ the worst setup slack at the slow corner and hold slack at the fast corner.
      - Setup slack, WC
      - Hold slack, BC
    * - Lane array (``make pnr-lane_array``)
-     - 40,035
-     - 5,048
+     - 38,191
+     - 4,901
      - 0
-     - +198 ps
-     - +16 ps
+     - +225 ps
+     - +14 ps
    * - Pass controller with the lane array (``make pnr-pass_ctrl``)
-     - 74,905
-     - 9,446
+     - 68,429
+     - 8,848
      - 0
-     - +43 ps
-     - +13 ps
+     - +176 ps
+     - +11 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 32,447
-     - 3,547
+     - 28,991
+     - 3,237
      - 5
-     - +291 ps
+     - +472 ps
      - +10 ps
    * - Walker (``make pnr-tb_walk``)
-     - 125,532
-     - 16,333
+     - 117,407
+     - 15,626
      - 0
-     - +198 ps
-     - +12 ps
+     - +237 ps
+     - +11 ps
    * - Ring stop (``make pnr-ring_stop``)
-     - 47,756
-     - 6,658
+     - 43,971
+     - 6,206
      - 0
-     - +274 ps
-     - +23 ps
-   * - Shared buffer (``make pnr-sbuf``)
-     - 229,804
-     - 16,717
-     - 64
-     - +301 ps
-     - -75 ps
-   * - DMA (``make pnr-dma``)
-     - 98,052
-     - 12,480
-     - 9
-     - +375 ps
+     - +268 ps
      - +9 ps
-   * - Scheduler (``make pnr-sched``)
-     - 44,581
-     - 5,804
-     - 0
-     - +243 ps
-     - +15 ps
-   * - Host interface (``make pnr-host_if``)
-     - 4,741
-     - 570
-     - 0
-     - +857 ps
+   * - Shared buffer (``make pnr-sbuf``)
+     - 214,734
+     - 15,251
+     - 64
+     - +320 ps
      - +17 ps
-   * - RAS (``make pnr-ras``)
-     - 12,949
-     - 1,734
+   * - DMA (``make pnr-dma``)
+     - 81,168
+     - 10,876
+     - 9
+     - +232 ps
+     - +12 ps
+   * - Scheduler (``make pnr-sched``)
+     - 34,755
+     - 4,877
      - 0
-     - +314 ps
-     - +14 ps
+     - +325 ps
+     - +12 ps
+   * - Host interface (``make pnr-host_if``)
+     - 4,350
+     - 535
+     - 0
+     - +800 ps
+     - +11 ps
+   * - RAS (``make pnr-ras``)
+     - 11,010
+     - 1,585
+     - 0
+     - +316 ps
+     - +11 ps
 
-The shared buffer's layout is not closed. Its 64 macros give a die of about
-0.75 mm² and a deep clock tree. Its ports are timed against a virtual clock
-650 ps late, the depth of the slow corner's tree, which is later than the fast
-corner's tree of about 350 ps, so output ports such as ``core_rd[0].rsp_data``
-miss hold at the fast corner. With the ports timed against an ideal clock,
-the router padded every input path with hold buffers until they ate its setup
-budget (-22 ps at best, on a revision with a return queue of four entries per
-core and two more register stages in every bank).
+Every run takes the same constraints (``pnr/constraint.sdc``), with separate
+minimum and maximum delays on every port. The port delays count from the
+clock's arrival at one flop of the unit, because the units beyond the ports
+hang on the same balanced clock tree and their registers see the clock as late
+as the unit's own do. At each corner the ports are therefore as late as the
+unit's own tree, and before the tree is built the clock is ideal. One flop
+stands for every neighbour, and the skew between leaves is left to the clock
+uncertainty. Macros are not taken as the reference, because their clock pins
+are balanced against an insertion delay of their own.
 
 The DMA registers the ring settings of the descriptor and completion queues
 and its stop wait limit before use, so the burst size, the completion ring
@@ -874,8 +1033,7 @@ in the DMA one cycle after it reaches the configuration port, except the
 descriptor enable and tail, which take two. The descriptor request address is
 loaded from a next-address register, and the second cycle of the enable and
 the tail lets that register follow a base or size written in the same cycle.
-With the address sum taken straight from the port, the same hold padding had
-left the descriptor address path 48 ps short.
+The DMA's worst hold slack at the fast corner, +12 ps (``make pnr-dma``), is
+on the path from ``axi.rid`` into its read data queue.
 
-The routed netlist of every run, the one that misses included, is proved equal
-to its RTL (``make pnr-equiv``).
+``make pnr-equiv`` proves the routed netlist of each run equal to its RTL.

@@ -292,11 +292,12 @@ memories held at reset.
        so.
    * - ``top_wdog_handoff2``, ``top_wdog_handoff16``
      - A global walk over two passes and a half of a two-core and a 16-core
-       group. A calibration run records when each handoff is on the
-       counter-clockwise ring, and a second one, whose held query read is
-       released 7 cycles later, must show every handoff exactly 7 cycles
-       later. Trial 0 measures the expiry's offset from the limit, read from
-       the RAS log's cycle stamp. Five trials then each take the limit
+       group. A calibration run records when each counter-clockwise
+       handoff is on the ring (the two-core group's wrap handoffs go
+       clockwise and are not recorded), and a second one, whose held query
+       read is released 7 cycles later, must show each of them exactly 7
+       cycles later. Trial 0 measures the expiry's offset from the limit,
+       read from the RAS log's cycle stamp. Five trials then each take the limit
        nearest another handoff and move the release of the held query read
        so that the handoff's first cycle on the ring comes 0 to 3 cycles
        before the expiry. Each must land within 4 cycles, and each retry
