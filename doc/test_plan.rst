@@ -541,6 +541,7 @@ reason. Each point names the test meant to hit it.
      - ``top_store_double``
    * - Uncorrectable lane of an unused block in a store word that the walk
        reads
+     - none, the test checks the outcome
      - ``top_store_neighbour``
    * - Register access in the first cycle after reset
      - ``cov_register_after_reset``
