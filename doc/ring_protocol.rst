@@ -419,11 +419,17 @@ flits, 0 for counter-clockwise ones) and that info word.
    * - Kind
      - Raised when
    * - RAS_LINK_CRC
-     - a receiver drops a flit with a bad CRC
+     - a receiver drops a flit with a bad CRC after a good flit, or as the first flit after reset, while its end is up
    * - RAS_LINK_FAIL
      - a down end discards a data flit of a slot and epoch it has not reported since it went down
    * - RAS_FLIT_DROP
      - a router drops a VC1 flit at the dateline because it circled the ring
+
+A run of consecutive flits with a bad CRC on one link raises one
+RAS_LINK_CRC event, and a receiver whose end is down raises none. A wire that
+stays corrupted therefore fills neither the stop's event port nor the RAS log,
+and the RAS_LINK_FAIL events of the failure it causes are logged. Every bad
+flit is still dropped.
 
 One event leaves per cycle, link failures first, then drops, then CRC
 errors. An event that repeats while the same event is still waiting is

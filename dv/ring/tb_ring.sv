@@ -1021,9 +1021,10 @@ module tb_ring;
     clocks((REPLAY_FAIL_LIMIT - 3) * REPLAY_TIMEOUT);
     hold_wire[2*0+CW] = 1'b0;
     drain(20000);
-    if (ras_crc[1] == 0) error("no crc error from stop 1");
+    // one run of bad flits, one event
+    if (ras_crc[1] != 1) error($sformatf("%0d crc events from stop 1 for one break", ras_crc[1]));
     check_no_failure();
-    $display("ring: %0d cycles broken gave %0d crc errors and no failure",
+    $display("ring: %0d cycles broken gave %0d crc events and no failure",
              (REPLAY_FAIL_LIMIT - 3) * REPLAY_TIMEOUT, ras_crc[1]);
   endtask
 

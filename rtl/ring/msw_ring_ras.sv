@@ -6,9 +6,10 @@ module msw_ring_ras
 
     input core_id_t         core_id,
     input logic       [1:0] crc_error,
+    input logic       [1:0] receiver_up,
     input logic       [1:0] drop,
-    input flit_type_e       drop_type[2],
-    input core_id_t         drop_dest[2],
+    input flit_type_e       drop_type  [2],
+    input core_id_t         drop_dest  [2],
 
     input  logic     [1:0] fail_valid,
     input  slot_t          fail_slot [2],
@@ -22,6 +23,8 @@ module msw_ring_ras
 
   // events wait here until the single event port is free; a repeat of a waiting
   // event folds into it
+  logic       [1:0] crc_run;
+  logic       [1:0] crc_raise;
   logic       [1:0] crc_pending;
   logic       [1:0] drop_pending;
   flit_type_e       held_type    [2];
@@ -35,7 +38,10 @@ module msw_ring_ras
   logic             fail_turn;
   logic             fail_side;
 
-  assign crc_waiting = crc_pending | crc_error;
+  // a wire that stays corrupted would fill the RAS log, so only the first bad flit of a
+  // run raises an event, and none while the receiver's end is down
+  assign crc_raise = crc_error & ~crc_run & receiver_up;
+  assign crc_waiting = crc_pending | crc_raise;
   assign drop_waiting = drop_pending | drop;
 
   // link failure reports come first, the two ends in turn
@@ -74,12 +80,14 @@ module msw_ring_ras
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      crc_run <= '0;
       crc_pending <= '0;
       drop_pending <= '0;
       fail_turn <= 1'b0;
       ras <= '0;
       link_fail <= '0;
     end else begin
+      crc_run      <= crc_error;
       crc_pending  <= crc_waiting & ~crc_take;
       drop_pending <= drop_waiting & ~drop_take;
       if (fail_valid != '0) fail_turn <= !fail_side;

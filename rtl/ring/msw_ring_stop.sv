@@ -244,6 +244,7 @@ module msw_ring_stop
       .rst_n(rst_n),
       .core_id(core_id),
       .crc_error(crc_error),
+      .receiver_up({end_up[0], end_up[1]}),
       .drop(drop),
       .drop_type(drop_type),
       .drop_dest(drop_dest),
