@@ -1299,7 +1299,9 @@ the event enters the log.
      - A SECDED decoder found an uncorrectable error
    * - 2
      - LINK_CRC
-     - A ring link received a flit with a bad CRC
+     - A ring link received a flit with a bad CRC, once for each run of
+       consecutive bad flits and only while the receiving end of its pair
+       is up
    * - 3
      - LINK_FAIL
      - A link pair was down and discarded a data flit of a job run
@@ -1374,7 +1376,9 @@ and has no other effect, so each pair logs a run once. When both ends report
 the same run in one cycle, one of the two is logged. Only the last run of a
 pair is remembered, and the epoch has two bits, so a failure of a later run
 of the same slot whose epoch has come round to the remembered value is not
-logged either. Link events are not counted in ``RAS_CORR`` or ``RAS_UNCORR``.
+logged either. A ring link that stays corrupted logs one LINK_CRC entry, not
+one per flit, so the LINK_FAIL entries of the pair still find room in the log.
+Link events are not counted in ``RAS_CORR`` or ``RAS_UNCORR``.
 
 A corrected location counts once per job run. The RAS manager remembers, for
 the shared buffer and for the traceback memories of every core, the last four

@@ -1,11 +1,12 @@
-// Ring link faults. A wire is held at one idle flit that it carried, whose CRC is good, so the
-// pair makes no progress and goes down while no CRC event fills the RAS log. Bursts corrupt
-// consecutive flits of a wire, each forced flit one bit off the flit the core drives.
+// Ring link faults. A wire is held at one idle flit that it carried, with its CRC good or
+// one bit off, so the pair makes no progress and goes down. Bursts corrupt consecutive flits
+// of a wire, each forced flit one bit off the flit the core drives.
 
 localparam int RAS_KIND_LINK_FAIL = 3;
 localparam int RAS_SOURCE_RING = 3;
 
 bit link_hold[2*NUM_CORES];
+bit link_hold_bad[2*NUM_CORES];
 bit link_held[2*NUM_CORES];
 int link_burst_permille = 0;
 int link_bursts = 0;
@@ -82,7 +83,10 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : gen_link_fault
       if (credit) last_credit = cycle;
       previous = now;
 
-      if (link_held[2*c+d]) forced_value = stale;
+      if (link_held[2*c+d]) begin
+        forced_value = stale;
+        if (link_hold_bad[2*c+d]) forced_value.crc[0] = !stale.crc[0];
+      end
       else if (corrupt) begin
         mask[$urandom_range(0, FLIT_W - 1)] = 1'b1;
         forced_value = now ^ mask;
@@ -110,8 +114,9 @@ task automatic wait_row_flit(input int pair, input longint timeout, output bit s
   end
 endtask
 
-task automatic hold_link(input int pair, input int d);
+task automatic hold_link(input int pair, input int d, input bit bad_crc = 0);
   refuse_on_netlist();
+  link_hold_bad[link_wire(pair, d)] = bad_crc;
   link_hold[link_wire(pair, d)] = 1;
   while (!link_held[link_wire(pair, d)]) @(posedge clk);
 endtask
@@ -181,6 +186,28 @@ task automatic check_link_log(input int pairs[$], input int slots[$]);
   ras_entries.delete();
 endtask
 
+// the one LINK_CRC entry of a clockwise wire held at a bad flit, from the stop that receives
+// it, taken out of the entries; the log must not have overflowed
+task automatic take_held_crc_entry(input int pair);
+  logic [31:0] value;
+  int found;
+  reg_read(REG_RAS_LOG_COUNT, value);
+  if (value[8]) fail("the RAS log overflowed while a wire was held at a bad flit");
+  collect_ras_log();
+  found = 0;
+  for (int k = ras_entries.size() - 1; k >= 0; k--) begin
+    if (ras_entries[k].kind == RAS_KIND_LINK_CRC) begin
+      found++;
+      if (ras_entries[k].source != RAS_SOURCE_RING || ras_entries[k].core != (pair + 1) % NUM_CORES ||
+          ras_entries[k].info != 0)
+        fail($sformatf("LINK_CRC of pair %0d from source %0d core %0d info %04h", pair,
+                       ras_entries[k].source, ras_entries[k].core, ras_entries[k].info));
+      ras_entries.delete(k);
+    end
+  end
+  if (found != 1) fail($sformatf("RAS log holds %0d LINK_CRC entries of pair %0d", found, pair));
+endtask
+
 task automatic check_no_memory_events();
   logic [31:0] value;
   reg_read(REG_RAS_CORR, value);
@@ -198,8 +225,9 @@ task automatic pass_job(output tb_job_t t, input int mode, input int group_log2,
 endtask
 
 // A pair inside a run is held past the replay failure limit and then released. The run
-// fails with LINK_ERROR and logs one LINK_FAIL, and its retry completes bit-exact.
-task automatic link_transient(input int group_log2, input int pair);
+// fails with LINK_ERROR and logs one LINK_FAIL, and its retry completes bit-exact. A wire held
+// at a bad flit adds one LINK_CRC entry.
+task automatic link_transient(input int group_log2, input int pair, input bit bad_crc = 0);
   tb_job_t t;
   bit seen;
   longint down_at;
@@ -214,7 +242,7 @@ task automatic link_transient(input int group_log2, input int pair);
   pending[t.tag].retried = 1;
   wait_row_flit(pair, 100000, seen);
   if (!seen) fail($sformatf("no row flit crossed pair %0d", pair));
-  hold_link(pair, 0);
+  hold_link(pair, 0, bad_crc);
   wait_link_down(pair, 1, 2000, down_at);
   repeat (400) @(posedge clk);
   release_link(pair, 0);
@@ -223,6 +251,7 @@ task automatic link_transient(input int group_log2, input int pair);
   if (dead_mask != 0) fail($sformatf("RAS_LINK_DEAD reads %04h after a short fault", dead_mask));
   wait_all(1000000);
   wait_idle(5000);
+  if (bad_crc) take_held_crc_entry(pair);
   pairs.push_back(pair);
   slots.push_back(0);
   check_link_log(pairs, slots);
@@ -272,6 +301,21 @@ task automatic test_link_fail();
 
   // later jobs
   submit_random(plusarg_int("jobs", 6), (NUM_CORES >= 4) ? 2 : 1, 300, 400, 200, 300);
+  wait_all(1000000);
+  wait_idle(5000);
+  collect_ras_log();
+  if (ras_entries.size() != 0) fail($sformatf("%0d RAS entries after the faults", ras_entries.size()));
+  check_no_memory_events();
+endtask
+
+// The transient faults with each wire held at a flit whose CRC is bad, which the receiving
+// stop sees on every cycle of the hold
+task automatic test_link_fail_crc();
+  expect_clean_ras = 0;
+  start(5, 5);
+  link_transient(1, 0, 1);
+  link_transient((NUM_CORES >= 4) ? 2 : 1, 1 % NUM_CORES, 1);
+  submit_random(plusarg_int("jobs", 4), (NUM_CORES >= 4) ? 2 : 1, 300, 400, 200, 300);
   wait_all(1000000);
   wait_idle(5000);
   collect_ras_log();
@@ -439,6 +483,7 @@ task automatic test_link_crc_burst();
 endtask
 
 `MSW_TOP_TEST("link_fail", test_link_fail())
+`MSW_TOP_TEST("link_fail_crc", test_link_fail_crc())
 `MSW_TOP_TEST("link_dead", test_link_dead())
 `MSW_TOP_TEST("link_outside", test_link_outside())
 `MSW_TOP_TEST("link_crc_burst", test_link_crc_burst())
