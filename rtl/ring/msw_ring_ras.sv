@@ -23,6 +23,7 @@ module msw_ring_ras
 
   // events wait here until the single event port is free; a repeat of a waiting
   // event folds into it
+  logic       [1:0] crc_bad;
   logic       [1:0] crc_run;
   logic       [1:0] crc_raise;
   logic       [1:0] crc_pending;
@@ -39,8 +40,9 @@ module msw_ring_ras
   logic             fail_side;
 
   // a wire that stays corrupted would fill the RAS log, so only the first bad flit of a
-  // run raises an event, and none while the receiver's end is down
-  assign crc_raise = crc_error & ~crc_run & receiver_up;
+  // run raises an event, and none while the receiver's end is down; the check is a cycle
+  // late to keep the CRC tree off the event priority
+  assign crc_raise = crc_bad & ~crc_run & receiver_up;
   assign crc_waiting = crc_pending | crc_raise;
   assign drop_waiting = drop_pending | drop;
 
@@ -80,6 +82,7 @@ module msw_ring_ras
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      crc_bad <= '0;
       crc_run <= '0;
       crc_pending <= '0;
       drop_pending <= '0;
@@ -87,7 +90,8 @@ module msw_ring_ras
       ras <= '0;
       link_fail <= '0;
     end else begin
-      crc_run      <= crc_error;
+      crc_bad      <= crc_error;
+      crc_run      <= crc_bad;
       crc_pending  <= crc_waiting & ~crc_take;
       drop_pending <= drop_waiting & ~drop_take;
       if (fail_valid != '0) fail_turn <= !fail_side;
