@@ -479,8 +479,11 @@ module tb_host
   int unsigned        slot_tag                [NUM_CORES];
   int                 fetch_count;
 
+  // a test can hold the flush path, which the DMA itself never does
+  bit flush_hold = 0;
+
   assign dma_bus.fetch_ready = rst_n;
-  assign dma_bus.flush_ready = rst_n;
+  assign dma_bus.flush_ready = rst_n && !flush_hold;
   assign dma_bus.stop_open = 1'b0;
   assign dma_bus.open_slots = '0;
   assign dma_bus.buffer_up = rst_n;
@@ -1968,6 +1971,21 @@ module tb_host
     if (start_count[tag] != 1) fail($sformatf("aborted job %0d restarted", tag));
   endtask
 
+  // slots waiting in their flush request, and host aborts that landed there
+  logic [NUM_CORES-1:0] flushing;
+  int                   aborted_flushing = 0;
+
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_flushing
+    assign flushing[slot] = (u_sched.gen_slot[slot].u_slot.state == msw_sched_pkg::SLOT_FLUSH);
+
+    clocking abort_cb @(posedge clk);
+      input waiting = flushing[slot];
+      input host_abort = u_sched.gen_slot[slot].u_slot.host_abort;
+    endclocking
+
+    always @(abort_cb) if (abort_cb.waiting && abort_cb.host_abort) aborted_flushing++;
+  end
+
   task automatic test_abort_phases();
     plan_t plan;
 
@@ -1988,6 +2006,24 @@ module tb_host
     wait_completions(3);
     wait_cycles(2000);
     if (cpl_order.size() != 3) fail("the late flushed report of an aborted run completed a job");
+
+    // The DMA takes a flush request at once, so a slot asks for its flush for more than a
+    // cycle only behind another slot's flush. Job 84's flush is held in the request
+    // register while job 86 walks, so job 86 waits in its flush request for the abort. The
+    // hold changes by nonblocking writes, because the scheduler reads it on the same edge.
+    flush_hold <= 1'b1;
+    plan = default_plan();
+    submit(make_desc(84), plan);
+    plan.walk_cycles = 200;
+    submit(make_desc(86), plan);
+    expect_aborted(86);
+    while (!start_count.exists(86)) @(posedge clk);
+    while (!flushing[start_first[86]] && cycle < start_cycle[86] + 5000) @(posedge clk);
+    if (!flushing[start_first[86]]) fail("job 86 never waited in its flush request");
+    abort_when(86, 0);
+    if (aborted_flushing == 0) fail("the abort of job 86 did not land in its flush request");
+    flush_hold <= 1'b0;
+    wait_completions(5);
     check_all();
   endtask
 
