@@ -126,13 +126,14 @@
   endfunction
 
   // random pair with 5% substitutions and 1% indels around the band's middle
-  task automatic make_job(input int mode, input int query_len, input int flank, input int width);
+  task automatic make_job(input int mode, input int query_len, input int flank, input int width,
+                          input int indel_permille = 10);
     byte unsigned query[$];
     byte unsigned target[$];
     job = blank_job;
     job.mode = mode;
     set_matrix(job);
-    ref_random_pair(query_len, query_len + flank, 50, 10, query, target);
+    ref_random_pair(query_len, query_len + flank, 50, indel_permille, query, target);
     job.query = query;
     job.target = target;
     job.band_width = width;
@@ -692,6 +693,14 @@
 
   initial begin
     int count;
+    process self;
+
+    // The jobs come from this process's own generator. Without it Verilator draws every
+    // process's values from one generator, so the stalls and delays drawn on the design's
+    // timing would change the jobs of a seed whenever that timing changes.
+    self = process::self();
+    self.srandom($urandom);
+
     start = 1'b0;
     abort = 1'b0;
     walk_start_valid = '0;
@@ -751,10 +760,25 @@
         drain_stall_percent = 60;
         random_jobs(0, count / 2);
         random_jobs(1, count / 2);
-        // whether a job stages enough words to fill the ring depends on the random job, so
-        // further jobs run until a walker has waited
-        for (int n = 0; n < 2 * count && ring_waits == 0; n++) random_jobs(n % 2, 1);
-        if (ring_waits == 0) fail("no walker waited for room in the staging ring");
+        // A random job stages its few words slower than the ring drains, so whether it waits
+        // depends on the draw. Jobs with an indel every few bases stage a word at each change
+        // of run and fill the ring on one core and across a handoff.
+        $display("%0d cycles with a walker waiting for room in the staging ring in the random jobs",
+                 ring_waits);
+        for (int g = 0; g < 2; g++) begin
+          int waits_before;
+          int tries;
+          waits_before = ring_waits;
+          for (tries = 0; tries < 4 && ring_waits == waits_before; tries++) begin
+            make_job(REF_MODE_GLOBAL, 80 << g, 0, 48, 150);
+            run_job(g);
+          end
+          if (ring_waits == waits_before)
+            fail($sformatf("no walker of a %0d-core group waited for room in the staging ring", 1 << g));
+          else
+            $display("%0d cycles of waiting in %0d indel jobs of a %0d-core group", ring_waits - waits_before,
+                     tries, 1 << g);
+        end
       end
       "stale": begin
         make_job(REF_MODE_GLOBAL, 80, 0, 32);
