@@ -41,19 +41,32 @@
   longint rows_decoded = 0;
   longint segments_decoded = 0;
 
+  // The walk's signals are read through clocking blocks, which sample them before the edge
+  // that updates them. Read in an always block on that edge, they were taken before the edge
+  // in one simulator and after it in the other.
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
-    always @(posedge clk) begin
-      if (gen_core[c].u_walk.u_path.phase == 3'd2) begin
+    clocking walk_cb @(posedge clk);
+      input phase = gen_core[c].u_walk.u_path.phase;
+      input moved = gen_core[c].u_walk.u_path.op_valid;
+      input stage_ready = gen_core[c].u_walk.u_path.op_ready;
+      input blocked = gen_core[c].u_walk.u_path.blocked;
+      input unwritten = gen_core[c].u_walk.u_fetch.u_table.want_resident[0];
+      input rows = gen_core[c].u_walk.u_fetch.row_valid;
+      input segments = gen_core[c].u_walk.u_fetch.seg_done;
+    endclocking
+
+    always @(walk_cb) begin
+      if (walk_cb.phase == 3'd2) begin
         run_cycles++;
-        if (gen_core[c].u_walk.u_path.op_valid) run_moves++;
-        else if (!gen_core[c].u_walk.u_path.op_ready) stall_stage++;
-        else if (gen_core[c].u_walk.u_path.blocked) begin
-          if (gen_core[c].u_walk.u_fetch.u_table.want_resident[0]) stall_unwritten++;
+        if (walk_cb.moved) run_moves++;
+        else if (!walk_cb.stage_ready) stall_stage++;
+        else if (walk_cb.blocked) begin
+          if (walk_cb.unwritten) stall_unwritten++;
           else stall_missing++;
         end
         for (int d = 0; d < 3; d++) begin
-          if (gen_core[c].u_walk.u_fetch.row_valid[d]) rows_decoded++;
-          if (gen_core[c].u_walk.u_fetch.seg_done[d]) segments_decoded++;
+          if (walk_cb.rows[d]) rows_decoded++;
+          if (walk_cb.segments[d]) segments_decoded++;
         end
       end
     end
@@ -78,18 +91,25 @@
   for (genvar c = 0; c < CORES; c++) begin : gen_first_move
     int  waited = -1;
     bit  handoff;
-    always @(posedge clk) begin
-      if (gen_core[c].u_walk.phase == 4'd3) begin
+
+    clocking start_cb @(posedge clk);
+      input phase = gen_core[c].u_walk.phase;
+      input from_handoff = gen_core[c].u_walk.from_handoff;
+      input moved = gen_core[c].u_walk.u_path.op_valid;
+    endclocking
+
+    always @(start_cb) begin
+      if (start_cb.phase == 4'd3) begin
         waited  = 0;
-        handoff = gen_core[c].u_walk.from_handoff;
+        handoff = start_cb.from_handoff;
       end else if (waited >= 0) begin
         waited++;
-        if (gen_core[c].u_walk.u_path.op_valid) begin
+        if (start_cb.moved) begin
           first_move_cycles[handoff] += waited;
           first_move_count[handoff]++;
           if (waited > first_move_max[handoff]) first_move_max[handoff] = waited;
           waited = -1;
-        end else if (gen_core[c].u_walk.phase <= 4'd2) begin
+        end else if (start_cb.phase <= 4'd2) begin
           waited = -1;
         end
       end
