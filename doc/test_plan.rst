@@ -226,10 +226,10 @@ memories held at reset.
        ``RAS_UNCORR`` counts
    * - ``top_corr_once``
      - Four global one-core jobs whose walk ends at the first step. Each
-       flips one bit of store word 0 to 3 of lane 5 after it is written, and
-       the first also flips one bit of target word 2 between its bank write
-       and its first read. ``RAS_CORR`` and the log's CORRECTED entries count
-       each location once per run.
+       flips one bit of store word 0 to 3 of lane 5 as soon as it is
+       written, and the first also flips one bit of target word 2 between
+       its bank write and its first read. ``RAS_CORR`` and the log's
+       CORRECTED entries count each location once per run.
    * - ``top_cigar_poison``
      - The memory stalls writes while a one-core job walks, so its 108 CIGAR
        words wait in the staging area, where two bits of each are flipped.

@@ -988,9 +988,11 @@ task automatic test_corr_once();
       else fail("target word 2 was never written");
       expected = 2;
     end
-    repeat (1000) @(posedge clk);
-    // lane 5 of the word, or the lane it wraps to in a store of fewer lanes
-    flip_store(0, 5 % (TB_STORE_KIB / 8), row, 9);
+    // lane 5 of the word, or the lane it wraps to in a store of fewer lanes, damaged as soon as
+    // it is written, so that the walk reads it after the flip at every PE count
+    wait_store_write(0, 5 % (TB_STORE_KIB / 8), row, 20000, seen);
+    if (seen) flip_store(0, 5 % (TB_STORE_KIB / 8), row, 9);
+    else fail($sformatf("store word %0d was never written", row));
     wait_all(400000);
     reg_read(REG_RAS_CORR, value);
     ras_entries.delete();
