@@ -187,11 +187,13 @@ memories held at reset.
        a time.
    * - ``top_watchdog_hold``
      - The memory holds every target read of a two-core job whose watchdog
-       limit is short. The job completes WATCHDOG with ``retried`` while the
-       reads are held, the RAS log holds a WATCHDOG entry for each run, and a
-       16-core job does not start until the reads are released. A second
-       job's reads are never released: a one-core job still runs on a free
-       core, the 16-core job waits, and a reset ends the test.
+       limit is short, or of a one-core job at builds of fewer than eight
+       cores, where the two runs of a two-core job would hold every core. The
+       job completes WATCHDOG with ``retried`` while the reads are held, the
+       RAS log holds a WATCHDOG entry for each run, and a job on every core
+       does not start until the reads are released. A second job's reads are
+       never released: a one-core job still runs on a free core, the job on
+       every core waits, and a reset ends the test.
    * - ``top_commit_race``
      - The completion write's B response is held after the commit, past the
        watchdog limit and across an abort of the job's tag: the job completes

@@ -913,11 +913,16 @@ task automatic test_watchdog_hold();
   tb_job_t t;
   tb_job_t wide;
   tb_job_t single;
+  int held_log2;
   expect_clean_ras = 0;
   start(5, 5);
 
+  // A held job and its retry each keep their group, so two-core jobs would fence every core
+  // of a four-core build. Builds of fewer than eight cores hold one-core jobs.
+  held_log2 = (NUM_CORES >= 8) ? 1 : 0;
+
   // released much later
-  random_job(t, 0, 1, 0, 100, 140, 64);
+  random_job(t, 0, held_log2, 0, 100, 140, 64);
   held_job(t);
   wait_all(60000);
 
@@ -934,7 +939,7 @@ task automatic test_watchdog_hold();
   wait_idle(3000);
 
   // never released
-  random_job(t, 2, 1, 0, 100, 140, 64);
+  random_job(t, 2, held_log2, 0, 100, 140, 64);
   held_job(t);
   wait_all(60000);
   random_job(single, 0, 0, 0, 60, 90, 48);
