@@ -221,11 +221,13 @@ memories held at reset.
      - ``top_crc`` on seed 3
    * - ``top_sram_single``
      - Single-bit flips in target words of running jobs: results unchanged
-       and ``RAS_CORR`` counting
+       and ``RAS_CORR`` counting. The words are ones that only the passes
+       after the first read, flipped once the target has landed, so that the
+       jobs read them at every PE count.
    * - ``top_sram_double``
-     - One double-bit flip in a running job: the job completes OK with exact
-       results or with MEM_ERROR, never as good with wrong data, and
-       ``RAS_UNCORR`` counts
+     - One double-bit flip in a running job, placed as in
+       ``top_sram_single``: the job completes OK with exact results or with
+       MEM_ERROR, never as good with wrong data, and ``RAS_UNCORR`` counts
    * - ``top_corr_once``
      - Four global one-core jobs whose walk ends at the first step. Each
        flips one bit of store word 0 to 3 of lane 5 as soon as it is

@@ -716,8 +716,19 @@ task automatic test_sram(input int bits_per_word);
   int lane;
   int first_bit;
   int flips;
+  int rows;
+  int first_word;
+  int last_word;
+  int counted;
+  bit seen;
+  string counter;
   expect_clean_ras = 0;
+  counter = (bits_per_word == 1) ? "RAS_CORR" : "RAS_UNCORR";
+  counted = 0;
   start(5, 5);
+
+  // the buffer's own fill after reset writes every word, so the jobs start after it
+  repeat (SBUF_BANK_DEPTH + 64) @(posedge clk);
   for (int n = 0; n < 2; n++) begin
     random_job(t, n, 1, n == 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 200, 128);
     if (bits_per_word > 1) begin
@@ -726,13 +737,22 @@ task automatic test_sram(input int bits_per_word);
     end
     submit(t);
     used.delete();
-    repeat (300) @(posedge clk);
-    // one double error a job, so that its retry can run clean, and each flip in a target word
-    // of its own, of which a build of 16 PEs has only eight
+
+    // The flips go into target words that only the passes after the first read, once the last
+    // word that the band reads has landed, so that every flip is read at any PE count.
+    rows = PES_PER_CORE << t.group_log2;
+    first_word = (rows + t.job.band_lo + t.job.band_width - 2) / 64 + 1;
+    last_word = (t.job.query.size() + t.job.band_lo + t.job.band_width - 2) / 64;
+    if (last_word > (t.job.target.size() - 1) / 64) last_word = (t.job.target.size() - 1) / 64;
+    if (first_word > last_word) first_word = last_word;
+    wait_sbuf_write(last_word, 0, 20000, seen);
+    if (!seen) fail($sformatf("target word %0d was never written", last_word));
+
+    // one double error a job, so that its retry can run clean
     flips = (bits_per_word == 1) ? 12 : 1;
-    if (flips > (t.job.target.size() + 63) / 64) flips = (t.job.target.size() + 63) / 64;
+    if (flips > last_word - first_word + 1) flips = last_word - first_word + 1;
     for (int k = 0; k < flips && pending.size() > 0; k++) begin
-      do word = $urandom_range(0, (t.job.target.size() - 1) / 64); while (used.exists(word));
+      do word = $urandom_range(first_word, last_word); while (used.exists(word));
       used[word] = 1;
       first_bit = $urandom_range(0, 38 - bits_per_word);
       lane = $urandom_range(0, SBUF_LANES - 1);
@@ -740,17 +760,15 @@ task automatic test_sram(input int bits_per_word);
       repeat (150) @(posedge clk);
     end
     wait_all(600000);
+
+    // every job reads at least one of its flips
+    reg_read((bits_per_word == 1) ? REG_RAS_CORR : REG_RAS_UNCORR, value);
+    $display("job %0d: flips in target words %0d to %0d, %s %0d", n, first_word, last_word, counter,
+             value);
+    if (value == counted) fail($sformatf("%s did not count the flips of job %0d", counter, n));
+    counted = value;
   end
   wait_idle(3000);
-  if (bits_per_word == 1) begin
-    reg_read(REG_RAS_CORR, value);
-    $display("RAS_CORR %0d", value);
-    if (value == 0) fail("RAS_CORR did not count the flips");
-  end else begin
-    reg_read(REG_RAS_UNCORR, value);
-    $display("RAS_UNCORR %0d", value);
-    if (value == 0) fail("RAS_UNCORR did not count the flips");
-  end
 endtask
 
 // a double error in one core's traceback store during a 16-core walk
