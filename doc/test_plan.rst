@@ -188,11 +188,13 @@ memories held at reset.
        a time.
    * - ``top_watchdog_hold``
      - The memory holds every target read of a two-core job whose watchdog
-       limit is short. The job completes WATCHDOG with ``retried`` while the
-       reads are held, the RAS log holds a WATCHDOG entry for each run, and a
-       16-core job does not start until the reads are released. A second
-       job's reads are never released: a one-core job still runs on a free
-       core, the 16-core job waits, and a reset ends the test.
+       limit is short, or of a one-core job at builds of fewer than eight
+       cores, where the two runs of a two-core job would hold every core. The
+       job completes WATCHDOG with ``retried`` while the reads are held, the
+       RAS log holds a WATCHDOG entry for each run, and a job on every core
+       does not start until the reads are released. A second job's reads are
+       never released: a one-core job still runs on a free core, the job on
+       every core waits, and a reset ends the test.
    * - ``top_commit_race``
      - The completion write's B response is held after the commit, past the
        watchdog limit and across an abort of the job's tag: the job completes
@@ -253,17 +255,19 @@ memories held at reset.
        is two cores
    * - ``top_sram_single``
      - Single-bit flips in target words of running jobs: results unchanged
-       and ``RAS_CORR`` counting
+       and ``RAS_CORR`` counting. The words are ones that only the passes
+       after the first read, flipped once the target has landed, so that the
+       jobs read them at every PE count.
    * - ``top_sram_double``
-     - One double-bit flip in a running job: the job completes OK with exact
-       results or with MEM_ERROR, never as good with wrong data, and
-       ``RAS_UNCORR`` counts
+     - One double-bit flip in a running job, placed as in
+       ``top_sram_single``: the job completes OK with exact results or with
+       MEM_ERROR, never as good with wrong data, and ``RAS_UNCORR`` counts
    * - ``top_corr_once``
      - Four global one-core jobs whose walk ends at the first step. Each
-       flips one bit of store word 0 to 3 of lane 5 after it is written, and
-       the first also flips one bit of target word 2 between its bank write
-       and its first read. ``RAS_CORR`` and the log's CORRECTED entries count
-       each location once per run.
+       flips one bit of store word 0 to 3 of lane 5 as soon as it is
+       written, and the first also flips one bit of target word 2 between
+       its bank write and its first read. ``RAS_CORR`` and the log's
+       CORRECTED entries count each location once per run.
    * - ``top_cigar_poison``
      - The memory stalls writes while a one-core job walks, so its 108 CIGAR
        words wait in the staging area, where two bits of each are flipped.

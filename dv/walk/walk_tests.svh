@@ -41,19 +41,32 @@
   longint rows_decoded = 0;
   longint segments_decoded = 0;
 
+  // The walk's signals are read through clocking blocks, which sample them before the edge
+  // that updates them. Read in an always block on that edge, they were taken before the edge
+  // in one simulator and after it in the other.
   for (genvar c = 0; c < CORES; c++) begin : gen_rate
-    always @(posedge clk) begin
-      if (gen_core[c].u_walk.u_path.phase == 3'd2) begin
+    clocking walk_cb @(posedge clk);
+      input phase = gen_core[c].u_walk.u_path.phase;
+      input moved = gen_core[c].u_walk.u_path.op_valid;
+      input stage_ready = gen_core[c].u_walk.u_path.op_ready;
+      input blocked = gen_core[c].u_walk.u_path.blocked;
+      input unwritten = gen_core[c].u_walk.u_fetch.u_table.want_resident[0];
+      input rows = gen_core[c].u_walk.u_fetch.row_valid;
+      input segments = gen_core[c].u_walk.u_fetch.seg_done;
+    endclocking
+
+    always @(walk_cb) begin
+      if (walk_cb.phase == 3'd2) begin
         run_cycles++;
-        if (gen_core[c].u_walk.u_path.op_valid) run_moves++;
-        else if (!gen_core[c].u_walk.u_path.op_ready) stall_stage++;
-        else if (gen_core[c].u_walk.u_path.blocked) begin
-          if (gen_core[c].u_walk.u_fetch.u_table.want_resident[0]) stall_unwritten++;
+        if (walk_cb.moved) run_moves++;
+        else if (!walk_cb.stage_ready) stall_stage++;
+        else if (walk_cb.blocked) begin
+          if (walk_cb.unwritten) stall_unwritten++;
           else stall_missing++;
         end
         for (int d = 0; d < 3; d++) begin
-          if (gen_core[c].u_walk.u_fetch.row_valid[d]) rows_decoded++;
-          if (gen_core[c].u_walk.u_fetch.seg_done[d]) segments_decoded++;
+          if (walk_cb.rows[d]) rows_decoded++;
+          if (walk_cb.segments[d]) segments_decoded++;
         end
       end
     end
@@ -78,18 +91,25 @@
   for (genvar c = 0; c < CORES; c++) begin : gen_first_move
     int  waited = -1;
     bit  handoff;
-    always @(posedge clk) begin
-      if (gen_core[c].u_walk.phase == 4'd3) begin
+
+    clocking start_cb @(posedge clk);
+      input phase = gen_core[c].u_walk.phase;
+      input from_handoff = gen_core[c].u_walk.from_handoff;
+      input moved = gen_core[c].u_walk.u_path.op_valid;
+    endclocking
+
+    always @(start_cb) begin
+      if (start_cb.phase == 4'd3) begin
         waited  = 0;
-        handoff = gen_core[c].u_walk.from_handoff;
+        handoff = start_cb.from_handoff;
       end else if (waited >= 0) begin
         waited++;
-        if (gen_core[c].u_walk.u_path.op_valid) begin
+        if (start_cb.moved) begin
           first_move_cycles[handoff] += waited;
           first_move_count[handoff]++;
           if (waited > first_move_max[handoff]) first_move_max[handoff] = waited;
           waited = -1;
-        end else if (gen_core[c].u_walk.phase <= 4'd2) begin
+        end else if (start_cb.phase <= 4'd2) begin
           waited = -1;
         end
       end
@@ -126,13 +146,14 @@
   endfunction
 
   // random pair with 5% substitutions and 1% indels around the band's middle
-  task automatic make_job(input int mode, input int query_len, input int flank, input int width);
+  task automatic make_job(input int mode, input int query_len, input int flank, input int width,
+                          input int indel_permille = 10);
     byte unsigned query[$];
     byte unsigned target[$];
     job = blank_job;
     job.mode = mode;
     set_matrix(job);
-    ref_random_pair(query_len, query_len + flank, 50, 10, query, target);
+    ref_random_pair(query_len, query_len + flank, 50, indel_permille, query, target);
     job.query = query;
     job.target = target;
     job.band_width = width;
@@ -692,6 +713,14 @@
 
   initial begin
     int count;
+    process self;
+
+    // The jobs come from this process's own generator. Without it Verilator draws every
+    // process's values from one generator, so the stalls and delays drawn on the design's
+    // timing would change the jobs of a seed whenever that timing changes.
+    self = process::self();
+    self.srandom($urandom);
+
     start = 1'b0;
     abort = 1'b0;
     walk_start_valid = '0;
@@ -751,10 +780,25 @@
         drain_stall_percent = 60;
         random_jobs(0, count / 2);
         random_jobs(1, count / 2);
-        // whether a job stages enough words to fill the ring depends on the random job, so
-        // further jobs run until a walker has waited
-        for (int n = 0; n < 2 * count && ring_waits == 0; n++) random_jobs(n % 2, 1);
-        if (ring_waits == 0) fail("no walker waited for room in the staging ring");
+        // A random job stages its few words slower than the ring drains, so whether it waits
+        // depends on the draw. Jobs with an indel every few bases stage a word at each change
+        // of run and fill the ring on one core and across a handoff.
+        $display("%0d cycles with a walker waiting for room in the staging ring in the random jobs",
+                 ring_waits);
+        for (int g = 0; g < 2; g++) begin
+          int waits_before;
+          int tries;
+          waits_before = ring_waits;
+          for (tries = 0; tries < 4 && ring_waits == waits_before; tries++) begin
+            make_job(REF_MODE_GLOBAL, 80 << g, 0, 48, 150);
+            run_job(g);
+          end
+          if (ring_waits == waits_before)
+            fail($sformatf("no walker of a %0d-core group waited for room in the staging ring", 1 << g));
+          else
+            $display("%0d cycles of waiting in %0d indel jobs of a %0d-core group", ring_waits - waits_before,
+                     tries, 1 << g);
+        end
       end
       "stale": begin
         make_job(REF_MODE_GLOBAL, 80, 0, 32);
