@@ -4,6 +4,7 @@ module tb_ref_code_selftest;
 
   int errors = 0;
   int checks = 0;
+  int walks = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -35,7 +36,8 @@ module tb_ref_code_selftest;
     return code_geometry(pes, period, width, band_lo, query_len, target_len, group_log2, group_pos);
   endfunction
 
-  // the active cells hold consecutive core rows from PE f on
+  // the active cells hold consecutive core rows from PE f on, at most one PE starts a row, and
+  // the last query row is one of the active cells
   task automatic check_active(input code_geom_t geom);
     code_active_t previous;
     longint last;
@@ -55,42 +57,61 @@ module tb_ref_code_selftest;
           (active.first_row < previous.first_row || active.first_row > previous.first_row + 1))
         fail($sformatf(
              "step %0d: first row %0d after %0d", step, active.first_row, previous.first_row));
+      if ($countones(
+              active.start
+          ) > 1 || $countones(
+              active.last_row
+          ) > 1 || (active.last_row & ~active.mask) != '0)
+        fail($sformatf(
+             "step %0d: start %h or last row %h malformed", step, active.start, active.last_row));
       previous = active;
     end
   endtask
 
-  // pack a stream of rows, decode every segment and compare
-  task automatic round_trip(input string name, input code_geom_t geom, input longint first_step,
-                            input code_row_t rows[$]);
+  // stored rows of a stream, from the rows and active sets of each step and the two after it
+  function automatic void stored_rows(input code_geom_t geom, input int mode,
+                                      input longint first_step, input code_row_t rows[$],
+                                      output code_row_t stored[$]);
+    stored.delete();
+    foreach (rows[n]) begin
+      code_row_t window[3];
+      code_active_t actives[3];
+      for (int k = 0; k < 3; k++) begin
+        window[k] = (n + k < rows.size()) ? rows[n+k] : '0;
+        actives[k] = (n + k < rows.size()) ? code_active(geom, first_step + n + k) :
+            code_no_active();
+      end
+      stored.push_back(code_stored_row(geom.pes, mode, window, actives));
+    end
+  endfunction
+
+  // pack a stream of rows, decode every segment whole and in part, and compare
+  task automatic round_trip(input string name, input code_geom_t geom, input int mode,
+                            input longint first_step, input code_row_t rows[$]);
     code_pack_t pack;
-    code_active_t previous;
+    code_row_t stored[$];
     int blocks;
     int end_lane;
 
-    code_pack_start(pack, first_step);
-    previous = code_active(geom, first_step - 1);
-    foreach (rows[n]) begin
-      code_active_t active;
-      int cells[$];
-      active = code_active(geom, first_step + n);
-      code_cells(geom, active, rows[n], cells);
-      code_pack_step(pack, geom.pes, cells, code_row_step(active, previous));
-      previous = active;
-    end
+    code_pack_start(pack, first_step, geom.pes, mode);
+    foreach (rows[n]) code_pack_step(pack, geom, rows[n]);
     code_pack_end(pack);
     end_lane = code_end_lane(pack);
     blocks   = pack.index.size();
+    stored_rows(geom, mode, first_step, rows, stored);
 
     for (int block = 0; block < blocks; block++) begin
       for (int seg = 0; seg < 3; seg++) begin
         int first;
+        int records;
         int steps;
         int lane;
         int next_lane;
         code_row_t decoded[$];
         first = block * CODE_BLOCK_STEPS + CODE_SEG_FIRST[seg];
         if (first >= rows.size()) break;
-        steps = (seg == 2) ? 10 : 11;
+        records = (seg == 2) ? 10 : 11;
+        steps   = records;
         if (first + steps > rows.size()) steps = rows.size() - first;
         lane = pack.index[block].seg0_lane + ((seg == 1) ? pack.index[block].seg1_offset :
             (seg == 2) ? pack.index[block].seg2_offset : 0);
@@ -99,26 +120,23 @@ module tb_ref_code_selftest;
               pack.index[block].seg2_offset);
         else if (block + 1 < blocks) next_lane = pack.index[block+1].seg0_lane;
         else next_lane = end_lane;
+
+        // the walker decodes a segment only up to the row it needs
+        if ($urandom_range(0, 2) == 0) steps = $urandom_range(1, steps);
         checks++;
         if (!code_decode_segment(
-                geom, pack.stream, lane, next_lane, first_step + first, steps, decoded
+                geom, pack.stream, lane, next_lane, first_step + first, records, steps, decoded
             ))
           fail($sformatf("%s: block %0d segment %0d malformed", name, block, seg));
         for (int n = 0; n < steps; n++) begin
-          code_active_t active;
-          code_row_t expected;
-          active   = code_active(geom, first_step + first + n);
-          expected = '0;
-          for (int pe = 0; pe < geom.pes; pe++)
-          if (active.mask[pe]) expected[4*pe+:4] = rows[first+n][4*pe+:4];
           checks++;
-          if (decoded[n] != expected)
+          if (decoded[n] != stored[first+n])
             fail($sformatf(
                  "%s: step %0d decoded %h, expected %h",
                  name,
                  first_step + first + n,
                  decoded[n],
-                 expected
+                 stored[first+n]
                  ));
         end
       end
@@ -157,22 +175,59 @@ module tb_ref_code_selftest;
       noise = (trial == 5) ? 1000 : $urandom_range(0, 300);
       rows.delete();
       for (longint step = first_step; step <= last; step++) rows.push_back(random_row(pes, noise));
-      round_trip($sformatf("random %0d PEs trial %0d", pes, trial), geom, first_step, rows);
+      round_trip($sformatf("random %0d PEs trial %0d", pes, trial), geom, trial % 3, first_step,
+                 rows);
     end
+  endtask
+
+  // a walk over the stored pointers matches the walk over the lane array's from an end cell
+  task automatic walk_both(input string name, input ref_job_t job, input ref_dp_t dp,
+                           input ref_dp_t kept, input int row, input int col);
+    ref_result_t full;
+    ref_result_t part;
+    full.empty = 0;
+    full.score = 1;
+    full.end_row = row;
+    full.end_col = col;
+    full.query_end = row + 1;
+    full.target_end = col + 1;
+    part = full;
+    ref_walk(job, dp, full);
+    ref_walk(job, kept, part);
+    walks++;
+    checks++;
+    if (full.cigar != part.cigar || full.query_start != part.query_start ||
+        full.target_start != part.target_start)
+      fail($sformatf(
+           "%s: walk from (%0d,%0d) gives %s over the stored pointers, %s over the lane array's",
+           name,
+           row,
+           col,
+           ref_cigar_string(
+               part.cigar
+           ),
+           ref_cigar_string(
+               full.cigar
+           )
+           ));
   endtask
 
   task automatic dp_streams(input int pes);
     for (int mode = 0; mode < 3; mode++) begin
       ref_job_t job;
       ref_dp_t dp;
+      ref_dp_t kept;
+      ref_result_t best;
       code_geom_t geom;
       code_row_t rows[$];
+      code_row_t stored[$];
       byte unsigned query[$];
       byte unsigned target[$];
       longint first_step;
       longint last;
       int width;
       int period;
+      string name;
 
       job.mode = mode;
       job.gap_open = 4;
@@ -195,7 +250,35 @@ module tb_ref_code_selftest;
       rows.delete();
       for (longint step = first_step; step <= last; step++)
       rows.push_back(code_dp_row(geom, step, dp.ptr, width));
-      round_trip($sformatf("dp mode %0d %0d PEs", mode, pes), geom, first_step, rows);
+      name = $sformatf("dp mode %0d %0d PEs", mode, pes);
+      round_trip(name, geom, mode, first_step, rows);
+
+      // the stored pointers back in the matrix
+      stored_rows(geom, mode, first_step, rows, stored);
+      kept = dp;
+      foreach (stored[n]) begin
+        for (int pe = 0; pe < pes; pe++) begin
+          int i;
+          int m;
+          int core_row;
+          if (code_cell(geom, first_step + n, pe, i, m, core_row))
+            kept.ptr[i*width+m] = byte'(code_nibble(stored[n], pe));
+        end
+      end
+
+      // walks from the job's end cell and from other cells that could have been its end
+      ref_best(job, dp, best);
+      if (!best.empty) walk_both(name, job, dp, kept, best.end_row, best.end_col);
+      for (int trial = 0; trial < 150; trial++) begin
+        int i;
+        int j;
+        i = (mode == 0) ? $urandom_range(0, query.size() - 1) : query.size() - 1;
+        j = i + job.band_lo + $urandom_range(0, width - 1);
+        if (mode == 1) j = target.size() - 1;
+        if (!ref_computed(job, i, j)) continue;
+        if (mode == 0 && (dp.ptr[i*width+j-i-job.band_lo] & 3) == REF_SRC_ZERO) continue;
+        walk_both(name, job, dp, kept, i, j);
+      end
     end
   endtask
 
@@ -205,7 +288,7 @@ module tb_ref_code_selftest;
       dp_streams(pes);
     end
     if (errors == 0) begin
-      $display("TEST ref_code_selftest PASS (%0d checks)", checks);
+      $display("TEST ref_code_selftest PASS (%0d checks, %0d walks)", checks, walks);
     end else begin
       $display("TEST ref_code_selftest FAIL %0d of %0d checks", errors, checks);
       $fatal(1, "ref_code_selftest failed");
