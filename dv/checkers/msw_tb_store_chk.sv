@@ -2,8 +2,7 @@ module msw_tb_store_chk
   import msw_pkg::*;
 #(
     parameter int PES = 64,
-    parameter int ENABLE_LATENCY = 2,
-    parameter int RECORD_LATENCY = 13
+    parameter int ENABLE_LATENCY = 2
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -86,11 +85,17 @@ module msw_tb_store_chk
   ))
   else $error("%m: pointer step %0d without space", ptr_step);
 
-  record_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> $past(
-      coded_valid, RECORD_LATENCY
-  ))
-  else $error("%m: record without a coded step %0d cycles before", RECORD_LATENCY);
+  // the encoder holds steps for a varying time, but never makes a record of its own
+  logic [7:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) outstanding <= '0;
+    else outstanding <= outstanding + 8'(coded_valid) - 8'(rec_valid);
+  end
+
+  record_of_step :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) rec_valid |-> outstanding != '0)
+  else $error("%m: record without a coded step");
 
   record_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && !clear) |-> queue_ready)
@@ -100,8 +105,7 @@ endmodule
 
 bind msw_tb_store msw_tb_store_chk #(
     .PES           (PES),
-    .ENABLE_LATENCY(ENABLE_LATENCY),
-    .RECORD_LATENCY(ENC_LATENCY + REC_LATENCY)
+    .ENABLE_LATENCY(ENABLE_LATENCY)
 ) u_tb_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),

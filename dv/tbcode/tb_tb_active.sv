@@ -20,6 +20,8 @@ module tb_tb_active #(
   logic                   out_valid;
   step_t                  out_step;
   logic     [    PES-1:0] out_mask;
+  logic     [    PES-1:0] out_start;
+  logic     [    PES-1:0] out_last_row;
   logic     [COUNT_W-1:0] out_count;
   logic     [   PE_W-1:0] out_first_pe;
   logic                   out_row_step;
@@ -36,6 +38,8 @@ module tb_tb_active #(
       .out_valid   (out_valid),
       .out_step    (out_step),
       .out_mask    (out_mask),
+      .out_start   (out_start),
+      .out_last_row(out_last_row),
       .out_count   (out_count),
       .out_first_pe(out_first_pe),
       .out_row_step(out_row_step)
@@ -67,20 +71,25 @@ module tb_tb_active #(
       row_step = !load && code_row_step(active, previous);
       checks++;
       if (latency != ACTIVE_LATENCY || out_step != step_t'(step) ||
-          out_mask != active.mask[PES-1:0] || out_count != COUNT_W'(active.count) ||
+          out_mask != active.mask[PES-1:0] || out_start != active.start[PES-1:0] ||
+          out_last_row != active.last_row[PES-1:0] || out_count != COUNT_W'(active.count) ||
           out_first_pe != PE_W'(active.first_pe) || out_row_step != row_step) begin
         errors++;
         if (errors < 10)
           $error(
-              "step %0d (load %0b, latency %0d): mask %h count %0d first %0d row step %0b, expected %h %0d %0d %0b",
+              "step %0d (load %0b, latency %0d): mask %h start %h last row %h count %0d first %0d row step %0b, expected %h %h %h %0d %0d %0b",
               step,
               load,
               latency,
               out_mask,
+              out_start,
+              out_last_row,
               out_count,
               out_first_pe,
               out_row_step,
               active.mask[PES-1:0],
+              active.start[PES-1:0],
+              active.last_row[PES-1:0],
               active.count,
               active.first_pe,
               row_step

@@ -10,7 +10,7 @@ module tb_tbcode #(
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
   localparam int TOTAL_LANES = STORE_DEPTH * STORE_LANES;
-  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * (KIND_W + PTR_W * PES) + LANE_W - 1) / LANE_W + 3;
+  localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * record_max_bits(PES) + LANE_W - 1) / LANE_W + 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -265,7 +265,6 @@ module tb_tbcode #(
                           input int noise, input int stop_after, output longint bits,
                           output longint cells);
     code_pack_t pack;
-    code_active_t previous;
     longint first;
     longint last;
     int end_lane;
@@ -295,29 +294,18 @@ module tb_tbcode #(
     start <= 1'b0;
     repeat (ACTIVE_SETUP + 2) @(posedge clk);
 
-    // the stream, and the reference encoder alongside. The store must stop at the
-    // first block that finds the index full or too few lanes left for 32 raw records.
-    code_pack_start(pack, first);
-    previous = code_active(geom, first - 1);
+    // the stream, and the reference encoder alongside
+    code_pack_start(pack, first, PES, mode);
     cells = 0;
-    fits = 1;
     stalls_before = space_stalls;
     for (longint step = first; step <= last; step++) begin
       code_active_t active;
       code_row_t row;
-      int cell_values[$];
       step_entry_t entry;
       active = code_active(geom, step);
       row = (noise >= 0) ? random_row(noise) : code_dp_row(geom, step, dp.ptr, geom.width);
       cells += active.count;
-      if ((step - first) % BLOCK_STEPS == 0) begin
-        int lane;
-        lane = code_end_lane(pack);
-        if (pack.index.size() == TB_INDEX_DEPTH || lane + BLOCK_MAX_LANES > TOTAL_LANES) fits = 0;
-      end
-      code_cells(geom, active, row, cell_values);
-      code_pack_step(pack, PES, cell_values, code_row_step(active, previous));
-      previous = active;
+      code_pack_step(pack, geom, row);
       if (stop_after > 0 && step - first == stop_after) break;
       entry.step = step_t'(step);
       entry.word = row[PES*PTR_W-1:0];
@@ -338,6 +326,13 @@ module tb_tbcode #(
       return;
     end
     code_pack_end(pack);
+
+    // The store must stop at the first block that finds the index full or too few lanes left
+    // for 32 raw records.
+    fits = 1;
+    foreach (pack.index[block])
+      if (block == TB_INDEX_DEPTH || pack.index[block].seg0_lane + BLOCK_MAX_LANES > TOTAL_LANES)
+        fits = 0;
     wait (info_done || tb_overflow);
     @(posedge clk);
 
@@ -468,10 +463,10 @@ module tb_tbcode #(
         total_bits += bits;
         total_cells += cells;
       end
-      $display("tbcode %s band %0d PEs %0d%s: %0d store bits, %0d raw bits, %.1f%%",
-               mode_name[mode], width, PES, (group_log2 > 0) ? $sformatf(" group %0d",
-                                                                         1 << group_log2) : "",
-               total_bits, 4 * total_cells, 100.0 * total_bits / (4.0 * total_cells));
+      $display("tbcode %s band %0d PEs %0d query %0d%s: %0d store bits, %0d raw bits, %.1f%%",
+               mode_name[mode], width, PES, query_len, (group_log2 > 0) ? $sformatf
+               (" group %0d", 1 << group_log2) : "", total_bits, 4 * total_cells,
+               100.0 * total_bits / (4.0 * total_cells));
       checks++;
       if (limit != 0 && 2 * total_bits > 4 * total_cells) begin
         failures++;

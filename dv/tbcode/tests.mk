@@ -10,11 +10,10 @@ $(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_BANDS), \
   $(call msw_test,tbcode_$(p)_$(b),dv/tbcode/tbcode.f,tb_tbcode_$(p), \
     +query=$(call tbcode_query,$(b)) +flank=100 +width=$(b) +pairs=2 +name=tbcode_$(p)_$(b),1)))
 
-# One core's 500-base queries in a 1,024-column band stay above half the raw pointer bits in
-# semi-global mode at every PE count (54.6% to 57.8%) and in local mode at 16 PEs (50.7%). The first
-# rows right of the path, where the free leading gap keeps scores near zero, hold about a fifth of
-# these jobs' cells and their pointers hardly repeat (about 3 bits of entropy a cell).
-KNOWN_ISSUES += tbcode_16_1024 tbcode_32_1024 tbcode_64_1024
+# 300-base queries in a 1,024-column window on one core, the shape of the one-core jobs
+TBCODE_SHORT_TESTS := $(foreach p,$(TBCODE_PES),tbcode_$(p)_1024_300)
+$(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_$(p)_1024_300,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+  +query=300 +flank=100 +width=1024 +pairs=2 +name=tbcode_$(p)_1024_300,1))
 
 # 1,000-base queries in a 1,024-column band, on the two cores of a group that hold them
 TBCODE_GROUP_TESTS := $(foreach p,$(TBCODE_PES),tbcode_$(p)_1024_two)
@@ -23,10 +22,11 @@ $(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_$(p)_1024_two,dv/tbcode/tbcode.
 
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
-tbcode: $(foreach t,$(TBCODE_TESTS) $(TBCODE_GROUP_TESTS),$(TEST_DIR)/$(t)/result)
-	@for t in $(TBCODE_TESTS) $(TBCODE_GROUP_TESTS); do \
+TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS)
+tbcode: $(foreach t,$(TBCODE_ALL),$(TEST_DIR)/$(t)/result)
+	@for t in $(TBCODE_ALL); do \
 	  grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
-	@for t in $(TBCODE_TESTS) $(TBCODE_GROUP_TESTS); do \
+	@for t in $(TBCODE_ALL); do \
 	  grep -hE "^TEST " $(TEST_DIR)/$$t/sim.log || echo "TEST $$t FAIL no pass line"; done
 
 $(call msw_test,tb_active,dv/tbcode/tb_active.f,tb_tb_active,+jobs=40,1)

@@ -17,6 +17,8 @@ module msw_tb_active
     output logic                   out_valid,
     output step_t                  out_step,
     output logic     [    PES-1:0] out_mask,
+    output logic     [    PES-1:0] out_start,
+    output logic     [    PES-1:0] out_last_row,
     output logic     [COUNT_W-1:0] out_count,
     output logic     [   PE_W-1:0] out_first_pe,
     output logic                   out_row_step
@@ -246,6 +248,10 @@ module msw_tb_active
   logic                new_pass;
   logic                old_pass;
   logic   [QUOT_W-1:0] bound_pass;
+  bound_t              new_last;
+  bound_t              old_last;
+  logic   [  PE_W-1:0] start_pe;
+  logic                start_any;
 
   always_ff @(posedge clk) begin
     bound_t started;
@@ -264,6 +270,10 @@ module msw_tb_active
     new_high   <= smaller(started - 1'b1, smaller(clamp(row_new), clamp(col_new)));
     old_low    <= larger(started, larger(clamp(band_old >>> 1), clamp(target_old)));
     old_high   <= smaller(bound_t'(PES - 1), smaller(clamp(row_old), clamp(col_old)));
+    new_last   <= clamp(row_new);
+    old_last   <= clamp(row_old);
+    start_pe   <= PE_W'(offset[PERIOD_W-1:1]);
+    start_any  <= !offset[0] && offset[PERIOD_W-1:1] < (PERIOD_W - 1)'(PES);
   end
 
   // active mask, count and first cell
@@ -285,8 +295,14 @@ module msw_tb_active
     if (bound_valid) begin
       out_step <= bound_step;
       for (int pe = 0; pe < PES; pe++) begin
-        out_mask[pe] <= (new_any && bound_t'(pe) >= new_low && bound_t'(pe) <= new_high) ||
-            (old_any && bound_t'(pe) >= old_low && bound_t'(pe) <= old_high);
+        logic in_new;
+        logic in_old;
+        in_new = new_any && bound_t'(pe) >= new_low && bound_t'(pe) <= new_high;
+        in_old = old_any && bound_t'(pe) >= old_low && bound_t'(pe) <= old_high;
+        out_mask[pe] <= in_new || in_old;
+        out_last_row[pe] <= (in_new && bound_t'(pe) == new_last) ||
+            (in_old && bound_t'(pe) == old_last);
+        out_start[pe] <= start_any && start_pe == PE_W'(pe);
       end
       out_count <= (new_any ? COUNT_W'(new_high - new_low + 1'b1) : '0) +
           (old_any ? COUNT_W'(old_high - old_low + 1'b1) : '0);

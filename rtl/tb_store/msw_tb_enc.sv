@@ -9,8 +9,12 @@ module msw_tb_enc
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              clear,
+    input  mode_e                             mode,
     input  logic                              in_valid,
     input  logic         [     PES*PTR_W-1:0] in_word,
+    input  logic         [           PES-1:0] in_mask,
+    input  logic         [           PES-1:0] in_start,
+    input  logic         [           PES-1:0] in_last_row,
     input  logic         [       COUNT_W-1:0] in_count,
     input  logic         [          PE_W-1:0] in_first_pe,
     input  logic                              in_row_step,
@@ -18,7 +22,11 @@ module msw_tb_enc
     output logic                              out_valid,
     output record_kind_e                      out_kind,
     output logic                              out_empty,
+    output logic                              out_segment_start,
+    output logic                              out_segment_last,
     output logic         [     PES*PTR_W-1:0] out_cells,
+    output logic         [           PES-1:0] out_predicted,
+    output logic         [           PES-1:0] out_second,
     output logic         [           PES-1:0] out_live,
     output logic         [       COUNT_W-1:0] out_count,
     output logic         [           PES-1:0] out_low_side,
@@ -44,41 +52,257 @@ module msw_tb_enc
     logic               valid;
     logic               last;
     logic               segment_start;
+    logic               segment_last;
     logic               row_step;
     logic [COUNT_W-1:0] count;
     logic [PES-1:0]     live;
+    logic [PES-1:0]     predicted;
+    logic [PES-1:0]     second;
     cells_t             cells;
   } step_t_;
 
-  // segment starts from the step's place in its block
-  logic [BLOCK_STEP_W-1:0] slot;
+  // a step as it arrives, held until the two steps after it are known
+  typedef struct packed {
+    logic               valid;
+    logic               last;
+    logic               row_step;
+    logic [COUNT_W-1:0] count;
+    logic [PE_W-1:0]    first_pe;
+    logic [PES-1:0]     mask;
+    logic [PES-1:0]     start;
+    logic [PES-1:0]     last_row;
+    cells_t             word;
+  } ahead_t;
+
+  ahead_t       arriving;
+  ahead_t       ahead_one;
+  ahead_t       ahead_two;
+  logic   [1:0] flush_left;
+  logic         advance;
+
+  always_comb begin
+    arriving = '0;
+    if (in_valid) begin
+      arriving.valid = 1'b1;
+      arriving.last = in_last;
+      arriving.row_step = in_row_step;
+      arriving.count = in_count;
+      arriving.first_pe = in_first_pe;
+      arriving.mask = in_mask;
+      arriving.start = in_start;
+      arriving.last_row = in_last_row;
+      arriving.word = cells_t'(in_word);
+    end
+  end
+
+  // the last step is followed by two empty ones that push it out
+  assign advance = in_valid || flush_left != '0;
+
+  // the two steps after the one being coded
+  typedef struct packed {
+    logic           valid;
+    logic [PES-1:0] mask;
+    logic [PES-1:0] start;
+    cells_t         word;
+  } next_t;
+
+  ahead_t x_q;
+  next_t  x_next;
+  next_t  x_after;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ahead_one.valid <= 1'b0;
+      ahead_two.valid <= 1'b0;
+      flush_left <= '0;
+    end else begin
+      if (advance) begin
+        ahead_one <= ahead_two;
+        ahead_two <= arriving;
+      end
+      if (in_valid && in_last) flush_left <= 2'd2;
+      else if (flush_left != '0) flush_left <= flush_left - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      x_q <= ahead_one;
+      x_next <= '{
+          valid: ahead_two.valid,
+          mask: ahead_two.mask,
+          start: ahead_two.start,
+          word: ahead_two.word
+      };
+      x_after <= '{
+          valid: arriving.valid,
+          mask: arriving.mask,
+          start: arriving.start,
+          word: arriving.word
+      };
+    end
+    if (!rst_n || clear) x_q.valid <= 1'b0;
+    else x_q.valid <= advance && ahead_one.valid;
+  end
+
+  // stage n: stored pointers, the bits that no walk can read replaced
+  typedef struct packed {
+    logic               valid;
+    logic               last;
+    logic               row_step;
+    logic [COUNT_W-1:0] count;
+    logic [PE_W-1:0]    first_pe;
+    cells_t             word;
+  } stored_t;
+
+  stored_t n_q;
+
+  always_ff @(posedge clk) begin
+    cells_t word;
+    for (int pe = 0; pe < PES; pe++) begin
+      ptr_t  value;
+      logic  right_e;
+      hsrc_e right_src;
+      logic  below_f;
+      hsrc_e below_src;
+      logic  right_in;
+      logic  right2_in;
+      logic  below_in;
+      logic  below2_in;
+      logic  diag_in;
+      logic  right2_e;
+      logic  below2_f;
+      logic  diag_diagonal;
+      logic  last_pe;
+      logic  end_cell;
+      logic  e_closes;
+      logic  f_closes;
+      logic  keep_source;
+      logic  keep_e;
+      logic  keep_f;
+      ptr_t  stored;
+
+      // neighbours this core computes in the next two steps
+      value = ptr_t'(x_q.word[pe]);
+      last_pe = (pe == PES - 1);
+      right_in = x_next.valid && x_next.mask[pe] && !x_next.start[pe];
+      right2_in = x_after.valid && x_after.mask[pe] && !x_next.start[pe] && !x_after.start[pe];
+      right_e = right_in && x_next.word[pe][2];
+      right_src = right_in ? hsrc_e'(x_next.word[pe][1:0]) : SRC_ZERO;
+      right2_e = right2_in && x_after.word[pe][2];
+      below_in = 1'b0;
+      below2_in = 1'b0;
+      diag_in = 1'b0;
+      below_f = 1'b0;
+      below_src = SRC_ZERO;
+      below2_f = 1'b0;
+      diag_diagonal = 1'b0;
+      if (pe + 1 < PES) begin
+        below_in = x_next.valid && x_next.mask[(pe+1)%PES] && !x_q.start[pe];
+        diag_in = x_after.valid && x_after.mask[(pe+1)%PES];
+        below_f = below_in && x_next.word[(pe+1)%PES][3];
+        below_src = below_in ? hsrc_e'(x_next.word[(pe+1)%PES][1:0]) : SRC_ZERO;
+        diag_diagonal = diag_in && x_after.word[(pe+1)%PES][1:0] == SRC_DIAG;
+      end
+      if (pe + 2 < PES) begin
+        below2_in = x_after.valid && x_after.mask[(pe+2)%PES] && !x_q.start[pe] &&
+            !x_next.start[(pe+1)%PES];
+        below2_f = below2_in && x_after.word[(pe+2)%PES][3];
+      end
+
+      // a walk can reach the cell in state H from its own start, from the diagonal, or as an
+      // E run from the right or an F run from below closes on it
+      end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO : x_q.last_row[pe];
+      e_closes = right_in && !right_e && (right_src == SRC_E || right2_e);
+      f_closes = below_in && !below_f && (below_src == SRC_F || below2_f || pe + 2 == PES);
+      keep_source = end_cell || last_pe || diag_diagonal || e_closes || f_closes;
+      keep_e = (keep_source && value.src == SRC_E) || right_e;
+      keep_f = (keep_source && value.src == SRC_F) || below_f || last_pe;
+
+      stored.e_ext = keep_e && value.e_ext;
+      stored.f_ext = keep_f && value.f_ext;
+      if (keep_source) stored.src = value.src;
+      else stored.src = stored.f_ext ? SRC_F : stored.e_ext ? SRC_E : SRC_DIAG;
+      word[pe] = x_q.mask[pe] ? stored : '0;
+    end
+
+    if (!rst_n || clear) n_q.valid <= 1'b0;
+    else n_q.valid <= x_q.valid;
+    n_q.last <= x_q.last;
+    n_q.row_step <= x_q.row_step;
+    n_q.count <= x_q.count;
+    n_q.first_pe <= x_q.first_pe;
+    n_q.word <= word;
+  end
+
+  // stage p: values of palette 2 from the stored row before in the segment
+  logic   [BLOCK_STEP_W-1:0] slot;
+  logic                      segment_start;
+  logic                      segment_last;
+  cells_t                    context_row;
+
+  assign segment_start = (slot == '0) || (slot == BLOCK_STEP_W'(SEG1_FIRST)) ||
+      (slot == BLOCK_STEP_W'(SEG2_FIRST));
+  assign segment_last = (slot == BLOCK_STEP_W'(SEG1_FIRST - 1)) ||
+      (slot == BLOCK_STEP_W'(SEG2_FIRST - 1)) || (slot == BLOCK_STEP_W'(BLOCK_STEPS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) slot <= '0;
-    else if (in_valid) slot <= slot + 1'b1;
+    else if (n_q.valid) slot <= slot + 1'b1;
+    if (n_q.valid) context_row <= n_q.word;
+  end
+
+  stored_t           p_q;
+  logic              p_segment_start;
+  logic              p_segment_last;
+  logic    [PES-1:0] p_predicted;
+  logic    [PES-1:0] p_second;
+
+  always_ff @(posedge clk) begin
+    for (int pe = 0; pe < PES; pe++) begin
+      ptr_t left;
+      ptr_t up;
+      ptr_t primary;
+      ptr_t secondary;
+      left = segment_start ? '0 : ptr_t'(context_row[pe]);
+      up   = segment_start ? '0 : ptr_t'(context_row[(pe+PES-1)%PES]);
+      predict(left, up, primary, secondary);
+      p_predicted[pe] <= ptr_t'(n_q.word[pe]) == primary;
+      p_second[pe] <= ptr_t'(n_q.word[pe]) == secondary;
+    end
+    p_q <= n_q;
+    if (!rst_n || clear) p_q.valid <= 1'b0;
+    p_segment_start <= segment_start;
+    p_segment_last  <= segment_last;
   end
 
   // stage a: cells in row order
   step_t_ a_q;
 
   always_ff @(posedge clk) begin
-    a_q.valid <= in_valid && rst_n && !clear;
-    a_q.cells <= cells_t'((in_word >> (PTR_W * in_first_pe)) |
-                          (in_word << (PTR_W * (PES - int'(in_first_pe)))));
-    for (int t = 0; t < PES; t++) a_q.live[t] <= COUNT_W'(t) < in_count;
-    a_q.count <= in_count;
-    a_q.row_step <= in_row_step;
-    a_q.last <= in_last;
-    a_q.segment_start <= (slot == '0) || (slot == BLOCK_STEP_W'(SEG1_FIRST)) ||
-        (slot == BLOCK_STEP_W'(SEG2_FIRST));
+    a_q.valid <= p_q.valid && rst_n && !clear;
+    a_q.cells <= cells_t'((p_q.word >> (PTR_W * p_q.first_pe)) |
+                          (p_q.word << (PTR_W * (PES - int'(p_q.first_pe)))));
+    a_q.predicted <= PES'((p_predicted >> p_q.first_pe) | (p_predicted << (PES - int'(p_q.first_pe))));
+    a_q.second <= PES'((p_second >> p_q.first_pe) | (p_second << (PES - int'(p_q.first_pe))));
+    for (int t = 0; t < PES; t++) a_q.live[t] <= COUNT_W'(t) < p_q.count;
+    a_q.count <= p_q.count;
+    a_q.row_step <= p_q.row_step;
+    a_q.last <= p_q.last;
+    a_q.segment_start <= p_segment_start;
+    a_q.segment_last <= p_segment_last;
   end
 
-  // cell classes under every palette
-  function automatic logic is_secondary(input logic [PTR_W-1:0] value, input palette_t palette);
+  // cell classes under every palette, palette 2 from the flags of stage p
+  function automatic logic is_secondary(input logic [PTR_W-1:0] value, input logic predicted,
+                                        input logic second, input palette_t palette);
+    if (palette == palette_t'(CONTEXT_PALETTE)) return !predicted && second;
     return value != PALETTE_PRIMARY[palette] && value == PALETTE_SECONDARY[palette];
   endfunction
 
-  function automatic logic is_literal(input logic [PTR_W-1:0] value, input palette_t palette);
+  function automatic logic is_literal(input logic [PTR_W-1:0] value, input logic predicted,
+                                      input logic second, input palette_t palette);
+    if (palette == palette_t'(CONTEXT_PALETTE)) return !predicted && !second;
     return value != PALETTE_PRIMARY[palette] && value != PALETTE_SECONDARY[palette];
   endfunction
 
@@ -98,9 +322,13 @@ module msw_tb_enc
           int t;
           t = group * GROUP + lane;
           b_local[pal][t] <= running;
-          if (a_q.live[t] && is_secondary(a_q.cells[t], palette_t'(pal)))
+          if (a_q.live[t] && is_secondary(
+                  a_q.cells[t], a_q.predicted[t], a_q.second[t], palette_t'(pal)
+              ))
             running += LOCAL_W'(COST_SECONDARY);
-          if (a_q.live[t] && is_literal(a_q.cells[t], palette_t'(pal)))
+          if (a_q.live[t] && is_literal(
+                  a_q.cells[t], a_q.predicted[t], a_q.second[t], palette_t'(pal)
+              ))
             running += LOCAL_W'(COST_LITERAL);
         end
         b_group[pal][group] <= running;
@@ -225,16 +453,17 @@ module msw_tb_enc
     return moved;
   endfunction
 
-  function automatic logic [COST_W-1:0] side_cost(input cells_t cells, input logic [PES-1:0] live,
-                                                  input logic [PES-1:0] side, input palette_t low,
-                                                  input palette_t high);
+  function automatic logic [COST_W-1:0] side_cost(
+      input cells_t cells, input logic [PES-1:0] live, input logic [PES-1:0] predicted,
+      input logic [PES-1:0] second, input logic [PES-1:0] side, input palette_t low,
+      input palette_t high);
     logic [PES-1:0] secondary;
     logic [PES-1:0] literal;
     for (int t = 0; t < PES; t++) begin
       palette_t pal;
       pal = side[t] ? low : high;
-      secondary[t] = live[t] && is_secondary(cells[t], pal);
-      literal[t] = live[t] && is_literal(cells[t], pal);
+      secondary[t] = live[t] && is_secondary(cells[t], predicted[t], second[t], pal);
+      literal[t] = live[t] && is_literal(cells[t], predicted[t], second[t], pal);
     end
     return COST_W'($countones(secondary)) + COST_W'(COST_LITERAL * $countones(literal));
   endfunction
@@ -270,7 +499,15 @@ module msw_tb_enc
       split  = $signed({3'b0, state_split}) + (COUNT_W + 3)'(offset);
       h_side[up] <= side_moved(state_side, offset);
       h_cost[up] <= side_cost(
-          g_q.cells, g_q.live, side_moved(state_side, offset), state_low, state_high
+          g_q.cells,
+          g_q.live,
+          g_q.predicted,
+          g_q.second,
+          side_moved(
+              state_side, offset
+          ),
+          state_low,
+          state_high
       );
       h_fits[up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
       h_split[up] <= COUNT_W'(split);
@@ -284,7 +521,15 @@ module msw_tb_enc
       split  = $signed({3'b0, h_full.split}) + (COUNT_W + 3)'(offset);
       h_side[3+up] <= side_moved(h_full_side, offset);
       h_cost[3+up] <= side_cost(
-          g_q.cells, g_q.live, side_moved(h_full_side, offset), h_full.low, h_full.high
+          g_q.cells,
+          g_q.live,
+          g_q.predicted,
+          g_q.second,
+          side_moved(
+              h_full_side, offset
+          ),
+          h_full.low,
+          h_full.high
       );
       h_fits[3+up] <= split >= 0 && split <= $signed({3'b0, g_q.count});
       h_split[3+up] <= COUNT_W'(split);
@@ -395,7 +640,11 @@ module msw_tb_enc
     out_kind <= take_raw ? KIND_RAW : take_short ? (short_up ? KIND_SHORT_UP : KIND_SHORT_KEEP) :
         KIND_FULL;
     out_empty <= empty;
+    out_segment_start <= h_q.segment_start;
+    out_segment_last <= h_q.segment_last;
     out_cells <= h_q.cells;
+    out_predicted <= h_q.predicted;
+    out_second <= h_q.second;
     out_live <= h_q.live;
     out_count <= h_q.count;
     out_last <= h_q.last;

@@ -39,15 +39,19 @@ module msw_tb_store
 
   localparam int PE_W = $clog2(PES);
   localparam int COUNT_W = $clog2(PES + 1);
-  localparam int RECORD_W = KIND_W + PTR_W * PES;
+  localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES;
   localparam int LENGTH_W = $clog2(RECORD_W + 1);
   localparam int CODE_W = STORE_LANES * ECC_CODE_W;
 
-  // cycles from the controller's step enable to the record leaving the assembly
+  // Cycles from the controller's step enable to the record leaving the assembly with a step
+  // every cycle. The encoder holds a step until the two steps after it arrive, and the
+  // assembly holds a record until the next record's group flags are known, so up to three
+  // records can wait longer when the steps pause.
   localparam int ENABLE_LATENCY = 2;
-  localparam int ENC_LATENCY = 9;
-  localparam int REC_LATENCY = 4;
+  localparam int ENC_LATENCY = 14;
+  localparam int REC_LATENCY = 5;
   localparam int STEP_LATENCY = ENABLE_LATENCY + ACTIVE_LATENCY + ENC_LATENCY + REC_LATENCY;
+  localparam int HELD_STEPS = 3;
 
   // a record queue only where a raw record and its lane padding outgrow a store word
   localparam bit QUEUED = RECORD_W + LANE_W - 1 > WORD_W;
@@ -87,8 +91,10 @@ module msw_tb_store
   /* verilator lint_off UNUSEDSIGNAL */
   logic                active_valid;
   step_t               active_step;
-  logic  [    PES-1:0] active_mask;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  [    PES-1:0] active_mask;
+  logic  [    PES-1:0] active_start;
+  logic  [    PES-1:0] active_last_row;
   logic  [COUNT_W-1:0] active_count;
   logic  [   PE_W-1:0] active_first_pe;
   logic                active_row_step;
@@ -105,6 +111,8 @@ module msw_tb_store
       .out_valid   (active_valid),
       .out_step    (active_step),
       .out_mask    (active_mask),
+      .out_start   (active_start),
+      .out_last_row(active_last_row),
       .out_count   (active_count),
       .out_first_pe(active_first_pe),
       .out_row_step(active_row_step)
@@ -129,7 +137,11 @@ module msw_tb_store
   logic                              enc_valid;
   record_kind_e                      enc_kind;
   logic                              enc_empty;
+  logic                              enc_segment_start;
+  logic                              enc_segment_last;
   logic         [     PES*PTR_W-1:0] enc_cells;
+  logic         [           PES-1:0] enc_predicted;
+  logic         [           PES-1:0] enc_second;
   logic         [           PES-1:0] enc_live;
   logic         [       COUNT_W-1:0] enc_count;
   logic         [           PES-1:0] enc_low_side;
@@ -160,53 +172,66 @@ module msw_tb_store
   msw_tb_enc #(
       .PES(PES)
   ) u_enc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .in_valid    (valid_delay[ACTIVE_LATENCY-1]),
-      .in_word     (word_delay[ACTIVE_LATENCY-1]),
-      .in_count    (active_count),
-      .in_first_pe (active_first_pe),
-      .in_row_step (active_row_step),
-      .in_last     (last_delay[ACTIVE_LATENCY-1]),
-      .out_valid   (enc_valid),
-      .out_kind    (enc_kind),
-      .out_empty   (enc_empty),
-      .out_cells   (enc_cells),
-      .out_live    (enc_live),
-      .out_count   (enc_count),
-      .out_low_side(enc_low_side),
-      .out_split   (enc_split),
-      .out_palettes(enc_palettes),
-      .out_last    (enc_last)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .mode             (job.mode),
+      .in_valid         (valid_delay[ACTIVE_LATENCY-1]),
+      .in_word          (word_delay[ACTIVE_LATENCY-1]),
+      .in_mask          (active_mask),
+      .in_start         (active_start),
+      .in_last_row      (active_last_row),
+      .in_count         (active_count),
+      .in_first_pe      (active_first_pe),
+      .in_row_step      (active_row_step),
+      .in_last          (last_delay[ACTIVE_LATENCY-1]),
+      .out_valid        (enc_valid),
+      .out_kind         (enc_kind),
+      .out_empty        (enc_empty),
+      .out_segment_start(enc_segment_start),
+      .out_segment_last (enc_segment_last),
+      .out_cells        (enc_cells),
+      .out_predicted    (enc_predicted),
+      .out_second       (enc_second),
+      .out_live         (enc_live),
+      .out_count        (enc_count),
+      .out_low_side     (enc_low_side),
+      .out_split        (enc_split),
+      .out_palettes     (enc_palettes),
+      .out_last         (enc_last)
   );
 
   msw_tb_rec #(
       .PES(PES)
   ) u_rec (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .in_valid   (enc_valid),
-      .in_kind    (enc_kind),
-      .in_empty   (enc_empty),
-      .in_cells   (enc_cells),
-      .in_live    (enc_live),
-      .in_count   (enc_count),
-      .in_low_side(enc_low_side),
-      .in_split   (enc_split),
-      .in_palettes(enc_palettes),
-      .in_last    (enc_last),
-      .out_valid  (rec_valid),
-      .out_record (rec_data),
-      .out_length (rec_length),
-      .out_last   (rec_last)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .in_valid        (enc_valid),
+      .in_kind         (enc_kind),
+      .in_empty        (enc_empty),
+      .in_segment_start(enc_segment_start),
+      .in_segment_last (enc_segment_last),
+      .in_cells        (enc_cells),
+      .in_predicted    (enc_predicted),
+      .in_second       (enc_second),
+      .in_live         (enc_live),
+      .in_count        (enc_count),
+      .in_low_side     (enc_low_side),
+      .in_split        (enc_split),
+      .in_palettes     (enc_palettes),
+      .in_last         (enc_last),
+      .out_valid       (rec_valid),
+      .out_record      (rec_data),
+      .out_length      (rec_length),
+      .out_last        (rec_last)
   );
 
   if (QUEUED) begin : gen_queue
-    // A step enabled while ptr_space is high reaches the queue STEP_LATENCY cycles later.
-    // Space is granted only while the queue can take every step that may still arrive,
-    // counting each grant of the last STEP_LATENCY cycles as a record on its way.
+    // A step enabled while ptr_space is high reaches the queue STEP_LATENCY cycles later
+    // unless the encoder or the assembly holds it. Space is granted only while the queue can
+    // take every step that may still arrive, counting each grant of the last STEP_LATENCY
+    // cycles and every step that may be held as a record on its way.
     logic [LEVEL_W-1:0] level;
     logic [STEP_LATENCY-1:0] grants;
     logic [GRANT_W-1:0] granted;
@@ -227,7 +252,7 @@ module msw_tb_store
         .level    (level)
     );
 
-    assign space_next = 32'(level) + 32'(rec_valid) + 32'(granted) + 1 <= QUEUE_DEPTH;
+    assign space_next = 32'(level) + 32'(rec_valid) + 32'(granted) + HELD_STEPS + 1 <= QUEUE_DEPTH;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -102,6 +102,8 @@ module msw_tb_seg_active
   /* verilator lint_off UNUSEDSIGNAL */
   step_t               out_step;
   logic  [    PES-1:0] out_mask;
+  logic  [    PES-1:0] out_start;
+  logic  [    PES-1:0] out_last_row;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [COUNT_W-1:0] out_count;
   logic  [   PE_W-1:0] out_first_pe;
@@ -119,6 +121,8 @@ module msw_tb_seg_active
       .out_valid   (out_valid),
       .out_step    (out_step),
       .out_mask    (out_mask),
+      .out_start   (out_start),
+      .out_last_row(out_last_row),
       .out_count   (out_count),
       .out_first_pe(out_first_pe),
       .out_row_step(out_row_step)

@@ -53,8 +53,15 @@ package msw_trace_pkg;
     return $clog2(pes + 1);
   endfunction
 
+  // group flags of the next record, one bit for every four cells
+  localparam int GROUP_CELLS = 4;
+
+  function automatic int flags_width(input int pes);
+    return pes / GROUP_CELLS;
+  endfunction
+
   function automatic int record_max_bits(input int pes);
-    return KIND_W + PTR_W * pes;
+    return KIND_W + flags_width(pes) + PTR_W * pes;
   endfunction
 
   // active set of a step
@@ -64,9 +71,38 @@ package msw_trace_pkg;
   localparam int ACTIVE_SETUP = 2;
   /* verilator lint_on UNUSEDPARAM */
 
-  // palettes as primary and secondary pointer
+  // palettes as primary and secondary pointer; palette 2 predicts from the row before, and its
+  // entries here are not used
   localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_PRIMARY = {4'd1, 4'd0, 4'd11, 4'd6};
-  localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_SECONDARY = {4'd5, 4'd1, 4'd9, 4'd5};
+  localparam logic [PALETTES-1:0][PTR_W-1:0] PALETTE_SECONDARY = {4'd5, 4'd0, 4'd9, 4'd5};
+  localparam int CONTEXT_PALETTE = 2;
+
+  // primary and secondary value of palette 2 from the same PE's pointer and that of PE k - 1 in
+  // the row before
+  function automatic void predict(input ptr_t left, input ptr_t up, output ptr_t primary,
+                                  output ptr_t secondary);
+    logic e_bit;
+    logic f_bit;
+    e_bit = left.e_ext || left.src == SRC_E;
+    f_bit = up.f_ext || up.src == SRC_F;
+    primary.f_ext = f_bit;
+    primary.e_ext = e_bit;
+    primary.src = f_bit ? SRC_F : e_bit ? SRC_E : SRC_DIAG;
+    secondary = '0;
+    if (f_bit || e_bit) begin
+      if (left == ptr_t'(4'd1) || up == ptr_t'(4'd1) || (e_bit && f_bit)) begin
+        secondary = ptr_t'(4'd1);
+      end else begin
+        secondary.f_ext = f_bit;
+        secondary.e_ext = e_bit;
+        secondary.src   = SRC_DIAG;
+      end
+    end else if (left.f_ext || left.src == SRC_F) begin
+      secondary = ptr_t'(4'd11);
+    end else if (up.e_ext || up.src == SRC_E) begin
+      secondary = ptr_t'(4'd6);
+    end
+  endfunction
 
   // block index entry
   typedef struct packed {
