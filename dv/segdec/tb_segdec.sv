@@ -23,6 +23,7 @@ module tb_segdec
   logic     [  LANE_ADDR_MAX_W:0] seg_end_lane;
   step_t                          seg_first_step;
   logic     [                3:0] seg_steps;
+  logic     [                3:0] seg_records;
   logic                           word_req_valid;
   logic                           word_req_ready;
   logic     [   STORE_ADDR_W-1:0] word_req_addr;
@@ -49,6 +50,7 @@ module tb_segdec
       .seg_end_lane       (seg_end_lane),
       .seg_first_step     (seg_first_step),
       .seg_steps          (seg_steps),
+      .seg_records        (seg_records),
       .word_req_valid     (word_req_valid),
       .word_req_ready     (word_req_ready),
       .word_req_addr      (word_req_addr),
@@ -97,6 +99,7 @@ module tb_segdec
     int first_lane;
     int end_lane;
     int steps;
+    int records;
     int coded_steps;
     int first_bit;
     longint first_step;
@@ -180,9 +183,10 @@ module tb_segdec
   // a full record of all PEs whose length puts the next record at the last bit of a word
   function automatic void fill_span_record(input int position, inout int cells[]);
     int target, misses, literals;
-    target   = (WORD_W - 1 - (position + 2 + PES + SPLIT_BITS + 4) % WORD_W + WORD_W) % WORD_W;
+    target   = (WORD_W - 1 - (position + 2 + FLAG_BITS + PES + SPLIT_BITS + 4) % WORD_W + WORD_W) %
+        WORD_W;
     literals = (target > PES) ? (target - PES + 3) / 4 : 0;
-    misses   = target - 4 * literals;
+    misses = target - 4 * literals;
     foreach (cells[t]) cells[t] = (t < literals) ? 15 : (t < misses) ? SECONDARY[0] : PRIMARY[0];
   endfunction
 
@@ -193,19 +197,28 @@ module tb_segdec
     for (int b = 0; b < lane * LANE_W; b++) stream.push_back(1'($urandom));
     for (int seg = 0; seg < segment_count; seg++) begin
       int steps, low, high, split, hit, second;
+      int kinds[11];
+      int counts[11];
+      group_flags_t own_flags[11];
+      bit bodies[11][$];
       code_state_t state;
       longint first;
       code_active_t previous;
+      logic [PES-1:0][3:0] previous_row;
+      bit flagged;
       steps = ($urandom_range(99) < short_percent) ? $urandom_range(1, 11) : 11;
       first = pick_first_step();
       segments[seg].first_lane = stream.size() / LANE_W;
       segments[seg].first_bit = stream.size();
       segments[seg].first_step = first;
       segments[seg].steps = steps;
+      segments[seg].records = steps;
       segments[seg].coded_steps = steps;
       segments[seg].wrong = 1'b0;
       segments[seg].poisoned = 1'b0;
       state.valid = 1'b0;
+      previous_row = '0;
+      flagged = 1'b0;
       low = $urandom_range(3);
       high = $urandom_range(3);
       split = 0;
@@ -214,6 +227,7 @@ module tb_segdec
       for (int s = 0; s < steps; s++) begin
         code_active_t set;
         int cells[];
+        int pe_of[];
         int kind;
         bit row_step;
         logic [PES-1:0][3:0] row;
@@ -228,13 +242,15 @@ module tb_segdec
         kind = ($urandom_range(99) < raw_percent) ?
             3 : ($urandom_range(99) < 60) ? $urandom_range(1) : 2;
         cells = new[set.count];
+        pe_of = new[set.count];
         row = '0;
         foreach (cells[t]) begin
           int palette;
           palette = (t < split) ? low : high;
+          pe_of[t] = (set.first_pe + t) % PES;
           cells[t] = ($urandom_range(99) < uniform_percent) ? PRIMARY[palette] :
               pick_pointer(palette, hit, second);
-          row[(set.first_pe+t)%PES] = 4'(cells[t]);
+          row[pe_of[t]] = 4'(cells[t]);
         end
         if (span4 && s == 0 && set.count == PES) begin
           kind  = 2;
@@ -242,25 +258,43 @@ module tb_segdec
           low   = 0;
           high  = 0;
           fill_span_record(stream.size(), cells);
-          foreach (cells[t]) row[(set.first_pe+t)%PES] = 4'(cells[t]);
+          foreach (cells[t]) row[pe_of[t]] = 4'(cells[t]);
         end
         if (span4 && s == 1) kind = 3;
         if (raw_percent == 100) kind = 3;
         source_rows[seg][s] = row;
         // the reference encoder codes every record the bench does not force
         if (span4 && s < 2 || kind == 3) begin
-          encode_record(cells, kind, split, low, high, row_step, state, stream);
+          encode_record(cells, pe_of, previous_row, kind, split, low, high, row_step, flagged,
+                        state, kinds[s], bodies[s], own_flags[s]);
         end else begin
-          int chosen;
           int cell_queue[$];
+          int pe_queue[$];
+          code_mask_t flags;
           cell_queue = cells;
-          code_encode(PES, cell_queue, row_step, state, stream, chosen);
+          pe_queue   = pe_of;
+          code_encode(PES, cell_queue, pe_queue, code_row_t'(previous_row), row_step, flagged,
+                      state, kinds[s], bodies[s], flags);
+          own_flags[s] = flags[FLAG_BITS-1:0];
         end
+        if (kinds[s] == 3) own_flags[s] = '0;
+        counts[s] = set.count;
+        flagged = set.count != 0;
+        previous_row = row;
         if (state.valid) begin
           split = state.split;
           low   = state.low;
           high  = state.high;
         end
+      end
+      // each record but the last carries the group flags of the one after it
+      for (int s = 0; s < steps; s++) begin
+        if (counts[s] == 0) continue;
+        push_value(stream, kinds[s], 2);
+        if (s + 1 < steps)
+          for (int u = 0; u < FLAG_BITS; u++)
+          stream.push_back((counts[s+1] != 0) ? own_flags[s+1][u] : 1'b0);
+        for (int b = 0; b < bodies[s].size(); b++) stream.push_back(bodies[s][b]);
       end
       while (stream.size() % LANE_W != 0) stream.push_back(1'b0);
       segments[seg].end_lane = stream.size() / LANE_W;
@@ -280,23 +314,34 @@ module tb_segdec
     // held shows only where the last record ends past the segment
     for (int seg = 0; seg < segment_count; seg++) begin
       logic [PES-1:0][3:0] row;
+      logic [PES-1:0][3:0] previous_row;
+      group_flags_t flags;
+      bit flagged;
       code_state_t state;
       code_active_t previous;
       int position;
       state.valid = 1'b0;
+      previous_row = '0;
+      flags = '0;
+      flagged = 1'b0;
       position = segments[seg].first_bit;
       for (int s = 0; s < segments[seg].steps; s++) begin
         code_active_t set;
         bit row_step;
+        bit flags_field;
         set = code_active(geom, segments[seg].first_step + s);
         row_step = s > 0 && previous.count != 0 && set.count != 0 &&
             set.first_row == previous.first_row + 1;
         previous = set;
-        if (set.count == PES && (position % WORD_W) + 2 + 4 * PES > 3 * WORD_W && read_value(
+        flags_field = s + 1 < segments[seg].records;
+        if (set.count == PES && read_value(
                 stream, position, 2
-            ) == 3)
+            ) == 3 &&
+                (position % WORD_W) + 2 + (flags_field ? FLAG_BITS : 0) + 4 * PES > 3 * WORD_W)
           four_word_records++;
-        position += decode_record(stream, position, set, row_step, state, row);
+        position += decode_record(
+            stream, position, set, row_step, flags_field, state, flagged, flags, previous_row, row
+        );
       end
       segments[seg].parse_end = position;
       reference_ok[seg] = code_decode_segment(
@@ -305,6 +350,7 @@ module tb_segdec
           segments[seg].first_lane,
           segments[seg].end_lane,
           segments[seg].first_step,
+          segments[seg].records,
           segments[seg].steps,
           expected_rows[seg]
       );
@@ -460,6 +506,7 @@ module tb_segdec
     seg_end_lane <= (LANE_ADDR_MAX_W + 1)'(segments[seg].end_lane);
     seg_first_step <= step_t'(segments[seg].first_step);
     seg_steps <= 4'(segments[seg].steps);
+    seg_records <= 4'(segments[seg].records);
     do @(posedge clk); while (!seg_ready);
     active_seg.push_back(seg);
     if (seg == 0) first_accept = cycles;
@@ -474,6 +521,7 @@ module tb_segdec
     seg_first_lane <= 'x;
     seg_end_lane <= 'x;
     seg_steps <= 'x;
+    seg_records <= 'x;
   endtask
 
   initial begin

@@ -328,6 +328,7 @@ module msw_tb_fetch
   logic         [     DECODERS-1:0][  LANE_ADDR_MAX_W:0] seg_end_lane;
   step_t        [     DECODERS-1:0]                      seg_first_step;
   logic         [     DECODERS-1:0][                3:0] seg_steps;
+  logic         [     DECODERS-1:0][                3:0] seg_records;
   logic                                                  issue;
   logic         [        DEC_W-1:0]                      issue_decoder;
   logic         [   RAM_SLOT_W-1:0]                      issue_slot;
@@ -412,6 +413,7 @@ module msw_tb_fetch
             cell_row[HERE] + 1'b1 : seg_length(
             target_id[0].part
         );
+        seg_records[d] <= seg_length(target_id[0].part);
       end
     end
   end
@@ -478,6 +480,7 @@ module msw_tb_fetch
         .seg_end_lane       (seg_end_lane[d]),
         .seg_first_step     (seg_first_step[d]),
         .seg_steps          (seg_steps[d]),
+        .seg_records        (seg_records[d]),
         .word_req_valid     (dec_req_valid[d]),
         .word_req_ready     (dec_req_ready[d]),
         .word_req_addr      (dec_req_addr[d]),

@@ -5,19 +5,24 @@ module msw_tb_rec_parse
     parameter int PES = 64,
     parameter int ORIGIN_W = 10,
     parameter int MASK_W = 10,
-    localparam int RECORD_W = KIND_W + PTR_W * PES,
+    localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES,
     localparam int COUNT_W = $clog2(PES + 1),
     localparam int LEN_W = $clog2(RECORD_W + 1)
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [RECORD_W-1:0] record,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [     PES-1:0] miss_bits,
     input  logic [     PES-1:0] literal_bits,
     input  logic [ COUNT_W-1:0] count,
-    input  logic [     PES-1:0] count_mask,
+    input  logic [ COUNT_W-1:0] miss_field,
+    input  logic [     PES-1:0] miss_field_mask,
+    input  logic                flags_field,
     input  logic [ORIGIN_W-1:0] origin,
+    input  logic [  MASK_W-1:0] cells_origin,
     input  logic [  MASK_W-1:0] mask_origin,
     output logic [ORIGIN_W-1:0] origin_next,
+    output logic [  MASK_W-1:0] cells_next,
     output logic [  MASK_W-1:0] mask_next,
     output logic [ COUNT_W-1:0] miss_count,
     output logic [ COUNT_W-1:0] literal_count,
@@ -26,8 +31,9 @@ module msw_tb_rec_parse
 
   localparam int SPLIT_W = split_width(PES);
   localparam int SIZE_W = $clog2(5 * PES + 1);
+  localparam int FLAGS_W = PES / GROUP_CELLS;
 
-  // miss count of the first n bits after the kind, by a balanced tree
+  // misses in the miss field, by a balanced tree
   function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);
     logic [COUNT_W-1:0] sums[PES];
     for (int n = 0; n < PES; n++) sums[n] = COUNT_W'(bits[n]);
@@ -37,7 +43,7 @@ module msw_tb_rec_parse
     return sums[0];
   endfunction
 
-  assign miss_count = count_ones(record[KIND_W+:PES] & count_mask);
+  assign miss_count = count_ones(miss_bits & miss_field_mask);
 
   // the literal mask's count for every length it can have, so that the miss count only
   // selects, by log-depth prefix counts with each one's literal bits added
@@ -84,14 +90,16 @@ module msw_tb_rec_parse
   end
 
   // lengths that do not wait for the masks
+  logic         [LEN_W-1:0] head_length;
   logic         [LEN_W-1:0] raw_length;
   logic         [LEN_W-1:0] short_base;
   logic         [LEN_W-1:0] full_base;
   record_kind_e             kind;
 
   assign kind = record_kind_e'(record[KIND_W-1:0]);
-  assign raw_length = LEN_W'(KIND_W) + (LEN_W'(count) << 2);
-  assign short_base = LEN_W'(KIND_W) + LEN_W'(count);
+  assign head_length = LEN_W'(KIND_W) + (flags_field ? LEN_W'(FLAGS_W) : '0);
+  assign raw_length = head_length + (LEN_W'(count) << 2);
+  assign short_base = head_length + LEN_W'(miss_field);
   assign full_base = short_base + LEN_W'(SPLIT_W + PALETTE_PAIR_W);
 
   always_comb begin
@@ -103,29 +111,20 @@ module msw_tb_rec_parse
 
   // next offsets: the kind picks among sums formed before the masks are counted, and
   // the masks' size is the one add after the counts
-  always_comb begin
-    logic [ORIGIN_W-1:0] origin_raw;
-    logic [ORIGIN_W-1:0] origin_short;
-    logic [ORIGIN_W-1:0] origin_full;
-    origin_raw   = origin + ORIGIN_W'(raw_length);
-    origin_short = origin + ORIGIN_W'(short_base);
-    origin_full  = origin + ORIGIN_W'(full_base);
-    if (count == '0) origin_next = origin;
-    else if (kind == KIND_RAW) origin_next = origin_raw;
-    else
-      origin_next = ((kind == KIND_FULL) ? origin_full : origin_short) + ORIGIN_W'(selected_size);
-  end
+  function automatic logic [MASK_W-1:0] next_position(input logic [MASK_W-1:0] position);
+    logic [MASK_W-1:0] after_raw;
+    logic [MASK_W-1:0] after_short;
+    logic [MASK_W-1:0] after_full;
+    after_raw   = position + MASK_W'(raw_length);
+    after_short = position + MASK_W'(short_base);
+    after_full  = position + MASK_W'(full_base);
+    if (count == '0) return position;
+    if (kind == KIND_RAW) return after_raw;
+    return ((kind == KIND_FULL) ? after_full : after_short) + MASK_W'(selected_size);
+  endfunction
 
-  always_comb begin
-    logic [MASK_W-1:0] mask_raw;
-    logic [MASK_W-1:0] mask_short;
-    logic [MASK_W-1:0] mask_full;
-    mask_raw   = mask_origin + MASK_W'(raw_length);
-    mask_short = mask_origin + MASK_W'(short_base);
-    mask_full  = mask_origin + MASK_W'(full_base);
-    if (count == '0) mask_next = mask_origin;
-    else if (kind == KIND_RAW) mask_next = mask_raw;
-    else mask_next = ((kind == KIND_FULL) ? mask_full : mask_short) + MASK_W'(selected_size);
-  end
+  assign origin_next = ORIGIN_W'(next_position(MASK_W'(origin)));
+  assign cells_next  = next_position(cells_origin);
+  assign mask_next   = next_position(mask_origin);
 
 endmodule

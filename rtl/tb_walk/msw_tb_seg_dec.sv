@@ -17,6 +17,7 @@ module msw_tb_seg_dec
     input  logic     [  LANE_ADDR_MAX_W:0] seg_end_lane,
     input  step_t                          seg_first_step,
     input  logic     [                3:0] seg_steps,
+    input  logic     [                3:0] seg_records,
     output logic                           word_req_valid,
     input  logic                           word_req_ready,
     output logic     [   STORE_ADDR_W-1:0] word_req_addr,
@@ -30,7 +31,8 @@ module msw_tb_seg_dec
     output logic                           seg_poisoned
 );
 
-  localparam int RECORD_W = KIND_W + PTR_W * PES;
+  localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES;
+  localparam int FLAGS_W = PES / GROUP_CELLS;
   localparam int COUNT_W = $clog2(PES + 1);
   localparam int PE_W = $clog2(PES);
   localparam int LEN_W = $clog2(RECORD_W + 1);
@@ -46,7 +48,7 @@ module msw_tb_seg_dec
   localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int SLIDE_W = START_W - OFFSET_W;
   localparam int SUM_W = $clog2(WORD_W + 2 * RECORD_W);
-  localparam int MASK_AT_W = $clog2(WORD_W + RECORD_W + KIND_W + PES);
+  localparam int MASK_AT_W = $clog2(WORD_W + RECORD_W + KIND_W + FLAGS_W + 2 * PES);
   localparam int REL_W = STORE_ADDR_W + 1;
   localparam int POS_W = LANE_ADDR_MAX_W + 1 + LANE_BITS_W;
   localparam int TAG_W = 4 + 1;
@@ -91,6 +93,7 @@ module msw_tb_seg_dec
   logic         [       POS_W-1:0]                  next_end;
   logic         [    OFFSET_W-1:0]                  next_offset;
   logic         [             3:0]                  next_steps;
+  logic         [             3:0]                  next_records;
 
   // request side
   logic                                             req_busy;
@@ -104,10 +107,17 @@ module msw_tb_seg_dec
   logic         [       REL_W-1:0]                  words;
   logic         [       POS_W-1:0]                  end_bit;
   logic         [             3:0]                  steps;
+  logic         [             3:0]                  records;
   logic         [             3:0]                  count;
   logic         [     START_W-1:0]                  offset;
+  logic         [   MASK_AT_W-1:0]                  cells_at;
   logic         [   MASK_AT_W-1:0]                  mask_at;
   logic                                             mask_at_ok;
+  logic                                             flags_field;
+  logic         [     COUNT_W-1:0]                  miss_field;
+  logic         [     FLAGS_W-1:0]                  group_flags;
+  logic                                             carried;
+  logic         [     FLAGS_W-1:0]                  carried_flags;
   logic         [       REL_W-1:0]                  window_word;
   logic         [SLOT_COUNT_W-1:0]                  held;
   logic         [SLOT_COUNT_W-1:0]                  held_own;
@@ -168,6 +178,7 @@ module msw_tb_seg_dec
           POS_W'({end_from_first, LANE_BITS_W'(0)});
       next_offset <= OFFSET_W'({seg_first_lane, LANE_BITS_W'(0)});
       next_steps <= seg_steps;
+      next_records <= seg_records;
     end
   end
 
@@ -247,47 +258,81 @@ module msw_tb_seg_dec
 
   // the parse loop: offsets, the bits at them, record length, next offsets
   logic [RECORD_W-1:0] record;
+  logic [     PES-1:0] miss_bits;
   logic [     PES-1:0] literal_bits;
-  logic [     PES-1:0] count_mask;
+  logic [     PES-1:0] miss_field_mask;
   logic [ COUNT_W-1:0] miss_count;
   logic [ COUNT_W-1:0] literal_count;
   logic [   LEN_W-1:0] length;
 
   assign record = RECORD_W'(reach >> offset);
+  assign miss_bits = PES'(reach >> cells_at);
   assign literal_bits = PES'(reach >> mask_at);
 
   always_comb begin
-    for (int pe = 0; pe < PES; pe++) count_mask[pe] = pe < 32'(active_count);
+    for (int pe = 0; pe < PES; pe++) miss_field_mask[pe] = pe < 32'(miss_field);
   end
 
-  // the window slides by the words before the record parsed in the cycle, so the slide
-  // waits for no length. The next literal mask starts 2 + n after the next record.
+  // cells of the flagged groups among the first ones of a record
+  function automatic logic [COUNT_W-1:0] kept_cells(input logic [FLAGS_W-1:0] flags,
+                                                    input logic [COUNT_W-1:0] cells);
+    logic [COUNT_W-1:0] kept;
+    kept = '0;
+    for (int group = 0; group < FLAGS_W; group++) begin
+      if (flags[group] && 32'(cells) > GROUP_CELLS * group) begin
+        if (32'(cells) >= GROUP_CELLS * (group + 1)) kept += COUNT_W'(GROUP_CELLS);
+        else kept += COUNT_W'(32'(cells) - GROUP_CELLS * group);
+      end
+    end
+    return kept;
+  endfunction
+
+  // The window slides by the words before the record parsed in the cycle, so the slide
+  // waits for no length. The next miss field starts after the next record's kind and group
+  // flags, and its length comes from the flags that this record carries.
   logic [  SLIDE_W-1:0] slide;
   logic [ OFFSET_W-1:0] offset_low;
   logic [  START_W-1:0] offset_next;
+  logic                 flags_next;
+  logic [  FLAGS_W-1:0] carried_now;
+  logic [  COUNT_W-1:0] field_next;
+  logic [MASK_AT_W-1:0] cells_base;
   logic [MASK_AT_W-1:0] mask_base;
+  logic [MASK_AT_W-1:0] cells_next;
   logic [MASK_AT_W-1:0] mask_next;
 
   assign slide = offset[START_W-1:OFFSET_W];
   assign offset_low = offset[OFFSET_W-1:0];
-  assign mask_base = MASK_AT_W'(offset_low) + MASK_AT_W'(KIND_W) + MASK_AT_W'(following_count);
+  assign flags_next = 5'(count) + 5'd2 < 5'(records);
+  assign carried_now = record[KIND_W+:FLAGS_W];
+  assign field_next = (active_count != '0) ? kept_cells(
+      carried_now, following_count
+  ) : following_count;
+  assign cells_base = MASK_AT_W'(offset_low) + MASK_AT_W'(KIND_W) +
+      (flags_next ? MASK_AT_W'(FLAGS_W) : '0);
+  assign mask_base = cells_base + MASK_AT_W'(field_next);
 
   msw_tb_rec_parse #(
       .PES     (PES),
       .ORIGIN_W(START_W),
       .MASK_W  (MASK_AT_W)
   ) u_parse (
-      .record       (record),
-      .literal_bits (literal_bits),
-      .count        (active_count),
-      .count_mask   (count_mask),
-      .origin       (START_W'(offset_low)),
-      .mask_origin  (mask_base),
-      .origin_next  (offset_next),
-      .mask_next    (mask_next),
-      .miss_count   (miss_count),
-      .literal_count(literal_count),
-      .length       (length)
+      .record         (record),
+      .miss_bits      (miss_bits),
+      .literal_bits   (literal_bits),
+      .count          (active_count),
+      .miss_field     (miss_field),
+      .miss_field_mask(miss_field_mask),
+      .flags_field    (flags_field),
+      .origin         (START_W'(offset_low)),
+      .cells_origin   (cells_base),
+      .mask_origin    (mask_base),
+      .origin_next    (offset_next),
+      .cells_next     (cells_next),
+      .mask_next      (mask_next),
+      .miss_count     (miss_count),
+      .literal_count  (literal_count),
+      .length         (length)
   );
 
   // the segment's words leave the window when its records are done, once its last
@@ -367,19 +412,36 @@ module msw_tb_seg_dec
   end
 
   // a record whose active set was not there when the one before ended finds its
-  // literal mask in a cycle of its own
+  // miss field and literal mask in a cycle of its own
+  logic [MASK_AT_W-1:0] first_cells;
+  logic [MASK_AT_W-1:0] fixed_cells;
+  logic [  COUNT_W-1:0] fixed_field;
+
+  assign first_cells = MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) +
+      ((next_records > 4'd1) ? MASK_AT_W'(FLAGS_W) : '0);
+  assign fixed_cells = MASK_AT_W'(offset) + MASK_AT_W'(KIND_W) +
+      (flags_field ? MASK_AT_W'(FLAGS_W) : '0);
+  assign fixed_field = carried ? kept_cells(carried_flags, active_count) : active_count;
+
   always_ff @(posedge clk) begin
     if (load) begin
       parse_parity <= next_parity;
       words <= next_words;
       end_bit <= next_end;
       steps <= next_steps;
+      records <= next_records;
       offset <= START_W'(next_offset);
+      flags_field <= next_records > 4'd1;
+      carried <= 1'b0;
+      group_flags <= '1;
+      cells_at <= first_cells;
       if (advance) begin
-        mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(following_count);
+        miss_field <= following_count;
+        mask_at <= first_cells + MASK_AT_W'(following_count);
         mask_at_ok <= following_valid;
       end else begin
-        mask_at <= MASK_AT_W'(next_offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
+        miss_field <= active_count;
+        mask_at <= first_cells + MASK_AT_W'(active_count);
         mask_at_ok <= active_valid;
       end
       window_word <= '0;
@@ -387,11 +449,19 @@ module msw_tb_seg_dec
     end else if (advance) begin
       window_word <= window_word + REL_W'(slide);
       offset <= offset_next;
+      flags_field <= flags_next;
+      carried <= active_count != '0;
+      carried_flags <= carried_now;
+      group_flags <= (active_count != '0) ? carried_now : '1;
+      cells_at <= cells_next;
+      miss_field <= field_next;
       mask_at <= mask_next;
       mask_at_ok <= following_valid;
       count <= count + 1'b1;
     end else if (!mask_at_ok && active_valid) begin
-      mask_at <= MASK_AT_W'(offset) + MASK_AT_W'(KIND_W) + MASK_AT_W'(active_count);
+      cells_at <= fixed_cells;
+      miss_field <= fixed_field;
+      mask_at <= fixed_cells + MASK_AT_W'(fixed_field);
       mask_at_ok <= 1'b1;
     end
   end
@@ -404,6 +474,9 @@ module msw_tb_seg_dec
   logic                   parsed_row_step;
   logic [    COUNT_W-1:0] parsed_miss_count;
   logic [    COUNT_W-1:0] parsed_literal_count;
+  logic                   parsed_flags_field;
+  logic [    COUNT_W-1:0] parsed_miss_field;
+  logic [    FLAGS_W-1:0] parsed_group_flags;
   logic [      LEN_W-1:0] parsed_length;
   logic [    START_W-1:0] parsed_offset;
   logic [      POS_W-1:0] parsed_start;
@@ -422,6 +495,9 @@ module msw_tb_seg_dec
     parsed_row_step      <= active_row_step;
     parsed_miss_count    <= miss_count;
     parsed_literal_count <= literal_count;
+    parsed_flags_field   <= flags_field;
+    parsed_miss_field    <= miss_field;
+    parsed_group_flags   <= group_flags;
     parsed_length        <= length;
     parsed_offset        <= offset;
     parsed_start         <= (POS_W'(window_word) << OFFSET_W) | POS_W'(offset);
@@ -474,12 +550,16 @@ module msw_tb_seg_dec
       .rst_n        (rst_n && !clear),
       .in_valid     (parsed_valid),
       .in_tag       ({parsed_index, parsed_last}),
+      .in_first     (parsed_index == '0),
       .record       (parsed_record),
       .count        (parsed_count),
       .first_pe     (parsed_first_pe),
       .row_step     (parsed_row_step),
       .miss_count   (parsed_miss_count),
       .literal_count(parsed_literal_count),
+      .flags_field  (parsed_flags_field),
+      .miss_field   (parsed_miss_field),
+      .group_flags  (parsed_group_flags),
       .out_valid    (expand_valid),
       .out_tag      (expand_tag),
       .row          (row_data)
