@@ -111,20 +111,28 @@ module msw_tb_rec_parse
 
   // next offsets: the kind picks among sums formed before the masks are counted, and
   // the masks' size is the one add after the counts
-  function automatic logic [MASK_W-1:0] next_position(input logic [MASK_W-1:0] position);
+  function automatic logic [MASK_W-1:0] next_position(
+      input logic [MASK_W-1:0] position, input logic empty, input record_kind_e record_kind,
+      input logic [LEN_W-1:0] raw, input logic [LEN_W-1:0] short_length,
+      input logic [LEN_W-1:0] full_length, input logic [SIZE_W-1:0] size);
     logic [MASK_W-1:0] after_raw;
     logic [MASK_W-1:0] after_short;
     logic [MASK_W-1:0] after_full;
-    after_raw   = position + MASK_W'(raw_length);
-    after_short = position + MASK_W'(short_base);
-    after_full  = position + MASK_W'(full_base);
-    if (count == '0) return position;
-    if (kind == KIND_RAW) return after_raw;
-    return ((kind == KIND_FULL) ? after_full : after_short) + MASK_W'(selected_size);
+    after_raw   = position + MASK_W'(raw);
+    after_short = position + MASK_W'(short_length);
+    after_full  = position + MASK_W'(full_length);
+    if (empty) return position;
+    if (record_kind == KIND_RAW) return after_raw;
+    return ((record_kind == KIND_FULL) ? after_full : after_short) + MASK_W'(size);
   endfunction
 
-  assign origin_next = ORIGIN_W'(next_position(MASK_W'(origin)));
-  assign cells_next  = next_position(cells_origin);
-  assign mask_next   = next_position(mask_origin);
+  always_comb begin
+    origin_next = ORIGIN_W'(next_position(MASK_W'(origin), count == '0, kind, raw_length,
+                                          short_base, full_base, selected_size));
+    cells_next = next_position(cells_origin, count == '0, kind, raw_length, short_base, full_base,
+                               selected_size);
+    mask_next = next_position(mask_origin, count == '0, kind, raw_length, short_base, full_base,
+                              selected_size);
+  end
 
 endmodule
