@@ -54,3 +54,24 @@ $(call msw_test,tbcode_random_64_store64,dv/tbcode/tbcode.f,tb_tbcode_64_store64
   +random=60 +name=tbcode_random_64_store64,7)
 $(call msw_test,tbcode_random_32_narrow,dv/tbcode/tbcode.f,tb_tbcode_32_narrow, \
   +random=60 +name=tbcode_random_32_narrow,8)
+
+# candidate codes over pointer matrices of simulated pairs, outside CI
+TBCODE_CANDIDATE_DIR := $(BUILD_DIR)/tbcode_candidates
+TBCODE_SHAPES := 1000_128 1000_256 1000_1024 500_1024 300_1024
+TBCODE_DUMPS := $(foreach s,$(TBCODE_SHAPES),$(foreach m,0 1 2,$(TBCODE_CANDIDATE_DIR)/pointers_$(s)_$(m).txt))
+tbcode_dump_word = $(word $(1),$(subst _, ,$(2)))
+
+.PHONY: tbcode-candidates
+tbcode-candidates: $(TBCODE_CANDIDATE_DIR)/tbcode_candidates $(TBCODE_DUMPS)
+	@$(TBCODE_CANDIDATE_DIR)/tbcode_candidates $(TBCODE_CANDIDATE_DIR)
+
+$(TBCODE_CANDIDATE_DIR)/tbcode_candidates: dv/tbcode/tbcode_candidates.cpp
+	@mkdir -p $(@D)
+	g++ -O2 -std=c++17 -Wall -o $@ $<
+
+$(TBCODE_CANDIDATE_DIR)/pointers_%.txt: dv/tbcode/tb_ptr_dump.sv dv/ref/msw_ref_pkg.sv
+	@mkdir -p $(@D)
+	@echo "pointers of $*"
+	@$(call sim_cmd,dv/tbcode/ptr_dump.f,tb_ptr_dump,7,+query=$(call tbcode_dump_word,1,$*) \
+	  +width=$(call tbcode_dump_word,2,$*) +mode=$(call tbcode_dump_word,3,$*) +pairs=2 +file=$@) \
+	  > $(@D)/dump_$*.log 2>&1 || { tail -5 $(@D)/dump_$*.log; exit 1; }
