@@ -112,7 +112,7 @@ module msw_tb_rec_parse
   // next offsets: the kind picks among sums formed before the masks are counted, and
   // the masks' size is the one add after the counts
   function automatic logic [MASK_W-1:0] next_position(
-      input logic [MASK_W-1:0] position, input logic empty, input record_kind_e record_kind,
+      input logic [MASK_W-1:0] position, input logic no_cells, input record_kind_e record_kind,
       input logic [LEN_W-1:0] raw, input logic [LEN_W-1:0] short_length,
       input logic [LEN_W-1:0] full_length, input logic [SIZE_W-1:0] size);
     logic [MASK_W-1:0] after_raw;
@@ -121,7 +121,7 @@ module msw_tb_rec_parse
     after_raw   = position + MASK_W'(raw);
     after_short = position + MASK_W'(short_length);
     after_full  = position + MASK_W'(full_length);
-    if (empty) return position;
+    if (no_cells) return position;
     if (record_kind == KIND_RAW) return after_raw;
     return ((record_kind == KIND_FULL) ? after_full : after_short) + MASK_W'(size);
   endfunction
