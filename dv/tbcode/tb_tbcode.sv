@@ -10,6 +10,7 @@ module tb_tbcode #(
   localparam int STORE_LANES = TB_STORE_KIB / 8;
   localparam int WORD_W = STORE_LANES * LANE_W;
   localparam int TOTAL_LANES = STORE_DEPTH * STORE_LANES;
+  localparam int WATCHDOG_CYCLES = 20000;
   localparam int BLOCK_MAX_LANES = (BLOCK_STEPS * record_max_bits(PES) + LANE_W - 1) / LANE_W + 3;
 
   logic clk = 1'b0;
@@ -111,6 +112,7 @@ module tb_tbcode #(
   logic        advance = 1'b0;
   logic        hold = 1'b0;
   longint      space_stalls = 0;
+  int          waiting = 0;
 
   task automatic read_word(input int address, output logic [WORD_W-1:0] data);
     word_req_valid <= 1'b1;
@@ -333,7 +335,17 @@ module tb_tbcode #(
     foreach (pack.index[block])
       if (block == TB_INDEX_DEPTH || pack.index[block].seg0_lane + BLOCK_MAX_LANES > TOTAL_LANES)
         fits = 0;
-    wait (info_done || tb_overflow);
+    fork
+      wait (info_done || tb_overflow);
+      repeat (WATCHDOG_CYCLES) @(posedge clk);
+    join_any
+    disable fork;
+    if (!info_done && !tb_overflow) begin
+      $error("%s band %0d: the store did not finish its stream in %0d cycles", mode_name[mode],
+             geom.width, WATCHDOG_CYCLES);
+      $display("TEST %s FAIL watchdog", name);
+      $finish;
+    end
     @(posedge clk);
 
     // store contents against the reference, bit for bit
@@ -486,6 +498,14 @@ module tb_tbcode #(
     logic enable;
     enable = rst_n && !abort && pending.size() > 0 && !hold && ptr_space;
     if (rst_n && pending.size() > 0 && !hold && !ptr_space) space_stalls++;
+    // a store that keeps ptr_space low ends the test
+    if (!enable && pending.size() > 0) waiting++;
+    else waiting = 0;
+    if (waiting > WATCHDOG_CYCLES) begin
+      $error("no space for a step in %0d cycles", WATCHDOG_CYCLES);
+      $display("TEST %s FAIL watchdog", name);
+      $finish;
+    end
     hold <= enable && pending[0].gap;
     advance <= enable;
     if (enable) advancing <= pending.pop_front();
