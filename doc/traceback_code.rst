@@ -11,16 +11,25 @@ Which PEs compute a cell at a step follows from the step and the job geometry
 alone, so the record carries nothing for the other PEs. Encoder and decoder
 derive this active set with the same module (msw_tb_active).
 
-Most pointers of a step repeat one of a few values. Cells to the right of the
-alignment's path mostly carry an E source with E extension, cells to the left
-an F source with F extension, and each region is sprinkled with diagonal
+The store keeps the bits of each pointer that a walk can read. A bit that no
+walk from a possible end cell can read is replaced by a fixed value, so the
+decoded rows differ from the lane array's words in those bits only, and every
+walk over them is the same.
+
+Most stored pointers of a step repeat one of a few values. Cells to the right
+of the alignment's path mostly carry an E source with E extension, cells to the
+left an F source with F extension, and each region is sprinkled with diagonal
 sources wherever a match wins. A cell's pointer is therefore predicted from a
 palette of a primary and a secondary value, one palette for the cells before a
-split point of the step and one for the cells after it. A miss mask marks the
-cells that miss the primary value, a literal mask marks those of them that
+split point of the step and one for the cells after it. One palette takes both
+values from the pointers of the step before, which follows the short runs that
+a free leading gap leaves in the first rows of a wide band. A miss mask marks
+the cells that miss the primary value, a literal mask marks those of them that
 also miss the secondary value, and only these last cells carry their pointer.
-Consecutive records usually keep their palettes while the split follows the
-path, so most records carry a two-bit header.
+Each record carries a flag for every group of four cells of the next record,
+and the next record's miss mask covers only the flagged groups. Consecutive
+records usually keep their palettes while the split follows the path, so most
+records carry a two-bit kind, the group flags and a few mask bits.
 
 Active cells of a step
 ----------------------
@@ -44,6 +53,10 @@ hold consecutive core rows, so cell t of a record (t from 0 to n - 1, n the
 number of active PEs) is in PE (f + t) mod PES_PER_CORE, where f is the PE of
 the first cell. The core row of the first cell grows by 0 or 1 from one step to
 the next whenever both steps have active cells.
+
+PE k starts a row at step s when x is not negative and m is zero, which holds
+for at most one PE. A PE that does not start a row holds the same row as at the
+step before.
 
 .. list-table:: msw_tb_active ports
    :header-rows: 1
@@ -78,6 +91,12 @@ the next whenever both steps have active cells.
    * - out_mask
      - out
      - Bit k set when PE k is active
+   * - out_start
+     - out
+     - Bit k set when PE k starts a row
+   * - out_last_row
+     - out
+     - Bit k set when PE k is active on the last query row (i = Nq - 1)
    * - out_count
      - out
      - Number n of active PEs, 0 to PES_PER_CORE
@@ -91,6 +110,43 @@ the next whenever both steps have active cells.
 
 A load divides the step by the period, which takes most of the latency. The
 following steps are tracked with adds and compares only.
+
+Stored pointers
+---------------
+
+A walk reads the source of a cell in state H, its E extension bit in state E
+and its F extension bit in state F. The encoder keeps a bit wherever a walk
+from any possible end cell may read it, judged from the cell's own pointer and
+from those of four cells that the core computes in the two steps after it. For
+cell X in row i and column j, computed by PE k, these are R (i, j + 1) and R2
+(i, j + 2) of the same PE, B (i + 1, j) of PE k + 1, B2 (i + 2, j) of PE k + 2
+and D (i + 1, j + 1) of PE k + 1. A neighbour counts only where the core
+computes it, so B and D need k < PES_PER_CORE - 1 and B2 needs
+k < PES_PER_CORE - 2. The cell below the core's last PE belongs to the next
+core or pass, and that PE keeps more bits.
+
+X keeps its source when
+
+* X can end a walk: its source is not zero in local mode, and X is on the last
+  query row in global and semi-global mode,
+* X is in PE PES_PER_CORE - 1,
+* D has a diagonal source,
+* R has no E extension bit and either an E source or R2 has an E extension bit
+  (an E run from the right ends on X), or
+* B has no F extension bit and either an F source, or B2 has an F extension
+  bit, or B is in PE PES_PER_CORE - 1 (an F run from below ends on X).
+
+X keeps its E extension bit when it keeps an E source or R has an E extension
+bit, and its F extension bit when it keeps an F source, B has an F extension
+bit or X is in PE PES_PER_CORE - 1. A bit that is not kept is replaced. A
+replaced extension bit is zero, and a replaced source is F when the stored F
+bit is set, E when the stored E bit is set and diagonal otherwise.
+
+The rules test the lane array's pointers, not the stored ones. Every cell that
+a walk reaches in a given state keeps the bits that the walk reads there, so a
+walk from any end cell takes the same moves over the stored pointers. The
+encoder codes a step once the two steps after it have arrived, and the steps
+after the last one of a stream count as empty.
 
 Step records
 ------------
@@ -108,9 +164,16 @@ order of the table. A step without active PEs has an empty record of no bits.
    * - Kind
      - 2
      - Record kind, see below
+   * - Group flags
+     - G = PES_PER_CORE / 4, none in the last record of a segment
+     - Bit u set when a cell from 4u to 4u + 3 of the next record misses the
+       primary value of its palette. Zero when the next record is raw or empty
    * - Miss mask
-     - n
-     - Bit t set when cell t misses the primary value of its palette
+     - c
+     - Bit set when the cell misses the primary value of its palette. When the
+       record before in the segment is not empty, the mask covers the cells of
+       the groups that it flags, in cell order, and the other cells take their
+       primary value. Otherwise it covers all n cells
    * - Literal mask
      - n1, the set bits of the miss mask
      - Bit u set when the u-th missing cell also misses its secondary value
@@ -142,15 +205,16 @@ order of the table. A step without active PEs has an empty record of no bits.
      - Split and palettes follow the literals
    * - 3
      - Raw
-     - The 4n bits after the kind hold the pointers of all cells in cell
-       order, and nothing else follows
+     - The group flags follow the kind, then the 4n bits of the pointers of
+       all cells in cell order, and nothing else
 
 The split of a short record is the previous record's split plus the kind, less
 out_row_step of the step. Put differently, the split is kept as a core row and
 the cells of the rows below it take the low palette. A short record follows
 only a coded record (full or short) of the previous step in the same segment,
 so the first record of a segment, and the first after an empty or raw record,
-is full or raw.
+is full or raw. The last record of a stream carries zero group flags unless it
+ends its segment.
 
 .. list-table:: Palettes (pointer bits f_ext, e_ext, source)
    :header-rows: 1
@@ -169,40 +233,56 @@ is full or raw.
      - 9
      - F region, F extension with a diagonal source
    * - 2
-     - 0
-     - 1
-     - Local mode outside the alignment
+     - From the row before
+     - From the row before
+     - Short runs of every kind, as under a free leading gap
    * - 3
      - 1
      - 5
      - Near the alignment's path
 
+Palette 2 takes its values from the decoded row of the step before in the same
+segment, which is zero at the segment's first step and for PEs without a cell
+there. With L the pointer of the cell's own PE and U that of PE k - 1 (PE
+PES_PER_CORE - 1 for PE 0), let e be set when L has an E extension bit or an E
+source, and f when U has an F extension bit or an F source. The primary value
+has these two extension bits and an F source when f is set, an E source when
+only e is set, and a diagonal source otherwise. When e or f is set, the
+secondary value is 1 (a diagonal source without extension) if L or U is 1 or
+both e and f are set, and otherwise the primary value with a diagonal source.
+When neither is set, the secondary value is 11 if L has an F extension bit or
+an F source, 6 if U has an E extension bit or an E source, and 0 otherwise.
+
 Record length
 -------------
 
-The length of a record in bits is
+With G the group flags of the record (zero in a segment's last record) and c
+the length of its miss mask, the length of a record in bits is
 
 * 0 when n is zero,
-* 2 + 4n for a raw record,
-* 2 + n + n1 + 4 n2 for a short record,
-* 2 + n + n1 + 4 n2 + SPLIT_W + 4 for a full record.
+* 2 + G + 4n for a raw record,
+* 2 + G + c + n1 + 4 n2 for a short record,
+* 2 + G + c + n1 + 4 n2 + SPLIT_W + 4 for a full record.
 
-The miss mask always starts two bits after the record, and n comes from the
-active set before the record is reached. A decoder that holds the offset of a
-record therefore forms the next offset from the two kind bits, the popcount n1
-of the n bits after them and one add. The count n2 does not wait for n1. The
-decoder counts the set bits of the first u bits after the miss mask for every
-u from 0 to PES_PER_CORE in parallel with n1, and n1 selects one of these
-prefix counts. The start of the literal mask, the offset plus 2 + n, is formed
-by the same add as the next offset, with n of the next record, so it is a
-register of the loop as well.
+The miss mask starts 2 + G bits after the record, and its length c comes from
+the flags of the record before and the count n of the active set, both known
+before the record is reached. A decoder that holds the offsets of a record and
+of its miss mask therefore forms the next offset from the two kind bits, the
+popcount n1 of the c bits of the miss mask and one add. The count n2 does not
+wait for n1. The decoder counts the set bits of the first u bits after the miss
+mask for every u from 0 to PES_PER_CORE in parallel with n1, and n1 selects one
+of these prefix counts. The starts of the next record's miss mask and literal
+mask are formed by the same add as the next offset, from the next record's n
+and the flags that this record carries, so they are registers of the loop as
+well.
 
 Decoding a cell
 ---------------
 
 A decoded record gives the pointer of any cell by prefix counts, with no serial
-parse. For a short or full record, with M the miss mask, L the literal mask
-and S the split, cell t takes
+parse. The miss mask is first spread onto the flagged groups by a bit deposit
+of 4-bit groups. For a short or full record, with M the spread miss mask, L the
+literal mask and S the split, cell t takes
 
 * the palette low when t < S and high otherwise,
 * its primary value when bit t of M is clear,
@@ -210,16 +290,18 @@ and S the split, cell t takes
   bits of M below t,
 * else the literal whose index is the number of set bits of L below u.
 
-Cell t of a raw record is bits 4t + 5 to 4t + 2 of the record. Spreading the
-literal mask onto the missing cells is a bit deposit, and rotating the cells by
-f gives the pointer row in PE order. Inactive PEs read as zero.
+Cell t of a raw record is bits 4t + G + 5 to 4t + G + 2 of the record.
+Spreading the literal mask onto the missing cells is a bit deposit, and
+rotating the cells by f gives the pointer row in PE order. The values of
+palette 2 are formed after the rotation from the row before, and inactive PEs
+read as zero.
 
 Encoder choice
 --------------
 
 The choice is fixed, so that the bench can compare the store with the
-reference encoder bit for bit. A cell costs 0 under a palette when its pointer
-is the primary value, 1 when it is the secondary value and 5 otherwise.
+reference encoder bit for bit. A cell costs 0 under a palette when its stored
+pointer is the primary value, 1 when it is the secondary value and 5 otherwise.
 
 * Full record. For every split S from 0 to n the encoder takes the cheapest
   palette for cells 0 to S - 1 and for cells S to n - 1, ties to the lower
@@ -231,8 +313,12 @@ is the primary value, 1 when it is the secondary value and 5 otherwise.
 * The shorter of the short and the full record is taken, ties to the short
   one. A raw record replaces it when the raw record is shorter.
 
-A raw record bounds the length of every record to 2 + 4 PES_PER_CORE bits. The
-encoder takes one record a cycle.
+The lengths compared are those the records would have with a miss mask over
+all n cells and no group flags. A raw record bounds the length of every record
+to 2 + G + 4 PES_PER_CORE bits. The encoder takes one record a cycle. It holds
+each step until the two steps after it arrive, and the record assembly holds
+each record until the next record's group flags are known. The last step of a
+stream pushes the held ones out in the following cycles.
 
 Blocks and the block index
 --------------------------
@@ -276,18 +362,21 @@ Records are packed in lane-address order, lane L holding bits 32L to 32L + 31
 of the stream, and a store word is written whenever it is complete, at most one
 a cycle. The partial last word is written when the stream ends.
 
-Where a raw record with the padding of a segment start (2 + 4 PES_PER_CORE + 31
-bits) is wider than a store word, a run of poorly coded steps brings more bits
-than the store can write. This is the case with 64 PEs and a 32 or 64 KiB store,
-and with 32 PEs and a 32 KiB store. Such a store keeps a queue of 64 records
-ahead of the packer in register-file macros and holds the lane array back with
-ptr_space. A step enabled by the pass controller reaches the queue 23 cycles
-later (two cycles to the pointer interface, 8 for the active set, 9 for the
-record choice and 4 for the assembly). ptr_space leaves a flop and is high only
-while the queue can take the records of every step that was granted space in
-the last 23 cycles, one more step and the record arriving in the current cycle,
-so a step that was enabled is never dropped. Records that the packer takes in
-the meantime are not credited. A store whose word holds a raw record with its
+Where a raw record with the padding of a segment start (2 + G + 4 PES_PER_CORE +
+31 bits) is wider than a store word, a run of poorly coded steps brings more
+bits than the store can write. This is the case with 64 PEs and a 32 or 64 KiB
+store, and with 32 PEs and a 32 KiB store. Such a store keeps a queue of 64
+records ahead of the packer in register-file macros and holds the lane array
+back with ptr_space. While the steps come one a cycle, a step enabled by the
+pass controller reaches the queue 29 cycles later (two cycles to the pointer
+interface, 8 for the active set, 14 for the two steps after it, the stored
+pointers and the record choice, and 5 for the assembly). When the steps pause,
+up to three records wait in the encoder and the assembly for the steps after
+them. ptr_space leaves a flop and is high only while the queue can take the
+records of every step that was granted space in the last 29 cycles, the three
+that may wait, one more step and the record arriving in the current cycle, so a
+step that was enabled is never dropped. Records that the packer takes in the
+meantime are not credited. A store whose word holds a raw record with its
 padding has no queue, and its ptr_space is always high.
 
 .. list-table:: Pointer side of msw_tb_store
@@ -327,7 +416,7 @@ padding has no queue, and its ptr_space is always high.
      - 2048, so 65,536 steps
    * - Room for a block
      - Checked when a block starts, against a block of 32 raw records of
-       2 + 4 PES_PER_CORE bits plus three lanes of padding
+       2 + G + 4 PES_PER_CORE bits plus three lanes of padding
    * - Rate
      - One record a cycle while the packer keeps up, otherwise one store word
        a cycle with the lane array held back
@@ -456,7 +545,9 @@ segment of the walker's cell and the segments that a decoder is still writing
 are pinned, so a waiting move always finds a slot. Rows above the walker's
 cell are never needed, so the segment that holds the cell is decoded only up
 to it. This also keeps the decoder inside a job's last block, which is cut
-short at a record that the index does not give.
+short at a record that the index does not give. The decoder is given the
+segment's record count (11, 11 or 10) besides the records to decode, because
+only the last record of a segment has no group flags.
 
 A segment's lanes come from its block's index entry, and the last segment of a
 block ends at the next block's entry (or the store's end lane for the last
@@ -544,12 +635,13 @@ code.
    * - 64 PEs (``make build/test/walk_rate_32k/result``)
      - 32 KiB
      - 1.000
-     - 0.623
+     - 0.974
 
 A narrower store word limits the rate to about the word bits over twice the
-coded bits of a step, which the 200-column band at 32 KiB shows. The
-32-column band at 32 KiB still reaches one move a cycle, because most of its
-PEs are idle in each step and its records are short.
+coded bits of a step. With the 200-column band at 32 KiB that limit lies near
+one move a cycle, and the walk falls just short of it. The 32-column band at
+32 KiB reaches one move a cycle, because most of its PEs are idle in each step
+and its records are short.
 
 Gap runs are measured on two global jobs of 600 query bases in which random
 bases are put into the target and the query in turn, so the path holds long E
@@ -572,10 +664,10 @@ walk enters it at its last row.
    * - 64 PEs (``make build/test/walk_rate_gap/result``)
      - 128 KiB
      - 0.960
-     - 0.988
+     - 0.991
    * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
      - 128 KiB
-     - 0.908
+     - 0.912
      - 0.972
    * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
      - 128 KiB
@@ -585,10 +677,15 @@ walk enters it at its last row.
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
 same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-53 ps to spare and 147,523 cells at 64 PEs and 1 ps and 126,985 cells at 16
-PEs. At both sizes the latest path is a segment decoder's record parse. The
-synthesis trades spare time for area, and by its own estimate a build for
-speed would have about 570 ps to spare at 16 PEs.
+37 ps to spare and 165,053 cells at 64 PEs and 27 ps and 134,088 cells at 16
+PEs. At both sizes the latest path is a segment decoder's record parse, from
+the offset of the miss mask to the next record's offset. The synthesis trades
+spare time for area, and by its own estimate a build for speed would have
+about 565 ps to spare at 16 PEs. The store alone (``make synth-unit
+UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the same with
+``PES=16``) meets the clock with 5 ps to spare and 106,043 cells at 64 PEs, on
+a path of the encoder's split costs, and with 13 ps and 30,748 cells at 16 PEs,
+on a path into the active set's divider.
 
 Walker messages
 ---------------
@@ -666,13 +763,13 @@ Measured compression
 reference model through the store of one core with a 128 KiB store, checks every
 written lane and index entry against the reference encoder, and compares the
 lanes written, segment padding included, with 4 bits per computed cell. Each
-case uses two pairs of 1,000-base queries with 5% substitutions and 1% indels,
-a 100-base target flank in local and semi-global mode, a band centred on the
-diagonal, match 2, mismatch -4, N -1, gap open 4 and gap extend 2.
-
-A 1,024-column band of 1,000-base queries does not fit one core's store. That
-band is measured twice, with 500-base queries on one core and with 1,000-base
-queries on both cores of a two-core group.
+case uses two pairs of queries with 5% substitutions and 1% indels, a 100-base
+target flank in local and semi-global mode, a band centred on the diagonal,
+match 2, mismatch -4, N -1, gap open 4 and gap extend 2. The queries have 1,000
+bases. A 1,024-column window on one core is measured with 500-base and with
+300-base queries (the shape of the one-core jobs), and a 1,024-column band of
+1,000-base queries, which does not fit one core's store, on both cores of a
+two-core group.
 
 .. list-table:: Store bits against raw pointer bits
    :header-rows: 1
@@ -683,58 +780,126 @@ queries on both cores of a two-core group.
      - Global
      - Semi-global
    * - 128, 16
-     - 45.0%
-     - 43.8%
-     - 44.3%
+     - 45.1%
+     - 33.0%
+     - 33.1%
    * - 128, 32
-     - 42.9%
-     - 40.0%
-     - 41.8%
-   * - 128, 64
      - 42.8%
-     - 40.0%
-     - 40.6%
+     - 28.6%
+     - 30.1%
+   * - 128, 64
+     - 43.7%
+     - 29.3%
+     - 29.1%
    * - 256, 16
-     - 43.9%
-     - 42.6%
-     - 44.2%
+     - 43.3%
+     - 31.4%
+     - 32.7%
    * - 256, 32
-     - 41.6%
-     - 39.2%
-     - 40.9%
+     - 40.8%
+     - 27.4%
+     - 28.5%
    * - 256, 64
-     - 41.9%
-     - 36.9%
-     - 39.7%
-   * - 1,024, 16, one core
-     - 50.7%
-     - 42.1%
-     - 57.8%
-   * - 1,024, 32, one core
-     - 46.9%
-     - 38.3%
-     - 54.6%
-   * - 1,024, 64, one core
-     - 46.0%
-     - 37.6%
-     - 55.1%
+     - 39.5%
+     - 23.5%
+     - 25.9%
+   * - 1,024, 16, one core, 500 bases
+     - 43.8%
+     - 30.8%
+     - 43.5%
+   * - 1,024, 32, one core, 500 bases
+     - 39.1%
+     - 26.0%
+     - 38.9%
+   * - 1,024, 64, one core, 500 bases
+     - 37.2%
+     - 25.2%
+     - 37.9%
+   * - 1,024, 16, one core, 300 bases
+     - 44.0%
+     - 30.5%
+     - 44.4%
+   * - 1,024, 32, one core, 300 bases
+     - 40.3%
+     - 27.1%
+     - 42.5%
+   * - 1,024, 64, one core, 300 bases
+     - 38.0%
+     - 26.0%
+     - 39.8%
    * - 1,024, 16, two cores
-     - 48.3%
-     - 41.5%
-     - 49.3%
+     - 43.8%
+     - 30.0%
+     - 36.5%
    * - 1,024, 32, two cores
-     - 45.0%
-     - 38.5%
-     - 46.5%
+     - 39.9%
+     - 26.7%
+     - 32.7%
    * - 1,024, 64, two cores
-     - 43.2%
-     - 36.6%
-     - 44.9%
+     - 37.4%
+     - 23.9%
+     - 29.8%
 
-The 500-base queries on one core miss the specification's limit of half the raw
-pointer bits in semi-global mode at every PE count and in local mode with 16
-PEs. In a 1,024-column band the first rows right of the path hold about a fifth
-of such a job's cells. There the free leading gap of semi-global mode keeps the
-scores near zero, the pointers hardly repeat, and the records fall back to raw
-steps. With 16 PEs a step holds few cells, so its kind bits, the full record at
-each segment start and the padding to a lane weigh more.
+Every case stays at or under 45.1%, which local mode reaches with a 128-column
+band at 16 PEs.
+
+The code was chosen by measuring candidates on pointer matrices of other pairs
+of the same shapes and modes (``make tbcode-candidates``, which writes the
+matrices with the reference model and codes them in a model of the store's
+records, blocks, segments and lane padding). The table gives each candidate's
+highest share of the raw pointer bits over the fifteen shapes and modes at 16,
+32 and 64 PEs.
+
+.. list-table:: Candidate codes, highest share of raw pointer bits
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Candidate
+     - Highest
+     - Case (1,024 columns)
+   * - Code of the earlier release
+     - 60.5%
+     - semi-global, 300 bases, 16 PEs
+   * - Palette 2 predicts the PE's previous pointer
+     - 60.3%
+     - semi-global, 300 bases, 16 PEs
+   * - Two-level miss mask, a flag per group of four cells
+     - 60.9%
+     - semi-global, 300 bases, 16 PEs
+   * - Third palette region
+     - 61.5%
+     - semi-global, 300 bases, 16 PEs
+   * - Palette 2 predicts from the row before
+     - 65.7%
+     - local, 300 bases, 16 PEs
+   * - Bits that no walk reads replaced
+     - 55.4%
+     - semi-global, 300 bases, 16 PEs
+   * - Replaced bits, palette 2 from the PE's previous pointer
+     - 54.8%
+     - semi-global, 300 bases, 16 PEs
+   * - Replaced bits, palette 2 from the row before
+     - 50.2%
+     - semi-global, 300 bases, 16 PEs
+   * - Replaced bits, row before, two-level miss mask
+     - 45.1%
+     - local, 300 bases, 16 PEs
+   * - Replaced bits, row before, group flags in the record before (chosen)
+     - 45.8%
+     - semi-global, 300 bases, 16 PEs
+
+With the code of the earlier release, 300-base semi-global queries at 16 PEs
+take 60.5% of the raw bits. The cells right of the path in the upper half of
+the rows, 40% of the cells, cost 3.1 bits each in masks, literals and raw
+records, against 1.4 left of the path and 1.5 right of it further down. There
+the free leading gap keeps the scores near zero, and the pointers form short
+runs of every kind, so most steps fall back to raw records (17% of the raw bits
+go to raw records). Kind bits, splits, palettes and lane padding add another
+7%. The chosen code brings these cells to 2.1 bits and those left of the path
+to 0.65. Replacing the bits that no walk reads removes most diagonal sources
+from the E and F regions and most extension bits under the free gap, the
+palette that predicts from the row before follows the short runs, and the
+group flags take the miss bits out of the groups without a miss. Flags in the
+record itself would save 0.7% more, but would put a second prefix-count select
+into the decoder's parse loop. Carried in the record before, they leave the
+length of the miss mask known before the record is reached, as the loop needs.
