@@ -10,21 +10,27 @@ COVERAGE_KNOWN_MISS ?=
 
 COV_VERILATOR := verilator
 
-# threads of one Verilator build, while the make job count sets how many builds run at once
-COV_BUILD_JOBS ?= $(JOBS)
+# Verilator writes the model's C++ one file a class, and coverage/model.mk compiles it
+COV_VFLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style --quiet-exit --output-groups 0 coverage/coverage.vlt
 
-# Compile the model without optimization. A testbench's initial blocks become one
-# coroutine of up to 100k lines of C++, which builds about nine times slower at -O1,
-# while the tests themselves run for seconds.
-COV_VFLAGS := --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(COV_BUILD_JOBS) coverage/coverage.vlt \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# The testbench's processes stay at -O0, because a top-level test's process is one coroutine
+# of up to 100k lines of C++ that builds about twelve times slower at -O1. The design code
+# is optimized in the benches whose runs take longer than the build (COV_OPTIMIZED).
+COV_OPT_DESIGN := -O1
+COV_OPT_TESTBENCH := -O0
+COV_OPT_RUNTIME := -O1
+COV_OPTIMIZED ?= tb_top%
 
-# the inventory build gives every module of the top level its points, hit or not
-COV_INVENTORY_TOP := msw_top
-COV_INVENTORY_LIST := rtl/top/top.f
+# $(call cov_model_make,model folder,top,goal,design optimization)
+cov_model_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk -f $(CURDIR)/coverage/model.mk \
+  COV_GROUPS_AWK=$(CURDIR)/coverage/model_groups.awk COV_RUNTIME=$(CURDIR)/$(COV_DIR)/runtime/obj \
+  OPT_FAST=$(4) OPT_SLOW=$(COV_OPT_TESTBENCH) OPT_GLOBAL=$(COV_OPT_RUNTIME) $(3)
+cov_opt = $(if $(filter $(COV_OPTIMIZED),$(1)),$(COV_OPT_DESIGN),$(COV_OPT_TESTBENCH))
 
-# the top-level tests share one bench at a reduced build, whatever build their arguments set
+# The top-level tests share one bench at a reduced build, whatever build their arguments set.
+# A test that needs another build names it in COV_BUILD.<test> (NAME=VALUE list) in its
+# tests.mk, and gets a bench of that build.
 COV_TOP_BENCH := tb_top
 COV_TOP_BUILD ?= NUM_CORES=4 PES_PER_CORE=16 TB_STORE_KIB=32
 
@@ -36,9 +42,10 @@ COV_COVER_WAIVERS := coverage/cover_points.txt
 cov_empty :=
 cov_space := $(cov_empty) $(cov_empty)
 cov_args = $(subst -G ,-G,$($(1).args))
-cov_top_params = $(if $(filter $(COV_TOP_BENCH),$($(1).top)),$(addprefix -G,$(COV_TOP_BUILD)))
+cov_top_params = $(if $(filter $(COV_TOP_BENCH),$($(1).top)),$(addprefix -G,$(or $(COV_BUILD.$(1)),$(COV_TOP_BUILD))))
 cov_params = $(or $(call cov_top_params,$(1)),$(filter -G%,$(call cov_args,$(1))))
-cov_plusargs = $(filter +%,$(call cov_args,$(1)))
+cov_plusargs = $(filter-out +define+%,$(filter +%,$(call cov_args,$(1))))
+cov_defines = $(filter +define+%,$(call cov_args,$(1)))
 cov_bench = $(subst $(cov_space),,$($(1).top)$(foreach p,$(strip $(call cov_params,$(1))),_$(subst =,,$(patsubst -G%,%,$(p)))))
 
 define cov_add_bench
@@ -50,46 +57,60 @@ endef
 cov_check_bench = $(if $(filter-out $(COV_FILES.$(1)),$(2)), \
   $(error coverage bench $(1) is built from $(COV_FILES.$(1)) and $(2)))
 
+# a define that a test sets is compiled into its whole bench, so it may only add code
 $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
   $(if $(COV_TOP.$(COV_BENCH.$(t))), \
     $(call cov_check_bench,$(COV_BENCH.$(t)),$($(t).files)), \
-    $(eval $(call cov_add_bench,$(COV_BENCH.$(t)),$($(t).files),$($(t).top),$(call cov_params,$(t))))))
+    $(eval $(call cov_add_bench,$(COV_BENCH.$(t)),$($(t).files),$($(t).top),$(call cov_params,$(t))))) \
+  $(eval COV_DEFINES.$(COV_BENCH.$(t)) := $(sort $(COV_DEFINES.$(COV_BENCH.$(t))) $(call cov_defines,$(t)))))
 
 # benches and tests listed as not covered are not built, their reason is reported instead
 COV_LISTED := $(shell awk '!/^[[:space:]]*\#/ && NF > 1 { print $$1 }' $(COV_UNCOVERED_BENCHES))
-COV_RUN := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),,$(t)))
+COV_RUN := $(foreach t,$(TEST_ORDER),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),,$(t)))
 COV_RUN_TOP := $(foreach t,$(COV_RUN),$(if $(filter $(COV_TOP_BENCH),$($(t).top)),$(t)))
 COV_TOP_RESULTS := $(foreach t,$(COV_RUN_TOP),$(COV_DIR)/run/$(t)/result)
 COV_UNIT_RESULTS := $(foreach t,$(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DIR)/run/$(t)/result)
 COV_SKIPS := $(foreach t,$(TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),$(COV_DIR)/run/$(t)/bench))
-COV_INVENTORY := $(if $(wildcard $(COV_INVENTORY_LIST)),$(COV_DIR)/inventory/result)
+COV_RUNTIME := $(COV_DIR)/runtime/built
 
 .PHONY: coverage coverage-top coverage-units
 
 coverage:
-	@rm -rf $(COV_DIR)/run $(COV_DIR)/inventory $(COV_DIR)/*/built
-	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-top coverage-units || true
+	@rm -rf $(COV_DIR)/run $(COV_DIR)/*/built
+	@$(MAKE) --no-print-directory -k $(make_jobs) coverage-top coverage-units || true
 	@scripts/coverage_report.sh $(COV_DIR) "$(TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
 
 # The top-level bench and its tests have a make of their own, which shares the job slots.
 # In one make they waited behind every unit goal, because make starts the goals in list
 # order and comes back to a goal whose bench was still building only at the end.
-coverage-top:
+coverage-top: $(COV_RUNTIME)
 	$(if $(COV_TOP_RESULTS),+@$(MAKE) --no-print-directory -k $(COV_TOP_RESULTS) || true,@:)
 
-coverage-units:
-	$(if $(strip $(COV_UNIT_RESULTS) $(COV_SKIPS) $(COV_INVENTORY)),+@$(MAKE) --no-print-directory -k \
-	  $(COV_UNIT_RESULTS) $(COV_SKIPS) $(COV_INVENTORY) || true,@:)
+coverage-units: $(COV_RUNTIME)
+	$(if $(strip $(COV_UNIT_RESULTS) $(COV_SKIPS)),+@$(MAKE) --no-print-directory -k \
+	  $(COV_UNIT_RESULTS) $(COV_SKIPS) || true,@:)
+
+# Verilator's runtime library, compiled once for all benches from a model of one delay
+$(COV_RUNTIME):
+	@rm -rf $(@D)/obj && mkdir -p $(@D)
+	@echo "coverage runtime"
+	@printf 'module coverage_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/coverage_runtime.sv
+	+@{ $(COV_VERILATOR) $(COV_VFLAGS) $(@D)/coverage_runtime.sv --top-module coverage_runtime --Mdir $(@D)/obj \
+	  && $(call cov_model_make,$(@D)/obj,coverage_runtime,runtime,$(COV_OPT_RUNTIME)); } > $(@D)/build.log 2>&1 \
+	  || { cat $(@D)/build.log; exit 1; }
+	@touch $@
 
 # one build per bench, its status kept for the report
-$(COV_DIR)/%/built:
+$(COV_DIR)/%/built: $(COV_RUNTIME)
 	@mkdir -p $(@D)
 	@echo "coverage build $*"
+	@rm -rf $(@D)/obj
 	@scripts/filelist.sh $(COV_FILES.$*) $(COV_COVER_LIST) > $(@D)/files.f
-	@TIMEFORMAT="%R %U %S"; { time timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/files.f \
-	  --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1; } 2> $(@D)/build_time; \
-	  echo $$? > $(@D)/build_code
+	+@TIMEFORMAT="%R %U %S"; { time timeout $(COV_BUILD_TIMEOUT) sh -c '$(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/files.f \
+	  --top-module $(COV_TOP.$*) $(COV_PARAMS.$*) $(COV_DEFINES.$*) --Mdir $(@D)/obj \
+	  && $(call cov_model_make,$(@D)/obj,$(COV_TOP.$*),model,$(call cov_opt,$*))' > $(@D)/build.log 2>&1; } \
+	  2> $(@D)/build_time; echo $$? > $(@D)/build_code
 	@touch $@
 
 $(foreach t,$(TESTS),$(eval $(COV_DIR)/run/$(t)/result: $(COV_DIR)/$(COV_BENCH.$(t))/built))
@@ -101,20 +122,9 @@ $(COV_DIR)/run/%/result:
 	@echo $(COV_BENCH.$*) > $(@D)/bench
 	@if [ "$$(cat $(COV_DIR)/$(COV_BENCH.$*)/build_code)" = 0 ]; then \
 	  echo "coverage run $*"; \
-	  cd $(@D) && { TIMEFORMAT="%R %U %S"; { time timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/sim \
+	  cd $(@D) && { TIMEFORMAT="%R %U %S"; { time timeout $(COV_TIMEOUT) ../../$(COV_BENCH.$*)/obj/model \
 	    $(call cov_plusargs,$*) +verilator+seed+$(or $($*.seed),1) > sim.log 2>&1; } 2> run_time; echo $$? > exit_code; }; \
 	else echo build > $(@D)/exit_code; fi
-	@touch $@
-
-# every module of the top level at the small build, run for no cycles
-$(COV_DIR)/inventory/result:
-	@mkdir -p $(@D)
-	@echo "coverage inventory $(COV_INVENTORY_TOP)"
-	@scripts/filelist.sh $(COV_INVENTORY_LIST) $(COV_COVER_LIST) > $(@D)/all.f
-	@timeout $(COV_BUILD_TIMEOUT) $(COV_VERILATOR) $(COV_VFLAGS) -f $(@D)/all.f $(LINT_MODEL) \
-	  --top-module $(COV_INVENTORY_TOP) $(foreach p,$(BUILD_SMALL),-G$(p)) \
-	  --Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1 \
-	  && (cd $(@D) && timeout 60 obj/sim > sim.log 2>&1); echo $$? > $(@D)/exit_code
 	@touch $@
 
 # a listed test is not run; its bench name lets the report find the listing

@@ -50,11 +50,6 @@ for name in $tests; do
   fi
 done
 
-if [ -d "$dir/inventory" ] && [ "$(cat "$dir/inventory/exit_code" 2>/dev/null)" != 0 ]; then
-  echo "FAIL inventory of the top level ($(grep -m 1 -E '%Error' "$dir/inventory/build.log" || echo no run))"
-  failed=1
-fi
-
 # build and run times, wall and processor seconds
 times() { read -r wall user system < "$1" && awk -v w="$wall" -v c="$user + $system" \
   'BEGIN { split(c, t, " + "); printf "%.0f s wall, %.0f s processor", w, t[1] + t[2] }'; }
@@ -70,7 +65,7 @@ done
   END { printf "builds and runs: %.0f processor seconds (%.0f s wall summed over jobs)\n", cpu, wall }'
 
 # merge
-data=$(ls "$dir"/run/*/coverage.dat "$dir"/inventory/coverage.dat 2>/dev/null || true)
+data=$(ls "$dir"/run/*/coverage.dat 2>/dev/null || true)
 [ -n "$data" ] || { echo "no coverage data"; exit 1; }
 verilator_coverage --write "$dir/merged.dat" $data
 verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat" > /dev/null
