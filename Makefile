@@ -21,11 +21,25 @@ BUILD_small := $(BUILD_SMALL)
 
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$n)
 
+# a make started by another with job slots shares them
+make_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 # tests from every bench
 TESTS :=
 KNOWN_ISSUES :=
 include dv/common/msw_test.mk
 include $(sort $(wildcard dv/*/tests.mk))
+
+# The longest tests start first, so that on two job slots none of them is left running
+# alone at the end. The list holds the longest runs of the test and coverage steps.
+TEST_LONG := top_wdog_handoff16 top_crc_cost top_abort_restart top_perf_score16 top_cigar_poison \
+  top_watchdog_hold top_err_desc_beat top_c8p64s32_store_behind top_wdog_handoff2 top_store_double \
+  top_sram_single top_sram_double top_corr_once top_store_neighbour top_crc top_c4p32s64_random \
+  top_c8p64s32_random top_step_count top_perf_onecore16 top_c8p64s32_corner top_c8p64s32_groups \
+  top_err_cpl top_c4p32s64_corner walk_rate_32k
+test_top = $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t).top)),$(t)))
+TEST_ORDER := $(foreach t,$(TEST_LONG),$(filter $(t),$(TESTS))) $(filter-out $(TEST_LONG),$(test_top)) \
+  $(filter-out $(TEST_LONG) $(test_top),$(TESTS))
 
 # coverage and formal targets
 include $(wildcard coverage/coverage.mk formal/formal.mk)
@@ -84,7 +98,7 @@ lint_word = $(word $(1),$(subst /, ,$(2)))
 
 lint: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 	@echo "lint units: $(LINT_UNITS) (from the rtl/<unit>/<unit>.f lists present)"
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_RUNS) && echo "lint passed" || { echo "lint failed"; exit 1; }
+	@$(MAKE) --no-print-directory -k $(make_jobs) $(LINT_RUNS) && echo "lint passed" || { echo "lint failed"; exit 1; }
 
 $(LINT_DIR)/verilator/%.log: FORCE
 	@mkdir -p $(@D) && rm -f $@
@@ -114,11 +128,11 @@ elab: $(foreach u,$(LINT_UNITS),$(LINT_DIR)/$(u).f)
 	[ $$failed = 0 ] && echo "elab passed" || { echo "elab failed"; exit 1; }
 
 # tests, each in its own folder, which links the repository's top entries so that list paths resolve
-TEST_RESULTS := $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result)
+TEST_RESULTS := $(foreach t,$(TEST_ORDER),$(TEST_DIR)/$(t)/result)
 
 test:
 	@rm -f $(TEST_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RESULTS) || true
+	@$(MAKE) --no-print-directory -k $(make_jobs) $(TEST_RESULTS) || true
 	@scripts/test_summary.sh $(TEST_DIR) "$(TESTS)" "$(KNOWN_ISSUES)"
 
 $(TEST_DIR)/%/result: FORCE
@@ -131,7 +145,7 @@ $(TEST_DIR)/%/result: FORCE
 
 # mutants of the units whose tests pass
 mutants:
-	@scripts/mutants.sh mutants/table.tsv mutants/units.txt mutants/waivers.txt
+	@JOBS=$(JOBS) scripts/mutants.sh mutants/table.tsv mutants/units.txt mutants/waivers.txt
 
 # register arrays over the flop limit at the default build, from the elaborated tree
 RAM_AUDIT_LIMIT := 4096

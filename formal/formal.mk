@@ -1,25 +1,22 @@
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 600
 
-# proofs as <sby file>.<task>
+# proofs as <sby file>.<task>, the longest first
 FORMAL_PROOFS := \
-  fifo.depth3 fifo.depth4 \
-  rr_arb.n4 rr_arb.n5 \
-  sbuf_wr_mux.outstanding3 sbuf_wr_mux.outstanding4 \
-  sched.cores4 sched.cores8 \
-  sbuf.cores2 \
-  ring_link.bmc ring_link_progress.clean ring_link_progress.error1 \
-  ring_router.prove \
-  ring.stops3
+  sched.cores8 sbuf.cores2 ring_link_progress.error1 sched.cores4 ring.stops3 \
+  ring_link_progress.clean ring_link.bmc sbuf_wr_mux.outstanding4 ring_router.prove \
+  fifo.depth4 fifo.depth3 sbuf_wr_mux.outstanding3 rr_arb.n4 rr_arb.n5
 
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(p).result)
 
 .PHONY: formal
 
 # every proof runs, then any that did not pass fails the target
-formal: $(FORMAL_RESULTS)
+formal:
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -k $(make_jobs) $(FORMAL_RESULTS) || true
 	@failed=0; for p in $(FORMAL_PROOFS); do \
-	  r=$$(cat $(FORMAL_DIR)/$$p.result); printf '%-28s %s\n' "$$p" "$$r"; \
+	  r=$$(cat $(FORMAL_DIR)/$$p.result 2>/dev/null || echo "FAIL no result"); printf '%-28s %s\n' "$$p" "$$r"; \
 	  [ "$$r" = PASS ] || failed=1; done; \
 	[ $$failed = 0 ] && echo "formal passed" || { echo "formal failed"; exit 1; }
 
