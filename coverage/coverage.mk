@@ -66,7 +66,7 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
 
 # CI runs the benches that hit a point no other bench hits, because all of them take over half
 # an hour on two cores; make coverage runs every bench before a release
-COV_CI_BENCHES := tb_top% tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk% tb_common_ram \
+COV_CI_BENCHES := tb_top% tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk tb_common_ram \
   tb_common_store_read tb_sbuf tb_tbcode_64_store64
 COV_BENCHES ?= %
 COV_TESTS := $(foreach t,$(TESTS),$(if $(filter $(COV_BENCHES),$(COV_BENCH.$(t))),$(t)))
