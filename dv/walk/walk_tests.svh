@@ -830,7 +830,8 @@
         run_job(0);
       end
       "overflow": begin
-        make_job(REF_MODE_GLOBAL, 1400, 0, 700);
+        // 9.6 Mbit of raw pointers: the store would need a code under 11% of them
+        make_job(REF_MODE_GLOBAL, 2400, 0, 1000);
         run_job(0, 1);
         make_job(REF_MODE_LOCAL, 60, 10, 32);
         run_job(0);
