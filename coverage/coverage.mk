@@ -86,8 +86,8 @@ COV_RUNTIME := $(COV_DIR)/runtime/built
 coverage:
 	@rm -rf $(COV_DIR)/run $(COV_DIR)/*/built
 	@$(MAKE) --no-print-directory -k $(make_jobs) coverage-top coverage-units || true
-	@$(if $(COV_OUTSIDE),echo "not run here, because their benches are outside COV_BENCHES \
-	  ($(words $(COV_OUTSIDE)) tests, make coverage runs them): $(COV_OUTSIDE)",:)
+	@$(if $(COV_OUTSIDE),echo "not run here because their benches are outside COV_BENCHES \
+	  ($(words $(COV_OUTSIDE)) tests; make coverage runs them): $(COV_OUTSIDE)",:)
 	@scripts/coverage_report.sh $(COV_DIR) "$(COV_TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
 
@@ -105,7 +105,7 @@ coverage-units: $(COV_RUNTIME)
 	  $(COV_UNIT_RESULTS) $(COV_SKIPS) || true,@:)
 
 # Verilator's runtime library, compiled once for all benches from a model of one delay
-$(COV_RUNTIME):
+$(COV_RUNTIME): coverage/model.mk
 	@rm -rf $(@D)/obj && mkdir -p $(@D)
 	@echo "coverage runtime"
 	@printf 'module coverage_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/coverage_runtime.sv

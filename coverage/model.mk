@@ -32,7 +32,8 @@ model: $(COV_HOT:=.o) $(COV_COLD:=.o) $(COV_SLOW:=.o)
 	$(LINK) $(LDFLAGS) $^ $(addprefix $(COV_RUNTIME)/,$(VK_GLOBAL_OBJS)) $(LOADLIBES) $(LDLIBS) $(LIBS) -o $@
 
 # runtime library, built once for every model of the same Verilator options
-COV_RUNTIME_NAMES := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads
+COV_RUNTIME_NAMES := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads \
+  verilated_random
 
 runtime: $(COV_RUNTIME_NAMES:=.o)
 	echo "$(strip $(cov_runtime_flags))" > runtime_flags
