@@ -781,64 +781,64 @@ two-core group.
      - Semi-global
    * - 128, 16
      - 45.1%
-     - 33.0%
      - 33.1%
+     - 33.3%
    * - 128, 32
-     - 42.8%
-     - 28.6%
-     - 30.1%
+     - 42.9%
+     - 28.8%
+     - 30.0%
    * - 128, 64
      - 43.7%
-     - 29.3%
      - 29.1%
+     - 29.4%
    * - 256, 16
-     - 43.3%
-     - 31.4%
+     - 43.4%
+     - 31.5%
      - 32.7%
    * - 256, 32
-     - 40.8%
+     - 40.9%
      - 27.4%
      - 28.5%
    * - 256, 64
-     - 39.5%
-     - 23.5%
-     - 25.9%
+     - 39.6%
+     - 23.6%
+     - 25.7%
    * - 1,024, 16, one core, 500 bases
+     - 44.0%
+     - 31.0%
      - 43.8%
-     - 30.8%
-     - 43.5%
    * - 1,024, 32, one core, 500 bases
-     - 39.1%
-     - 26.0%
-     - 38.9%
+     - 39.2%
+     - 26.3%
+     - 39.7%
    * - 1,024, 64, one core, 500 bases
      - 37.2%
-     - 25.2%
-     - 37.9%
+     - 24.7%
+     - 37.5%
    * - 1,024, 16, one core, 300 bases
-     - 44.0%
-     - 30.5%
-     - 44.4%
+     - 44.1%
+     - 30.8%
+     - 44.2%
    * - 1,024, 32, one core, 300 bases
-     - 40.3%
-     - 27.1%
-     - 42.5%
+     - 40.5%
+     - 27.0%
+     - 42.8%
    * - 1,024, 64, one core, 300 bases
-     - 38.0%
-     - 26.0%
-     - 39.8%
+     - 37.8%
+     - 25.5%
+     - 40.0%
    * - 1,024, 16, two cores
-     - 43.8%
-     - 30.0%
-     - 36.5%
+     - 43.7%
+     - 30.1%
+     - 36.6%
    * - 1,024, 32, two cores
      - 39.9%
-     - 26.7%
+     - 26.6%
      - 32.7%
    * - 1,024, 64, two cores
-     - 37.4%
+     - 37.5%
      - 23.9%
-     - 29.8%
+     - 29.9%
 
 Every case stays at or under 45.1%, which local mode reaches with a 128-column
 band at 16 PEs.
