@@ -229,6 +229,12 @@ memories held at reset.
        bit-exact with ``retried``. A third job's retry, which avoids the
        first held pair, meets a second one and completes LINK_ERROR with
        ``retried``. Later random jobs are bit-exact.
+   * - ``top_link_fail_crc``
+     - The two transient faults of ``top_link_fail``, each with the wire held
+       at a flit whose CRC is bad, which the receiving stop sees on every
+       cycle of the hold. Each run fails with LINK_ERROR and its retry is
+       bit-exact, and the RAS log holds one LINK_CRC and one LINK_FAIL entry
+       for each pair and run. Later random jobs are bit-exact.
    * - ``top_link_dead``
      - A wire of pair 0 is held for good under a whole-ring job. The run
        fails, the retry waits, and ``RAS_LINK_DEAD`` shows the pair 16,384
@@ -250,7 +256,7 @@ memories held at reset.
        later in the burst. Every
        result is bit-exact, no pair goes down and no LINK_FAIL is logged.
    * - ``top_c4p16s32_link_*``
-     - The four tests above at 4 cores of 16 PEs with 32 KiB stores, where
+     - The five tests above at 4 cores of 16 PEs with 32 KiB stores, where
        the four-core run and the whole ring are one group and half the ring
        is two cores
    * - ``top_sram_single``
