@@ -35,6 +35,9 @@ module msw_tb_enc
     output logic                              out_last
 );
 
+  // bits a cell costs in a record's split choice: a secondary bit, or a literal
+  localparam int COST_SECONDARY = 1;
+  localparam int COST_LITERAL = 5;
   localparam int SPLITS = PES + 1;
   localparam int GROUP = 8;
   localparam int GROUPS = PES / GROUP;

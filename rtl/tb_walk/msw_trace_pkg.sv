@@ -46,8 +46,6 @@ package msw_trace_pkg;
     KIND_RAW        = 2'd3
   } record_kind_e;
   localparam int PALETTE_PAIR_W = 2 * PALETTE_W;
-  localparam int COST_SECONDARY = 1;
-  localparam int COST_LITERAL = 5;
 
   function automatic int split_width(input int pes);
     return $clog2(pes + 1);
