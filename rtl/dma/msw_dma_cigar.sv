@@ -97,6 +97,7 @@ module msw_dma_cigar
   logic   [             2:0] setup_group_log2;
   logic   [            63:0] setup_addr;
   logic   [            15:0] setup_cap;
+  logic   [            16:0] setup_cap_less;
   logic   [            61:0] setup_last_word;
 
   always_ff @(posedge clk) begin
@@ -110,9 +111,11 @@ module msw_dma_cigar
     setup_group_log2 <= start_group_log2;
     setup_addr <= start_cigar_addr;
     setup_cap <= start_cigar_cap;
+    // the capacity less one, signed, so the last word takes one adder after the register
+    setup_cap_less <= {1'b0, start_cigar_cap} - 17'd1;
   end
 
-  assign setup_last_word = setup_addr[63:2] + 62'(setup_cap) - 62'd1;
+  assign setup_last_word = setup_addr[63:2] + {{45{setup_cap_less[16]}}, setup_cap_less};
 
   // words ready to drain
   logic [   NUM_CORES-1:0] core_ahead;
