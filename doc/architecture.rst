@@ -786,13 +786,8 @@ SS) against the 2,778 ps clock of 360 MHz, with input and output budgets of
 register bits and RAM macros for the default build (16 cores of 64 PEs with
 128 KiB stores) and for 4 cores of 16 PEs with 32 KiB stores, as printed by
 ``make synth-table``. The pass controller contains the lane array, and the
-lane array contains its PEs, so these rows overlap. The walker row comes from
-``make synth-unit UNIT=msw_tb_walk`` at 64 PEs and at 16 PEs, both with a
-128 KiB store. At 16 PEs its decoded rows are flops. The shared buffer row
-comes from ``make synth-unit UNIT=msw_sbuf``, run later with the same
-settings (``UNIT_PARAMS=NUM_CORES=4`` for 4 cores). The ring stop, scheduler,
-host interface and RAS rows were synthesized from the RTL before the ring's
-link failure path.
+lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
+decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
 sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
@@ -819,39 +814,39 @@ the pass controller the same path starts at a register and meets.
      - 357
      - 0
    * - Lane array
-     - 145,053
-     - 24,644
+     - 139,717
+     - 24,796
      - 0
-     - 36,817
-     - 6,154
+     - 35,243
+     - 6,192
      - 0
    * - Pass controller, with the lane array
-     - 166,787
-     - 30,141
+     - 165,909
+     - 30,293
      - 0
-     - 61,513
-     - 11,735
+     - 62,038
+     - 11,773
      - 0
    * - Traceback store
-     - 75,071
-     - 10,029
+     - 106,043
+     - 21,172
      - 17
-     - 12,897
-     - 2,560
+     - 25,928
+     - 5,783
      - 5
    * - Walker
-     - 147,523
-     - 19,386
+     - 165,053
+     - 20,061
      - 12
-     - 126,985
-     - 25,968
+     - 110,786
+     - 21,762
      - 0
    * - Ring stop
-     - 36,894
-     - 10,289
+     - 35,135
+     - 10,354
      - 0
-     - 36,837
-     - 10,289
+     - 37,177
+     - 10,354
      - 0
    * - Shared buffer
      - 122,401
@@ -861,32 +856,32 @@ the pass controller the same path starts at a register and meets.
      - 8,316
      - 64
    * - DMA
-     - 112,497
-     - 25,619
+     - 114,243
+     - 25,636
      - 9
-     - 67,840
-     - 17,329
+     - 68,296
+     - 17,345
      - 9
    * - Scheduler
-     - 50,107
-     - 12,841
+     - 51,699
+     - 12,872
      - 7
-     - 28,831
-     - 8,256
+     - 28,739
+     - 8,264
      - 0
    * - Host interface
-     - 4,558
-     - 1,158
+     - 4,656
+     - 1,174
      - 0
-     - 3,345
-     - 766
+     - 3,381
+     - 770
      - 0
    * - RAS
-     - 22,057
-     - 5,865
+     - 28,292
+     - 6,249
      - 0
-     - 9,329
-     - 2,729
+     - 10,047
+     - 2,825
      - 0
 
 Default build
@@ -916,20 +911,25 @@ differ only in their core number.
      - Cells
      - Macros
    * - Core
-     - +8 ps
-     - 435,632
+     - +6 ps
+     - 477,812
      - 29
    * - Top with the 16 core models
-     - +0 ps
-     - 306,912
+     - +17 ps
+     - 317,603
      - 80
    * - Default build
-     - +0 ps
-     - 7,277,024
+     - +6 ps
+     - 7,962,595
      - 544
 
-In the same run the timing engine finds +817 ps of slack on the worst path
-through a core pin.
+In the same run the timing engine finds +687 ps of slack on the worst path
+through a core pin, from a slot register of the DMA to a core's
+``fill.query_ready``. On the core's own paths the engine at the model's
+derate finds -118 ps, on a ring stop's link output register, where the
+synthesis estimate finds the core met; the derate was fitted on the core
+before the present traceback code, and is now more pessimistic than the
+synthesis estimate.
 
 Layout
 ------
@@ -965,23 +965,23 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +176 ps
      - +11 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 28,991
-     - 3,237
+     - 35,850
+     - 4,058
      - 5
-     - +472 ps
-     - +10 ps
+     - +390 ps
+     - +9 ps
    * - Walker (``make pnr-tb_walk``)
-     - 117,407
-     - 15,626
+     - 122,125
+     - 16,136
      - 0
-     - +237 ps
+     - +228 ps
      - +11 ps
    * - Ring stop (``make pnr-ring_stop``)
-     - 41,234
-     - 6,267
+     - 42,992
+     - 6,290
      - 0
-     - +202 ps
-     - +10 ps
+     - +195 ps
+     - +11 ps
    * - Shared buffer (``make pnr-sbuf``)
      - 214,734
      - 15,251
@@ -989,10 +989,10 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +320 ps
      - +17 ps
    * - DMA (``make pnr-dma``)
-     - 81,168
-     - 10,876
+     - 81,623
+     - 10,934
      - 9
-     - +232 ps
+     - +442 ps
      - +12 ps
    * - Scheduler (``make pnr-sched``)
      - 33,766

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Release 1.0 has every feature of the specification built, and no known data
-corruption or hang. The targets it misses are listed below with their best
+This release has every feature of the specification built, the ring's link
+failure path included, and no known data corruption or hang. The targets it misses are listed below with their best
 figures, and each failing test stays in the suite and is listed here with its
 reason.
 
@@ -15,18 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tbcode_16_1024``, ``tbcode_32_1024``, ``tbcode_64_1024``
-     - With 500-base queries in a 1,024-column band on one core the store
-       holds more than half the raw pointer bits: semi-global 57.8%, 54.6%
-       and 55.1% at 16, 32 and 64 PEs, and local 50.7% at 16 PEs. The first
-       rows right of the path hold about a fifth of such a job's cells, where
-       the free leading gap keeps the scores near zero and the pointers hardly
-       repeat. The same band with 1,000-base queries on a two-core group stays
-       at or under 49.3%. The store contents match the reference encoder.
    * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
      - The walker stays below one move a cycle on long insertion and deletion
-       runs with the 128 KiB store: 0.960 and 0.988 at 64 PEs, 0.908 and
-       0.972 at 32 PEs, 0.814 and 0.881 at 16 PEs (two jobs each). A change
+       runs with the 128 KiB store: 0.962 and 0.989 at 64 PEs, 0.917 and
+       0.973 at 32 PEs, 0.806 and 0.878 at 16 PEs (two jobs each). A change
        of run needs segments that the previous run did not fetch ahead, the
        three decoders are then busy with later landings, and a segment can be
        used only once it is complete, because the walk enters it at its last
@@ -42,17 +34,13 @@ Missed targets
    * - Target
      - Best figure
      - Measured by
-   * - Compressed store at most 50% of raw pointer bits
-     - met in all 27 cases with 1,000-base queries (36.6% to 49.3%); missed
-       with 500-base queries at 1,024 columns on one core (up to 57.8%)
-     - ``make tbcode``
    * - Walker at one move a cycle on gap runs
-     - 0.81 to 0.88 at 16 PEs, 0.91 to 0.97 at 32 PEs and 0.96 to 0.99 at
+     - 0.81 to 0.88 at 16 PEs, 0.92 to 0.97 at 32 PEs and 0.96 to 0.99 at
        64 PEs. Diagonal runs and pass jumps reach 1.000 at every PE count.
      - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
    * - Walker with a narrow store word
-     - 0.623 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
-       band, as the word width allows
+     - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
+       band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
    * - ``msw_top`` at 2 cores of 16 PEs with 32 KiB stores
      - -12 ps by the synthesis estimate, on a path from the lane array's gap
@@ -83,10 +71,14 @@ Limitations and weaknesses
 * The default build cannot be synthesized as one netlist here: ``make synth``
   stopped out of memory under its 12 GB cap after 28 minutes (10.8 GB
   resident). ``make synth-split`` times the whole through a timing model of
-  core 0, which stands for all 16 cores, with its delays scaled by 1.10 to
-  match the synthesis estimate on the core's worst path. A combinational path
-  crosses each core from ``fill.cigar_drained`` to ``sbuf_wr.req_valid``
-  (about 900 ps inside the core) and meets with +817 ps.
+  core 0, which stands for all 16 cores, with its delays scaled by 1.10. That
+  factor was fitted on the core's worst path before the present traceback
+  code. On the present core the timing engine at that factor finds -118 ps
+  on a ring stop's link output register, where the synthesis estimate finds
+  the whole core met (+6 ps), so the model is now more pessimistic than the
+  synthesis on the core's own paths. The worst path through a core pin, from
+  the DMA's slot register to a core's ``fill.query_ready``, meets with
+  +687 ps by the timing engine at that factor.
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
@@ -118,13 +110,14 @@ Limitations and weaknesses
   k-induction proof under the walk's reachable states, not with eqy or mcy,
   because eqy compares the two copies with free inputs. m02 and m22 stay
   waived with their arguments.
-* ``make formal`` closes ten of its fourteen proofs unbounded. The shared
+* ``make formal`` closes ten of its eighteen proofs unbounded. The shared
   buffer proof is bounded at depth 14 with its fill flag cut, the ring link
-  at depth 12, and link progress at depths 30 and 28 with at most one
-  corrupted flit. A run with two corrupted flits passed at depth 40 in about
-  15 minutes outside ``make formal``. The ring proof holds isolation fixed
-  and covers the clockwise direction. The shared buffer proof takes close to
-  its 600-second limit on a loaded machine.
+  at depth 12, link progress at depths 30 and 28 with at most one corrupted
+  flit, and the link pair proofs of the reset handshake at depth 20; two
+  more are cover runs that reach the handshake's follow and restart. A run
+  of link progress with two corrupted flits passed at depth 40 in about 15
+  minutes, and the link pair at depth 24 in 194 s, outside ``make formal``.
+  The ring proof holds isolation fixed and covers the clockwise direction.
 * The RAS manager remembers four corrected locations per source and job run,
   so a run that keeps reading more than four corrected locations of one
   source counts them again as they are replaced.
@@ -133,6 +126,14 @@ Limitations and weaknesses
   round to the remembered value is not logged.
 * A dispatch within about two cycles of a stop reporting its link pair down
   is not held back. That run fails with LINK_ERROR and is retried.
+* A flit of the failed run that still waits in a stop to enter a pair when
+  the pair's handshake ends, such as one queued behind a flit of the stop's
+  own core, is not discarded and enters the pair after the restart with the
+  failed run's slot and epoch. The pass controllers and walkers drop flits
+  of another slot or epoch, and the retry runs with the next epoch, so such
+  a flit is dropped; only a run of the same slot four epochs later could
+  take it. This follows from reading the ring protocol and the receivers;
+  no test makes the case.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
@@ -149,27 +150,8 @@ Limitations and weaknesses
   process makes to a variable in one time step, and shares the arguments of a
   task with a ``fork`` between processes that call it at once. The segment
   decoder and DMA benches avoid both, as ``coverage/README.rst`` says.
-* Three of the test plan's 66 cover points are missed in ``make coverage`` and
-  listed with their reasons in ``coverage/cover_points.txt``: the LINK_ERROR
-  status, a host abort while the slot asks for its CIGAR flush, and a
-  handoff in state E across a pass wrap, which cannot occur. The units of
-  ``rtl/common`` are counted at 45% of their lines, because the two RAM
-  wrappers' macro shape tables are functions evaluated only at elaboration,
-  whose lines Verilator counts as never run.
-* Tests left out of the coverage build, each with its reason in
-  ``coverage/benches.txt``: ``walk_ring`` and ``top_corr_once`` fail only in
-  the Verilator build and the cause has not been found; ``top_sram_double``
-  flips its word at a time set for 64 PEs, which the jobs at 16 PEs never
-  read; ``top_watchdog_hold`` needs more than four cores;
-  ``top_sram_single`` was fixed for the reduced build but has not yet run in
-  Verilator; ``top_store_neighbour`` needs the reference model of the
-  traceback code compiled in; ``walk_rate`` reads its rate monitor on the
-  edge that updates it, which Verilator orders differently.
-* A lint of the walker on its own (``make lint LINT_UNITS=tb_walk``) fails
-  on two parameters of the trace package that only the store's encoder uses.
-  The lint of the top level, which CI runs, passes.
-* CI (lint, test, elaboration, mutants, formal and coverage) took 26 minutes
-  49 seconds of wall time and 163 minutes of processor time in a clean-clone
-  run on an 8-core machine. On two cores it will take about an hour and a
-  half, against the half hour it aims at; most of the time is in the
-  Verilator builds and runs of ``make coverage`` and in the top-level tests.
+@COVERBULLET@* A lint of the traceback store on its own (``make lint
+  LINT_UNITS=tb_store``) fails on parameters of the trace package that only
+  the walker uses. The lint of the top level, which CI runs, passes, and so
+  does the walker's own.
+@CIBULLET@
