@@ -830,8 +830,9 @@
         run_job(0);
       end
       "overflow": begin
-        // 9.6 Mbit of raw pointers: the store would need a code under 11% of them
-        make_job(REF_MODE_GLOBAL, 2400, 0, 1000);
+        // 6.6 Mbit of raw pointers: the store would need a code under 16% of them, where
+        // global jobs take about 30%
+        make_job(REF_MODE_GLOBAL, 1600, 0, 1024);
         run_job(0, 1);
         make_job(REF_MODE_LOCAL, 60, 10, 32);
         run_job(0);
