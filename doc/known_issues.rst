@@ -42,11 +42,6 @@ Missed targets
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
-   * - ``msw_top`` at 2 cores of 16 PEs with 32 KiB stores
-     - -12 ps by the synthesis estimate, on a path from the lane array's gap
-       extend register into a PE's H output, in the netlist made for the
-       gate-level runs. The same logic meets in the 4-core build (+64 ps)
-     - ``make gate-netlist``
    * - 64-PE lane array on its own at 360 MHz
      - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
        0.3-period input budget; inside the pass controller the same logic
