@@ -110,7 +110,9 @@ task automatic wait_row_flit(input int pair, input longint timeout, output bit s
   seen  = 0;
   while (!seen && cycle - start < timeout) begin
     @(posedge clk);
+`ifndef MSW_GATE_LEVEL
     seen = u_top.ring_cw[pair].body.data && u_top.ring_cw[pair].body.hdr.ftype == FLIT_ROW;
+`endif
   end
 endtask
 
