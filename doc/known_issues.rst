@@ -145,8 +145,20 @@ Limitations and weaknesses
   process makes to a variable in one time step, and shares the arguments of a
   task with a ``fork`` between processes that call it at once. The segment
   decoder and DMA benches avoid both, as ``coverage/README.rst`` says.
-@COVERBULLET@* A lint of the traceback store on its own (``make lint
+* One of the test plan's 66 cover points is missed in ``make coverage`` and
+  listed with its reason in ``coverage/cover_points.txt``: a handoff in state
+  E across a pass wrap, which cannot occur. The units of ``rtl/common`` are
+  counted at 45% of their lines, because the two RAM wrappers' macro shape
+  tables are functions evaluated only at elaboration, whose lines Verilator
+  counts as never run.
+* The coverage build runs every top-level test at 4 cores of 16 PEs, so it
+  leaves out the tests whose only change is another build (the twins at 2, 4
+  and 8 cores) and the three that measure a target of the default build's 16
+  cores; ``coverage/benches.txt`` lists each with its reason. Every other
+  test runs in both simulators. The gap rate tests draw their sequences from
+  each simulator's own generator, so their figures in Verilator differ from
+  the simulator's (0.960, 0.906 and 0.815 on their first jobs).
+* A lint of the traceback store on its own (``make lint
   LINT_UNITS=tb_store``) fails on parameters of the trace package that only
   the walker uses. The lint of the top level, which CI runs, passes, and so
   does the walker's own.
-@CIBULLET@
