@@ -4,7 +4,7 @@ module msw_tb_pack
 #(
     parameter  int PES         = 64,
     parameter  int STORE_LANES = 16,
-    localparam int RECORD_W    = KIND_W + PES / GROUP_CELLS + PTR_W * PES,
+    localparam int RECORD_W    = record_max_bits(PES),
     localparam int LENGTH_W    = $clog2(RECORD_W + 1)
 ) (
     input  logic                                  clk,

@@ -4,7 +4,7 @@ module msw_tb_rec
 #(
     parameter  int PES      = 64,
     localparam int COUNT_W  = $clog2(PES + 1),
-    localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES,
+    localparam int RECORD_W = record_max_bits(PES),
     localparam int LENGTH_W = $clog2(RECORD_W + 1)
 ) (
     input  logic                              clk,
@@ -36,7 +36,7 @@ module msw_tb_rec
   localparam int GROUP_COUNT_W = $clog2(GROUP + 1);
   localparam int SPLIT_W = split_width(PES);
   localparam int TRAILER_W = SPLIT_W + PALETTE_PAIR_W;
-  localparam int FLAGS_W = PES / GROUP_CELLS;
+  localparam int FLAGS_W = flags_width(PES);
   localparam int BODY_W = PTR_W * PES;
   localparam int BODY_LENGTH_W = $clog2(BODY_W + 1);
 

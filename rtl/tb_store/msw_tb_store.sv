@@ -39,7 +39,7 @@ module msw_tb_store
 
   localparam int PE_W = $clog2(PES);
   localparam int COUNT_W = $clog2(PES + 1);
-  localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES;
+  localparam int RECORD_W = record_max_bits(PES);
   localparam int LENGTH_W = $clog2(RECORD_W + 1);
   localparam int CODE_W = STORE_LANES * ECC_CODE_W;
 

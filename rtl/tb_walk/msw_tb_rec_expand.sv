@@ -4,11 +4,11 @@ module msw_tb_rec_expand
 #(
     parameter int PES = 64,
     parameter int TAG_W = 5,
-    localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES,
+    localparam int RECORD_W = record_max_bits(PES),
     localparam int COUNT_W = $clog2(PES + 1),
     localparam int PE_W = $clog2(PES),
     localparam int ROW_W = PES * PTR_W,
-    localparam int FLAGS_W = PES / GROUP_CELLS
+    localparam int FLAGS_W = flags_width(PES)
 ) (
     input  logic                clk,
     input  logic                rst_n,

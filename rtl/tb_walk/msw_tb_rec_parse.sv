@@ -5,7 +5,7 @@ module msw_tb_rec_parse
     parameter int PES = 64,
     parameter int ORIGIN_W = 10,
     parameter int MASK_W = 10,
-    localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES,
+    localparam int RECORD_W = record_max_bits(PES),
     localparam int COUNT_W = $clog2(PES + 1),
     localparam int LEN_W = $clog2(RECORD_W + 1)
 ) (
@@ -31,7 +31,7 @@ module msw_tb_rec_parse
 
   localparam int SPLIT_W = split_width(PES);
   localparam int SIZE_W = $clog2(5 * PES + 1);
-  localparam int FLAGS_W = PES / GROUP_CELLS;
+  localparam int FLAGS_W = flags_width(PES);
 
   // misses in the miss field, by a balanced tree
   function automatic logic [COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);

@@ -31,8 +31,8 @@ module msw_tb_seg_dec
     output logic                           seg_poisoned
 );
 
-  localparam int RECORD_W = KIND_W + PES / GROUP_CELLS + PTR_W * PES;
-  localparam int FLAGS_W = PES / GROUP_CELLS;
+  localparam int RECORD_W = record_max_bits(PES);
+  localparam int FLAGS_W = flags_width(PES);
   localparam int COUNT_W = $clog2(PES + 1);
   localparam int PE_W = $clog2(PES);
   localparam int LEN_W = $clog2(RECORD_W + 1);
