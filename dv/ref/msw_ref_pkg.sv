@@ -659,6 +659,27 @@ package msw_ref_pkg;
     end
   endfunction
 
+  // a simulated pair as the compression measurements take it: match 2, mismatch -4, N -1, gap
+  // open 4 and extend 2, 5% substitutions and 1% indels, a target flank outside global mode,
+  // and a band of the given width centred on the diagonal
+  function automatic void ref_simulated_job(input int mode, input int query_len, input int flank,
+                                            input int width, output ref_job_t job);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    job.mode = mode;
+    job.gap_open = 4;
+    job.gap_extend = 2;
+    for (int q = 0; q < 5; q++)
+      for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
+    ref_random_pair(query_len, query_len + ((mode == REF_MODE_GLOBAL) ? 0 : flank), 50, 10, query,
+                    target);
+    job.query = query;
+    job.target = target;
+    job.band_width = width;
+    job.band_lo = (mode == REF_MODE_GLOBAL) ? int'(target.size()) - int'(query.size()) - width / 2 :
+        -(width / 2);
+  endfunction
+
   // formatting
 
   function automatic string ref_cigar_string(input int unsigned cigar[$]);

@@ -25,23 +25,10 @@ module tb_ptr_dump;
       ref_job_t job;
       ref_dp_t dp;
       ref_result_t result;
-      byte unsigned query[$];
-      byte unsigned target[$];
-      job.mode = mode;
-      job.gap_open = 4;
-      job.gap_extend = 2;
-      for (int q = 0; q < 5; q++)
-      for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
-      ref_random_pair(query_len, query_len + ((mode == REF_MODE_GLOBAL) ? 0 : flank), 50, 10, query,
-                      target);
-      job.query = query;
-      job.target = target;
-      job.band_width = width;
-      job.band_lo = (mode == REF_MODE_GLOBAL) ? int'(target.size()) - int'(query.size()) - width / 2 :
-          -(width / 2);
+      ref_simulated_job(mode, query_len, flank, width, job);
       ref_fill(job, dp);
       ref_best(job, dp, result);
-      $fwrite(fd, "pair %0d %0d %0d %0d %0d %0d\n", dp.rows, width, job.band_lo, target.size(),
+      $fwrite(fd, "pair %0d %0d %0d %0d %0d %0d\n", dp.rows, width, job.band_lo, job.target.size(),
               result.end_row, result.end_col);
       for (int i = 0; i < dp.rows; i++) begin
         string line;
