@@ -347,7 +347,16 @@ All multi-byte fields are little endian. Reserved bits are ignored.
      - ``group_log2``
      - The job runs on G = 2\ :sup:`g` cores, g at most 4
    * - 0x04
-     - 31:7
+     - 7
+     - reserved
+     -
+   * - 0x04
+     - 14:8
+     - ``band_shift``
+     - S, the largest shift of the band per pass, 0 to 64 (Adaptive band);
+       0 keeps the band static
+   * - 0x04
+     - 31:15
      - reserved
      -
    * - 0x08
@@ -409,10 +418,13 @@ when any of these holds:
 * W is 0 or above 2048.
 * ``group_log2`` is above 4.
 * ``score_only`` is 0 and ``cigar_addr[1:0]`` is not 0.
-* The mode is global and the end cell (Nq-1, Nt-1) lies outside the band,
-  that is Nt - Nq - lo is not in [0, W-1].
-* The mode is semi-global and row Nq-1 has no computed cell.
-* The mode is local and the job has no computed cell.
+* S is above 64.
+* The mode is global or semi-global and lo lies outside the reach interval
+  of pass 1 (Adaptive band). For a static band this says that, in global
+  mode, the end cell (Nq-1, Nt-1) lies outside the band, that is
+  Nt - Nq - lo is not in [0, W-1], and, in semi-global mode, that row Nq-1
+  has no computed cell.
+* The mode is local and the static band at lo has no computed cell.
 
 A valid descriptor whose group is larger than ``NUM_CORES``, or that no run of
 healthy cores can hold (see Dispatch), completes with status NO_CORES.
@@ -479,6 +491,64 @@ masked, holding H = E = F = NEG_INF and no pointer.
      - 0
      - 0
      - sat(-(o + (i+1)·e))
+
+Adaptive band
+~~~~~~~~~~~~~
+
+A job whose descriptor has ``band_shift`` S above 0 may move its band between
+passes toward the best cell of the rows computed so far. The band of a pass
+is the static band at that pass's offset, and only the offset changes from
+pass to pass. The rules below fix every offset from the sequences and the
+descriptor alone, never from timing.
+
+.. code-block:: text
+
+   N     = G * PES_PER_CORE          rows per pass
+   P     = ceil(Nq / N)              passes
+   D     = min(S, floor(W / 2))      step of the job
+   pass p holds rows p*N to min(p*N + N, Nq) - 1, at offset lo_p
+
+A job with D = 0 has a static band: lo_p = lo for every pass. A job with
+D above 0 is adaptive. Its passes 0 and 1 use lo_0 = lo_1 = lo. At the end
+of pass p, for p from 0 to P-3, the offset of pass p+2 is decided from row
+r = p*N + N - 1, the last row of pass p, as follows.
+
+1. The best cell of row r is its computed cell (in pass p's band) of
+   largest H, with ties going to the smallest column j*. The decision holds
+   (u = 0) when row r has no computed cell, when its best H is NEG_INF, or in
+   local mode when its best H is 0.
+2. Otherwise the band is moved toward the offset that puts the best cell in
+   band step floor(W/2):
+   u = clamp((j* - r - floor(W/2)) - lo_(p+1), -D, D).
+3. lo_(p+2) = lo_(p+1) + u in local mode. In global and semi-global mode
+   lo_(p+2) = clamp(lo_(p+1) + u, L_(p+2), U_(p+2)), with the reach
+   interval of pass q
+
+   .. code-block:: text
+
+      L_q = A - D * (P - 1 - q)
+      U_q = B + D * (P - 1 - q)
+      global:       A = Nt - Nq - W + 1,   B = Nt - Nq
+      semi-global:  A = 2 - Nq - W,        B = Nt - Nq
+
+[A, B] holds the offsets at which the last pass's band contains the end
+cell (global) or a column of row Nq-1 inside the window (semi-global). A
+descriptor is valid in these two modes only when lo lies in
+[L_q, U_q] for q = min(1, P-1), so every later clamp can be met within
+one step of D. For a static band, or when P is at most 2, that interval is
+[A, B]. Local mode has no reach interval, and a band that moves outside the
+window is masked there as anywhere else.
+
+Consecutive offsets differ by at most D, which is at most half the band, so
+the bands of two consecutive passes overlap by at least half their width.
+Every other rule of this section holds with the pass's own offset: the band
+step of cell (i, j) is m = j - i - lo_p for the pass p that holds row i, a
+cell is computed when it lies in the window and 0 ≤ m < W, and cells of the
+row above that lie outside that row's band are masked. Row -1 and column -1
+hold their boundary values whatever the offsets. Pointers, tie-breaks, the
+best cell and the CIGAR follow the rules below unchanged. The completion of
+an adaptive job has the same fields as that of a static job, and the offsets
+of its passes are not reported.
 
 Recurrence
 ~~~~~~~~~~
@@ -798,7 +868,8 @@ the register values of that moment and used for both runs:
 
    N     = G * PES_PER_CORE
    R     = 8 * G + 40
-   T     = max(W, 2 * N + R)
+   D     = min(S, floor(W / 2))
+   T     = max(W, 2 * N + R + D)
    P     = ceil(Nq / N)
    limit = ((P * T + Nq + Nt) << WDOG_SCALE) + (8 + P) * WDOG_LATENCY
 

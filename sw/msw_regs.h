@@ -170,6 +170,7 @@ enum msw_ras_source {
 #define MSW_MAX_TARGET_LEN       32768u
 #define MSW_MAX_BAND_WIDTH       2048u
 #define MSW_MAX_GROUP_LOG2       4u
+#define MSW_MAX_BAND_SHIFT       64u
 #define MSW_SCORE_NEG_INF        (-524288)
 #define MSW_SCORE_MAX            524287
 #define MSW_SCORE_MIN            (-524287)
@@ -219,6 +220,8 @@ enum msw_cpl_status {
 #define MSW_DESC_SCORE_ONLY        0x00000004u
 #define MSW_DESC_GROUP_LOG2_SHIFT  4
 #define MSW_DESC_GROUP_LOG2_MASK   0x00000070u
+#define MSW_DESC_BAND_SHIFT_SHIFT  8
+#define MSW_DESC_BAND_SHIFT_MASK   0x00007F00u
 #define MSW_DESC_MATRIX_ENTRY_BITS 6
 #define MSW_DESC_MATRIX_ENTRIES    25
 

@@ -1,5 +1,6 @@
 rtl/if/msw_axi_if.sv
 rtl/if/msw_axil_if.sv
+rtl/if/msw_band_if.sv
 rtl/if/msw_desc_if.sv
 rtl/if/msw_dma_job_if.sv
 rtl/if/msw_fill_if.sv

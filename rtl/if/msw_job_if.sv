@@ -5,6 +5,8 @@ interface msw_job_if;
   logic      abort;
   job_ctx_t  ctx;
   logic      isolated;
+  logic      band_valid;
+  band_off_t band_lo;
 
   logic      evt_valid;
   core_evt_t evt;
@@ -15,6 +17,8 @@ interface msw_job_if;
       output abort,
       output ctx,
       output isolated,
+      output band_valid,
+      output band_lo,
       input evt_valid,
       input evt,
       input busy
@@ -25,6 +29,8 @@ interface msw_job_if;
       input abort,
       input ctx,
       input isolated,
+      input band_valid,
+      input band_lo,
       output evt_valid,
       output evt,
       output busy

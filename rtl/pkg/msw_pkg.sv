@@ -6,6 +6,7 @@ package msw_pkg;
   localparam int MAX_TARGET_LEN = 32768;
   localparam int MAX_BAND_WIDTH = 2048;
   localparam int MAX_GROUP_LOG2 = 4;
+  localparam int MAX_BAND_SHIFT = 64;
 
   // identification
   localparam logic [31:0] MSW_ID = 32'h4D53_5741;
@@ -61,6 +62,12 @@ package msw_pkg;
   typedef logic [PERIOD_W-1:0] period_t;
   typedef logic signed [16:0] row_t;
   typedef logic signed [16:0] col_t;
+
+  // adaptive band: shift per pass and pass offsets
+  localparam int BAND_SHIFT_W = 7;
+  localparam int BAND_OFF_W = 18;
+  typedef logic [BAND_SHIFT_W-1:0] band_shift_t;
+  typedef logic signed [BAND_OFF_W-1:0] band_off_t;
 
   // traceback pointer
   typedef enum logic [1:0] {
@@ -127,7 +134,9 @@ package msw_pkg;
     logic [63:0] cigar_addr;
     logic [63:0] target_addr;
     logic [63:0] query_addr;
-    logic [24:0] reserved_ctrl;
+    logic [16:0] reserved_ctrl;
+    band_shift_t band_shift;
+    logic        reserved_ctrl7;
     logic [2:0]  group_log2;
     logic        reserved_ctrl3;
     logic        score_only;
@@ -190,13 +199,17 @@ package msw_pkg;
     epoch_t       epoch;
     period_t      period;
     pass_t        passes;
+    band_shift_t  band_step;
+    band_off_t    clip_lo;
+    band_off_t    clip_hi;
   } job_ctx_t;
 
   // core events to the scheduler
   typedef enum logic [1:0] {
     CORE_EVT_RESULT = 2'd0,
     CORE_EVT_WALK_DONE = 2'd1,
-    CORE_EVT_ERROR = 2'd2
+    CORE_EVT_ERROR = 2'd2,
+    CORE_EVT_BAND = 2'd3
   } core_evt_kind_e;
 
   typedef struct packed {
@@ -212,6 +225,7 @@ package msw_pkg;
     logic           tb_overflow;
     logic           poisoned;
     logic           link_error;
+    band_off_t      band_lo;
   } core_evt_t;
 
   // shared buffer

@@ -97,6 +97,8 @@ module msw_sched
     assign job[core].abort = abort_q[core];
     assign job[core].ctx = ctx;
     assign job[core].isolated = isolated[core];
+    assign job[core].band_valid = 1'b0;
+    assign job[core].band_lo = '0;
   end
 
   always_ff @(posedge clk) begin
