@@ -8,7 +8,10 @@ package msw_trace_pkg;
   localparam int SEG1_FIRST = 11;
   localparam int SEG2_FIRST = 22;
   localparam int BLOCK_INDEX_W = $clog2(TB_INDEX_DEPTH);
+  // the walker alone reads the row count and the decoded row widths, so the store leaves them unused
+  /* verilator lint_off UNUSEDPARAM */
   localparam int SEG_ROWS = 11;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int SEG_ROW_W = 4;
   localparam int PART_W = 2;
 
@@ -17,6 +20,7 @@ package msw_trace_pkg;
   typedef logic signed [REL_STEP_W-1:0] rel_step_t;
 
   // decoded rows: each decoder owns one RAM of four segment slots
+  /* verilator lint_off UNUSEDPARAM */
   localparam int DECODERS = 3;
   localparam int DEC_W = 2;
   localparam int RAM_SLOTS = 4;
@@ -25,6 +29,7 @@ package msw_trace_pkg;
   localparam int ROW_SLOT_W = $clog2(ROW_SLOTS);
   localparam int ROW_RAM_DEPTH = RAM_SLOTS * 16;
   localparam int ROW_ADDR_W = $clog2(ROW_RAM_DEPTH);
+  /* verilator lint_on UNUSEDPARAM */
 
   // store geometry
   localparam int LANE_W = 32;
