@@ -38,6 +38,12 @@ export SYNTH_THREADS ?= 2
 # $(call synth_capped,top,NAME=VALUE list,file list,output folder,SDC)
 synth_capped = (ulimit -v $(SYNTH_MEM_KIB) && SYNTH_SDC=$(5) nice -n 10 $(SYNTH_SCRIPT) $(1) "$(2)" $(3) $(4))
 
+# static timing of a netlist by the router's timing engine, niced and under the synthesis memory cap
+TIMING := laypnr
+
+# $(call timing_capped,script)
+timing_capped = (ulimit -v $(SYNTH_MEM_KIB) && nice -n 10 $(TIMING) -no_splash -threads $(SYNTH_THREADS) -exit $(1))
+
 # place and route by the stock flow, with the team's router in place of openroad
 ROUTER := laypnr
 FLOW_MAKEFILE = $(FLOW_HOME)/Makefile
