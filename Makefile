@@ -183,24 +183,20 @@ synth-unit: $(LINT_DIR)/all.f
 # netlist, then the top with that model standing for every core
 SPLIT_DIR := $(SYNTH_DIR)/split
 SPLIT_CORES := $(patsubst NUM_CORES=%,%,$(filter NUM_CORES=%,$(BUILD_DEFAULT)))
-# the timing engine sees no wires, and with its cell delays 10% longer its
-# worst slack of the core matches the synthesis estimate on the same path
-MODEL_DERATE := 1.10
 
 .PHONY: synth-split
 synth-split: $(LINT_DIR)/top.f
 	$(call synth_capped,msw_core,$(BUILD_DEFAULT) CORE_INDEX=0,$(LINT_DIR)/top.f,$(SPLIT_DIR)/core,syn/msw.sdc)
 	@mkdir -p $(SPLIT_DIR)/model
-	(ulimit -v $(SYNTH_MEM_KIB) && MODEL_NETLIST=$(SPLIT_DIR)/core/netlist.v MODEL_LIB=$(SPLIT_DIR)/model/written.lib \
-	  MODEL_DERATE=$(MODEL_DERATE) nice -n 10 sta -no_splash -exit syn/core_model.tcl > $(SPLIT_DIR)/model/model.log 2>&1) \
-	  || { tail -20 $(SPLIT_DIR)/model/model.log; exit 1; }
-	@grep "^core model" $(SPLIT_DIR)/model/model.log
-	syn/derate_model.py $(SPLIT_DIR)/model/written.lib $(SPLIT_DIR)/model/msw_core.lib $(MODEL_DERATE)
+	export MODEL_NETLIST=$(SPLIT_DIR)/core/netlist.v MODEL_LIB=$(SPLIT_DIR)/model/msw_core.lib && \
+	  $(call timing_capped,syn/core_model.tcl) > $(SPLIT_DIR)/model/timing.log 2>&1 \
+	  || { tail -20 $(SPLIT_DIR)/model/timing.log; exit 1; }
+	@grep "^core timing" $(SPLIT_DIR)/model/timing.log
 	export SYNTH_MODELS=$(SPLIT_DIR)/model/msw_core.lib && \
 	  $(call synth_capped,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(SPLIT_DIR)/top,syn/msw.sdc)
-	(ulimit -v $(SYNTH_MEM_KIB) && TOP_NETLIST=$(SPLIT_DIR)/top/netlist.v MODEL_LIB=$(SPLIT_DIR)/model/written.lib \
-	  MODEL_DERATE=$(MODEL_DERATE) nice -n 10 sta -no_splash -exit syn/split_check.tcl > $(SPLIT_DIR)/check.log 2>&1) \
-	  || { tail -20 $(SPLIT_DIR)/check.log; exit 1; }
+	export TOP_NETLIST=$(SPLIT_DIR)/top/netlist.v MODEL_LIB=$(SPLIT_DIR)/model/msw_core.lib && \
+	  $(call timing_capped,syn/split_check.tcl) > $(SPLIT_DIR)/top/timing.log 2>&1 \
+	  || { tail -20 $(SPLIT_DIR)/top/timing.log; exit 1; }
 	@syn/split_summary.py $(SPLIT_DIR) $(SPLIT_CORES)
 
 $(LINT_DIR)/all.f: FORCE

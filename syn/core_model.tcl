@@ -1,35 +1,35 @@
-# timing model of a synthesized core for the top-level synthesis, run by the
-# timing engine with MODEL_NETLIST, MODEL_LIB, MODEL_DERATE and RAM_MACROS set
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set cell_libs {
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-}
-
-foreach name $cell_libs {
-  read_liberty $lib_dir/$name
-}
-foreach macro $::env(RAM_MACROS) {
-  read_liberty $lib_dir/$macro.lib
-}
+# core timing and its Liberty model, with MODEL_NETLIST, MODEL_LIB and RAM_MACROS set
+source [file dirname [info script]]/timing_common.tcl
+read_slow_corner
 read_verilog $::env(MODEL_NETLIST)
 link_design msw_core
 read_sdc [file dirname [info script]]/msw.sdc
 
-# slack of the core under the derate that the model is scaled by, in ps
-set cell_derate $::env(MODEL_DERATE)
-set_timing_derate -late -cell_delay $cell_derate
-set worst [expr {[sta::worst_slack_cmd max] * 1e12}]
-puts [format "core model: cell derate %.2f, worst setup slack %.1f ps" $cell_derate $worst]
-report_checks -path_delay max -format end -group_path_count 5
-
-# the model is written without the derate
-unset_timing_derate
+# The model is written before the port exceptions below, which it would otherwise drop.
 write_timing_model -library_name msw_core_model -cell_name msw_core $::env(MODEL_LIB)
 if {![file exists $::env(MODEL_LIB)]} {
-  puts "core model: no model written"
+  puts "core timing: no model written"
   exit 1
 }
+
+# unit figure against the port budgets
+set path_end [worst_path_end]
+if {$path_end == {}} {
+  puts "core timing: no path timed"
+  exit 1
+}
+puts "core timing, port budgets: [describe_path $path_end {}]"
+report_checks -path_delay max -format end -group_path_count 10
+
+# In the default build the core's pins are timed through the model in the top, so the
+# paths from and to its ports are cut here and only the core's own paths remain.
+set_false_path -from [all_inputs -no_clocks]
+set_false_path -to [all_outputs]
+set path_end [worst_path_end]
+if {$path_end == {}} {
+  puts "core timing: no internal path timed"
+  exit 1
+}
+puts "core timing, internal: [describe_path $path_end {}]"
+report_checks -path_delay max -fields {fanout}
+report_checks -path_delay max -format end -group_path_count 20

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Print the worst setup slack, cells and macros of the default build from its two synthesis runs."""
+"""Print the worst setup slack, cells and macros of the default build from its split synthesis."""
 import re
 import sys
 from pathlib import Path
 
-# split folder (core, model, top and the crossing path check), then the number of cores
+# split folder (core, model and top), then the number of cores
 root = Path(sys.argv[1])
 cores = int(sys.argv[2])
 
@@ -27,33 +27,28 @@ def counts(path):
     return cells, macros, models
 
 
-def slack(path):
+def estimate(path):
     return float(path.read_text().split()[0])
 
 
-def model_line(path):
+def timing(path, label):
+    pattern = re.compile(rf"{re.escape(label)}: worst setup slack (-?[0-9.]+) ps from (.*)")
     for line in path.read_text().splitlines():
-        match = re.match(r"core model: cell derate ([0-9.]+), worst setup slack (-?[0-9.]+) ps", line)
-        if match:
-            return float(match.group(1)), float(match.group(2))
-    raise ValueError(f"no model result in {path}")
-
-
-def crossing_line(path):
-    for line in path.read_text().splitlines():
-        match = re.match(r"crossing paths: worst setup slack (-?[0-9.]+) ps from (.*)", line)
+        match = pattern.match(line)
         if match:
             return float(match.group(1)), match.group(2)
-    raise ValueError(f"no crossing path in {path}")
+    raise ValueError(f"no line '{label}' in {path}")
 
 
 try:
     core_cells, core_macros, _ = counts(root / "core" / "cells.txt")
     top_cells, top_macros, top_models = counts(root / "top" / "cells.txt")
-    core_slack = slack(root / "core" / "slack.txt")
-    top_slack = slack(root / "top" / "slack.txt")
-    derate, model_slack = model_line(root / "model" / "model.log")
-    crossing_slack, crossing_path = crossing_line(root / "check.log")
+    core_estimate = estimate(root / "core" / "slack.txt")
+    top_estimate = estimate(root / "top" / "slack.txt")
+    core_budget, core_budget_path = timing(root / "model" / "timing.log", "core timing, port budgets")
+    core_slack, core_path = timing(root / "model" / "timing.log", "core timing, internal")
+    top_slack, top_path = timing(root / "top" / "timing.log", "top timing, all paths")
+    crossing_slack, crossing_path = timing(root / "top" / "timing.log", "top timing, through a core pin")
 except (OSError, ValueError, IndexError) as error:
     print(f"split synthesis incomplete: {error}", file=sys.stderr)
     sys.exit(1)
@@ -66,11 +61,21 @@ if top_models != cores:
 cells = top_cells - top_models + cores * core_cells
 macros = top_macros + cores * core_macros
 worst = min(core_slack, top_slack)
-print(f"core, one of {cores}: {core_slack:+.0f} ps, {core_cells:,} cells, {core_macros} macros")
-print(f"core model, timing engine at a cell derate of {derate:.2f}: {model_slack:+.0f} ps")
-print(f"top with {cores} core models: {top_slack:+.0f} ps, {top_cells - top_models:,} cells, {top_macros} macros")
-print(f"worst path through a core pin, timing engine at the same derate: {crossing_slack:+.0f} ps from {crossing_path}")
-print(f"default build: worst setup slack {worst:+.0f} ps, {cells:,} cells, {macros} macros")
-if crossing_slack < 0:
-    print("a path through a core pin misses the clock", file=sys.stderr)
-sys.exit(0 if worst >= 0 and crossing_slack >= 0 else 1)
+print(f"core, one of {cores}: {core_cells:,} cells, {core_macros} macros")
+print(f"  timing engine, internal paths: {core_slack:+.0f} ps from {core_path}")
+print(f"  timing engine, with the port budgets: {core_budget:+.0f} ps from {core_budget_path}")
+print(f"  synthesis estimate, with the port budgets: {core_estimate:+.0f} ps")
+print(f"top with {cores} core models: {top_cells - top_models:,} cells, {top_macros} macros")
+print(f"  timing engine, all paths: {top_slack:+.0f} ps from {top_path}")
+print(f"  timing engine, through a core pin: {crossing_slack:+.0f} ps from {crossing_path}")
+print(f"  synthesis estimate: {top_estimate:+.0f} ps")
+print(f"default build, timing engine: worst setup slack {worst:+.0f} ps, {cells:,} cells, {macros} macros")
+
+failed = False
+if worst < 0:
+    print("a path of the default build misses the clock", file=sys.stderr)
+    failed = True
+if min(core_estimate, top_estimate) < 0:
+    print("a synthesis estimate misses the clock", file=sys.stderr)
+    failed = True
+sys.exit(1 if failed else 0)
