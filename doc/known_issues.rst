@@ -66,14 +66,12 @@ Limitations and weaknesses
 * The default build cannot be synthesized as one netlist here: ``make synth``
   stopped out of memory under its 12 GB cap after 28 minutes (10.8 GB
   resident). ``make synth-split`` times the whole through a timing model of
-  core 0, which stands for all 16 cores, with its delays scaled by 1.10. That
-  factor was fitted on the core's worst path before the present traceback
-  code. On the present core the timing engine at that factor finds -118 ps
-  on a ring stop's link output register, where the synthesis estimate finds
-  the whole core met (+6 ps), so the model is now more pessimistic than the
-  synthesis on the core's own paths. The worst path through a core pin, from
-  the DMA's slot register to a core's ``fill.query_ready``, meets with
-  +687 ps by the timing engine at that factor.
+  core 0, which stands for all 16 cores.
+* The timing engine of ``make synth-split`` times every path of the default
+  build with ideal wires and an ideal clock, so its slack of the build is
+  about 240 ps above the synthesis estimates of the core and the top, which
+  include wires. No path of the full build is timed with wires by one
+  engine. The target also fails if either synthesis estimate is negative.
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
