@@ -192,6 +192,10 @@ synth-split: $(LINT_DIR)/top.f
 	  $(call timing_capped,syn/core_model.tcl) > $(SPLIT_DIR)/model/timing.log 2>&1 \
 	  || { tail -20 $(SPLIT_DIR)/model/timing.log; exit 1; }
 	@grep "^core timing" $(SPLIT_DIR)/model/timing.log
+	syn/model_wrapper.py $(SPLIT_DIR)/core/netlist.v $(SPLIT_DIR)/model/wrapper.v
+	export MODEL_WRAPPER=$(SPLIT_DIR)/model/wrapper.v MODEL_LIB=$(SPLIT_DIR)/model/msw_core.lib && \
+	  $(call timing_capped,syn/model_fit.tcl) > $(SPLIT_DIR)/model/fit.log 2>&1 \
+	  || { tail -20 $(SPLIT_DIR)/model/fit.log; exit 1; }
 	export SYNTH_MODELS=$(SPLIT_DIR)/model/msw_core.lib && \
 	  $(call synth_capped,msw_top,$(BUILD_DEFAULT),$(LINT_DIR)/top.f,$(SPLIT_DIR)/top,syn/msw.sdc)
 	export TOP_NETLIST=$(SPLIT_DIR)/top/netlist.v MODEL_LIB=$(SPLIT_DIR)/model/msw_core.lib && \

@@ -12,7 +12,8 @@ if {![file exists $::env(MODEL_LIB)]} {
   exit 1
 }
 
-# unit figure against the port budgets
+# unit figure against the port budgets, and each port bit for the model's fit
+write_port_slack [file dirname $::env(MODEL_LIB)]/netlist_ports.txt
 set path_end [worst_path_end]
 if {$path_end == {}} {
   puts "core timing: no path timed"

@@ -40,7 +40,28 @@ def timing(path, label):
     raise ValueError(f"no line '{label}' in {path}")
 
 
+def port_slack(path):
+    slacks = {}
+    for line in path.read_text().splitlines():
+        name, value = line.split()
+        slacks[name] = None if value == "none" else float(value)
+    if not slacks:
+        raise ValueError(f"no port in {path}")
+    return slacks
+
+
+# model slack less netlist slack at every port bit that both time
+def model_fit(netlist, model):
+    if netlist.keys() != model.keys():
+        raise ValueError("the model and the core's netlist differ in their port bits")
+    untimed = [name for name in netlist if (netlist[name] is None) != (model[name] is None)]
+    if untimed:
+        raise ValueError(f"{len(untimed)} port bits timed on one side only, first {untimed[0]}")
+    return sorted((model[name] - netlist[name], name) for name in netlist if netlist[name] is not None)
+
+
 try:
+    fit = model_fit(port_slack(root / "model" / "netlist_ports.txt"), port_slack(root / "model" / "model_ports.txt"))
     core_cells, core_macros, _ = counts(root / "core" / "cells.txt")
     top_cells, top_macros, top_models = counts(root / "top" / "cells.txt")
     core_estimate = estimate(root / "core" / "slack.txt")
@@ -65,6 +86,9 @@ print(f"core, one of {cores}: {core_cells:,} cells, {core_macros} macros")
 print(f"  timing engine, internal paths: {core_slack:+.0f} ps from {core_path}")
 print(f"  timing engine, with the port budgets: {core_budget:+.0f} ps from {core_budget_path}")
 print(f"  synthesis estimate, with the port budgets: {core_estimate:+.0f} ps")
+same = sum(1 for difference, _ in fit if abs(difference) < 0.1)
+print(f"  model against the netlist at {len(fit)} port bits: {same} within 0.1 ps, "
+      f"from {fit[0][0]:+.1f} ps ({fit[0][1]}) to {fit[-1][0]:+.1f} ps ({fit[-1][1]})")
 print(f"top with {cores} core models: {top_cells - top_models:,} cells, {top_macros} macros")
 print(f"  timing engine, all paths: {top_slack:+.0f} ps from {top_path}")
 print(f"  timing engine, through a core pin: {crossing_slack:+.0f} ps from {crossing_path}")

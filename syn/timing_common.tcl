@@ -64,3 +64,25 @@ proc worst_path_end {args} {
   }
   return $worst
 }
+
+# worst setup slack at every port bit but the clock, one line each, "none" where no path is timed
+proc write_port_slack {file_name} {
+  set out [open $file_name w]
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if {$name == "clk"} {
+      continue
+    }
+    if {[get_property $port direction] == "input"} {
+      set ends [find_timing_paths -path_delay max -from $port -group_path_count 1]
+    } else {
+      set ends [find_timing_paths -path_delay max -to $port -group_path_count 1]
+    }
+    if {[llength $ends] == 0} {
+      puts $out "$name none"
+    } else {
+      puts $out [format "%s %.2f" $name [expr {[[lindex $ends 0] slack] * 1e12}]]
+    }
+  }
+  close $out
+}
