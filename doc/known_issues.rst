@@ -72,6 +72,10 @@ Limitations and weaknesses
   about 240 ps above the synthesis estimates of the core and the top, which
   include wires. No path of the full build is timed with wires by one
   engine. The target also fails if either synthesis estimate is negative.
+* The core's timing model is optimistic against the timing engine's own
+  timing of the core's netlist at two port bits, the worse of them
+  ``fill.cigar_drained[13]``, and pessimistic at about a fifth of the others
+  (Synthesis, Model fit).
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
