@@ -5,7 +5,7 @@ read_verilog $::env(MODEL_NETLIST)
 link_design msw_core
 read_sdc [file dirname [info script]]/msw.sdc
 
-# The model is written before the port exceptions below, which it would otherwise drop.
+# The model is written before the port paths are cut below, or it would lose its port arcs.
 write_timing_model -library_name msw_core_model -cell_name msw_core $::env(MODEL_LIB)
 if {![file exists $::env(MODEL_LIB)]} {
   puts "core timing: no model written"
