@@ -550,6 +550,16 @@ best cell and the CIGAR follow the rules below unchanged. The completion of
 an adaptive job has the same fields as that of a static job, and the offsets
 of its passes are not reported.
 
+The reach interval keeps the end cell (global) or a column of row Nq-1
+(semi-global) inside the last pass's band, but it cannot keep a path to it.
+A band that leaves the window for a whole pass and comes back without
+column 0 holds only NEG_INF cells from then on. When the end cell of a
+global or semi-global adaptive job holds NEG_INF, no walk runs and the job
+completes with status UNREACHED and score NEG_INF. Example: global, Nq = 26,
+Nt = 8, lo = 6, W = 15, S = 12 on 5 rows per pass is valid, because lo lies
+in [L_1, U_1] = [-60, 10], and ends UNREACHED. A static band never reaches
+this status.
+
 Recurrence
 ~~~~~~~~~~
 
@@ -787,6 +797,9 @@ Completion entry
    * - 10
      - LINK_ERROR
      - A ring link pair of the group went down and lost flits of the last run
+   * - 11
+     - UNREACHED
+     - The adaptive band left no path to the end cell (Adaptive band)
 
 .. list-table:: Result fields by outcome
    :header-rows: 1
@@ -822,6 +835,11 @@ Completion entry
      - all four
      - n
      - ``cigar_addr``
+   * - UNREACHED
+     - NEG_INF
+     - all 0
+     - 0
+     - 0
    * - INVALID, NO_CORES, ABORTED and failures
      - 0
      - all 0

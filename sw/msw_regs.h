@@ -200,7 +200,8 @@ enum msw_cpl_status {
     MSW_CPL_MEM_ERROR = 7,
     MSW_CPL_DMA_SLVERR = 8,
     MSW_CPL_DMA_DECERR = 9,
-    MSW_CPL_LINK_ERROR = 10
+    MSW_CPL_LINK_ERROR = 10,
+    MSW_CPL_UNREACHED = 11
 };
 
 /* cigar words */

@@ -159,7 +159,8 @@ package msw_pkg;
     STATUS_MEM_ERROR      = 8'd7,
     STATUS_DMA_SLVERR     = 8'd8,
     STATUS_DMA_DECERR     = 8'd9,
-    STATUS_LINK_ERROR     = 8'd10
+    STATUS_LINK_ERROR     = 8'd10,
+    STATUS_UNREACHED      = 8'd11
   } status_e;
 
   typedef struct packed {
