@@ -36,6 +36,8 @@ package msw_ref_code_pkg;
     int passes;
     int group_log2;
     int group_pos;
+    // offset of each pass of an adaptive job, empty for a static band
+    int pass_lo[$];
   } code_geom_t;
 
   // active set of one step, with the PEs that start a row and the PE on the last query row
@@ -119,15 +121,24 @@ package msw_ref_code_pkg;
     geom.group_pos = group_pos;
     rows = pes << group_log2;
     geom.passes = (query_len + rows - 1) / rows;
+    geom.pass_lo.delete();
     return geom;
   endfunction
 
-  // cell of PE k at step s, straight from the definition
+  function automatic void code_set_offsets(inout code_geom_t geom, input int pass_lo[$]);
+    if (pass_lo.size() < geom.passes)
+      $fatal(1, "msw_ref_code_pkg: %0d pass offsets for %0d passes", pass_lo.size(), geom.passes);
+    geom.pass_lo = pass_lo;
+  endfunction
+
+  // Cell of PE k at step s, straight from the definition. The offset is that of the PE's own
+  // pass, because at the wrap the PEs of one step belong to two passes.
   function automatic bit code_cell(input code_geom_t geom, input longint step, input int pe,
                                    output int row, output int band_step, output int core_row);
     longint x;
     longint pass;
     longint col;
+    int lo;
     x = step - 2 * pe;
     if (x < 0) return 0;
     pass = x / geom.period;
@@ -135,7 +146,8 @@ package msw_ref_code_pkg;
     if (band_step >= geom.width || pass >= geom.passes) return 0;
     row = int'(pass * (geom.pes << geom.group_log2) + geom.group_pos * geom.pes + pe);
     if (row >= geom.query_len) return 0;
-    col = longint'(row) + geom.band_lo + band_step;
+    lo  = (geom.pass_lo.size() > 0) ? geom.pass_lo[pass] : geom.band_lo;
+    col = longint'(row) + lo + band_step;
     if (col < 0 || col >= geom.target_len) return 0;
     core_row = int'(pass * geom.pes + pe);
     return 1;

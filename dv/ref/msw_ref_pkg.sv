@@ -18,6 +18,8 @@ package msw_ref_pkg;
   localparam int REF_OP_D = 2;
   localparam int REF_OP_S = 4;
 
+  localparam int REF_MAX_BAND_SHIFT = 64;
+
   typedef struct {
     int mode;
     int gap_open, gap_extend;
@@ -25,6 +27,9 @@ package msw_ref_pkg;
     int band_lo, band_width;
     byte unsigned query[$];
     byte unsigned target[$];
+    // band_shift above 0 needs pass_rows, the rows of one pass (group size times PEs)
+    int band_shift;
+    int pass_rows;
   } ref_job_t;
 
   typedef struct {
@@ -32,6 +37,8 @@ package msw_ref_pkg;
     int h[], e[], f[];
     byte unsigned ptr[];
     bit computed[];
+    int lo[];
+    int pass_lo[$];
   } ref_dp_t;
 
   typedef struct {
@@ -61,6 +68,13 @@ package msw_ref_pkg;
     int score;
     int row,   col;
   } ref_best_t;
+
+  // offsets of an adaptive job, filled in as its decision rows are computed
+  typedef struct {
+    int step;
+    int passes;
+    int pass_lo[$];
+  } ref_band_t;
 
   // score arithmetic
 
@@ -99,8 +113,14 @@ package msw_ref_pkg;
   endfunction
 
   function automatic bit ref_computed(const ref ref_job_t job, input int i, input int j);
+    return ref_computed_at(job, job.band_lo, i, j);
+  endfunction
+
+  // cell (i, j) against the offset of the pass that holds row i
+  function automatic bit ref_computed_at(const ref ref_job_t job, input int lo, input int i,
+                                         input int j);
     int m;
-    m = j - i - job.band_lo;
+    m = j - i - lo;
     return i >= 0 && i < job.query.size() && j >= 0 && j < job.target.size() &&
         m >= 0 && m < job.band_width;
   endfunction
@@ -137,13 +157,117 @@ package msw_ref_pkg;
     longint count;
     int first_col;
     int last_col;
+    int offsets[$];
+    int lo;
+    if (ref_step(job) > 0) ref_pass_offsets(job, offsets);
     count = 0;
     for (int i = 0; i < job.query.size(); i++) begin
-      first_col = ref_max(0, i + job.band_lo);
-      last_col  = ref_min(job.target.size() - 1, i + job.band_lo + job.band_width - 1);
+      lo = ref_row_lo(job, offsets, i);
+      first_col = ref_max(0, i + lo);
+      last_col = ref_min(job.target.size() - 1, i + lo + job.band_width - 1);
       if (first_col <= last_col) count += last_col - first_col + 1;
     end
     return count;
+  endfunction
+
+  // adaptive band
+
+  function automatic void ref_set_band(inout ref_job_t job, input int band_shift,
+                                       input int group_log2, input int pes_per_core);
+    job.band_shift = band_shift;
+    job.pass_rows  = pes_per_core << group_log2;
+  endfunction
+
+  function automatic int ref_step(const ref ref_job_t job);
+    if (job.band_shift <= 0) return 0;
+    if (job.pass_rows <= 0)
+      $fatal(1, "msw_ref_pkg: band_shift %0d without pass_rows", job.band_shift);
+    return ref_min(job.band_shift, job.band_width / 2);
+  endfunction
+
+  function automatic int ref_passes(const ref ref_job_t job);
+    if (job.pass_rows <= 0) return 1;
+    return (job.query.size() + job.pass_rows - 1) / job.pass_rows;
+  endfunction
+
+  // reach interval [lo_min, lo_max] of pass q in global and semi-global mode
+  function automatic void ref_reach(const ref ref_job_t job, input int step, input int passes,
+                                    input int pass, output int lo_min, output int lo_max);
+    int rows;
+    int cols;
+    int slack;
+    rows  = job.query.size();
+    cols  = job.target.size();
+    slack = step * (passes - 1 - pass);
+    if (job.mode == REF_MODE_GLOBAL) lo_min = cols - rows - job.band_width + 1 - slack;
+    else lo_min = 2 - rows - job.band_width - slack;
+    lo_max = cols - rows + slack;
+  endfunction
+
+  function automatic int ref_row_lo(const ref ref_job_t job, const ref int offsets[$], input int i);
+    if (ref_step(job) == 0 || i < 0 || i >= job.query.size()) return job.band_lo;
+    return offsets[i/job.pass_rows];
+  endfunction
+
+  function automatic bit ref_in_band(const ref ref_job_t job, const ref int offsets[$], input int i,
+                                     input int j);
+    return ref_computed_at(job, ref_row_lo(job, offsets, i), i, j);
+  endfunction
+
+  function automatic void ref_band_start(const ref ref_job_t job, output ref_band_t band);
+    band.step   = ref_step(job);
+    band.passes = ref_passes(job);
+    band.pass_lo.delete();
+    for (int p = 0; p < band.passes; p++) band.pass_lo.push_back(job.band_lo);
+  endfunction
+
+  function automatic int ref_band_lo(const ref ref_job_t job, const ref ref_band_t band,
+                                     input int i);
+    if (band.step == 0 || i < 0) return job.band_lo;
+    return band.pass_lo[i/job.pass_rows];
+  endfunction
+
+  // offset of pass p + 2 once row i, the last row of pass p, is known
+  function automatic void ref_band_decide(const ref ref_job_t job, inout ref_band_t band,
+                                          input int i, const ref ref_row_t row);
+    int pass;
+    int best_score;
+    int best_col;
+    int lo_next;
+    int move;
+    int lo_min;
+    int lo_max;
+    int half;
+    bit found;
+    bit hold;
+
+    if (band.step == 0 || (i + 1) % job.pass_rows != 0) return;
+    pass = i / job.pass_rows;
+    if (pass > band.passes - 3) return;
+    lo_next = band.pass_lo[pass+1];
+    half = job.band_width / 2;
+
+    found = 0;
+    best_score = REF_NEG_INF;
+    best_col = 0;
+    for (int m = 0; m < job.band_width; m++) begin
+      if (!row.computed[m]) continue;
+      if (!found || row.h[m] > best_score) begin
+        found = 1;
+        best_score = row.h[m];
+        best_col = i + band.pass_lo[pass] + m;
+      end
+    end
+    hold = !found || best_score == REF_NEG_INF || (job.mode == REF_MODE_LOCAL && best_score == 0);
+
+    move = hold ? 0 : best_col - i - half - lo_next;
+    move = ref_max(-band.step, ref_min(band.step, move));
+    lo_next += move;
+    if (job.mode != REF_MODE_LOCAL) begin
+      ref_reach(job, band.step, band.passes, pass + 2, lo_min, lo_max);
+      lo_next = ref_max(lo_min, ref_min(lo_max, lo_next));
+    end
+    band.pass_lo[pass+2] = lo_next;
   endfunction
 
   // descriptor checks
@@ -160,8 +284,17 @@ package msw_ref_pkg;
     if (cols < 1 || cols > 32768) return 1;
     if (job.band_width < 1 || job.band_width > 2048) return 1;
     if (group_log2 < 0 || group_log2 > 4) return 1;
-    if (job.mode == REF_MODE_GLOBAL && !ref_computed(job, rows - 1, cols - 1)) return 1;
-    if (job.mode == REF_MODE_SEMI && !ref_row_has_cells(job, rows - 1)) return 1;
+    if (job.band_shift < 0 || job.band_shift > REF_MAX_BAND_SHIFT) return 1;
+    if (ref_step(job) == 0) begin
+      if (job.mode == REF_MODE_GLOBAL && !ref_computed(job, rows - 1, cols - 1)) return 1;
+      if (job.mode == REF_MODE_SEMI && !ref_row_has_cells(job, rows - 1)) return 1;
+    end else if (job.mode != REF_MODE_LOCAL) begin
+      int lo_min;
+      int lo_max;
+      ref_reach(job, ref_step(job), ref_passes(job), ref_min(1, ref_passes(job) - 1), lo_min,
+                lo_max);
+      if (job.band_lo < lo_min || job.band_lo > lo_max) return 1;
+    end
     first_row = ref_max(0, 1 - job.band_lo - job.band_width);
     last_row  = ref_min(rows - 1, cols - 1 - job.band_lo);
     if (job.mode == REF_MODE_LOCAL && first_row > last_row) return 1;
@@ -217,7 +350,16 @@ package msw_ref_pkg;
   // row i from row i-1, both indexed by band step
   function automatic void ref_row(const ref ref_job_t job, input int i, const ref ref_row_t above,
                                   output ref_row_t row);
+    ref_band_row(job, i, job.band_lo, job.band_lo, above, row);
+  endfunction
+
+  // Row i at offset lo from row i-1 at offset lo_above. The diagonal source of column 0 is the
+  // column -1 boundary even where a left shift puts it below the band above.
+  function automatic void ref_band_row(const ref ref_job_t job, input int i, input int lo,
+                                       input int lo_above, const ref ref_row_t above,
+                                       output ref_row_t row);
     int width;
+    int shift;
     int j;
     int h_left;
     int e_left;
@@ -231,9 +373,10 @@ package msw_ref_pkg;
     row.f = new[width];
     row.ptr = new[width];
     row.computed = new[width];
+    shift = lo - lo_above;
 
     for (int m = 0; m < width; m++) begin
-      j = i + job.band_lo + m;
+      j = i + lo + m;
       row.h[m] = REF_NEG_INF;
       row.e[m] = REF_NEG_INF;
       row.f[m] = REF_NEG_INF;
@@ -255,16 +398,17 @@ package msw_ref_pkg;
       if (i == 0) begin
         h_up = ref_boundary_value(job, -1, j);
         f_up = REF_NEG_INF;
-      end else if (m + 1 >= width) begin
+      end else if (m + 1 + shift < 0 || m + 1 + shift >= width) begin
         h_up = REF_NEG_INF;
         f_up = REF_NEG_INF;
       end else begin
-        h_up = above.h[m+1];
-        f_up = above.f[m+1];
+        h_up = above.h[m+1+shift];
+        f_up = above.f[m+1+shift];
       end
 
       if (i == 0 || j == 0) h_diag = ref_boundary_value(job, i - 1, j - 1);
-      else h_diag = above.h[m];
+      else if (m + shift < 0 || m + shift >= width) h_diag = REF_NEG_INF;
+      else h_diag = above.h[m+shift];
 
       ref_cell(job, i, j, h_left, e_left, h_up, f_up, h_diag, row.h[m], row.e[m], row.f[m],
                row.ptr[m]);
@@ -311,9 +455,11 @@ package msw_ref_pkg;
   function automatic void ref_fill(input ref_job_t job, output ref_dp_t dp);
     ref_row_t above;
     ref_row_t row;
+    ref_band_t band;
     int width;
     int base;
 
+    ref_band_start(job, band);
     width = job.band_width;
     dp.rows = job.query.size();
     dp.width = width;
@@ -322,9 +468,12 @@ package msw_ref_pkg;
     dp.f = new[dp.rows * width];
     dp.ptr = new[dp.rows * width];
     dp.computed = new[dp.rows * width];
+    dp.lo = new[dp.rows];
 
     for (int i = 0; i < dp.rows; i++) begin
-      ref_row(job, i, above, row);
+      dp.lo[i] = ref_band_lo(job, band, i);
+      ref_band_row(job, i, dp.lo[i], ref_band_lo(job, band, i - 1), above, row);
+      ref_band_decide(job, band, i, row);
       base = i * width;
       for (int m = 0; m < width; m++) begin
         dp.h[base+m] = row.h[m];
@@ -335,6 +484,7 @@ package msw_ref_pkg;
       end
       above = row;
     end
+    dp.pass_lo = band.pass_lo;
   endfunction
 
   function automatic void ref_best(input ref_job_t job, input ref_dp_t dp, output ref_result_t res);
@@ -347,7 +497,7 @@ package msw_ref_pkg;
     for (int i = 0; i < dp.rows; i++) begin
       for (int m = 0; m < dp.width; m++) begin
         index = i * dp.width + m;
-        if (dp.computed[index]) ref_best_offer(job, i, i + job.band_lo + m, dp.h[index], best);
+        if (dp.computed[index]) ref_best_offer(job, i, i + dp.lo[i] + m, dp.h[index], best);
       end
     end
     ref_result_from_best(job, best, res);
@@ -355,28 +505,48 @@ package msw_ref_pkg;
 
   // score and end cell without the matrix, for long score-only jobs
   function automatic void ref_score(input ref_job_t job, output ref_result_t res);
-    ref_row_t  above;
-    ref_row_t  row;
+    int offsets[$];
+    ref_score_band(job, res, offsets);
+  endfunction
+
+  function automatic void ref_score_band(input ref_job_t job, output ref_result_t res,
+                                         output int offsets[$]);
+    ref_row_t above;
+    ref_row_t row;
     ref_best_t best;
+    ref_band_t band;
+    int lo;
+    ref_band_start(job, band);
     best.found = 0;
     best.score = 0;
     best.row   = -1;
     best.col   = -1;
     for (int i = 0; i < job.query.size(); i++) begin
-      ref_row(job, i, above, row);
+      lo = ref_band_lo(job, band, i);
+      ref_band_row(job, i, lo, ref_band_lo(job, band, i - 1), above, row);
+      ref_band_decide(job, band, i, row);
       for (int m = 0; m < job.band_width; m++) begin
-        if (row.computed[m]) ref_best_offer(job, i, i + job.band_lo + m, row.h[m], best);
+        if (row.computed[m]) ref_best_offer(job, i, i + lo + m, row.h[m], best);
       end
       above = row;
     end
     ref_result_from_best(job, best, res);
+    offsets = band.pass_lo;
+  endfunction
+
+  // offset of every pass, lo_0 to lo_(P-1)
+  function automatic void ref_pass_offsets(input ref_job_t job, output int offsets[$]);
+    ref_result_t res;
+    ref_score_band(job, res, offsets);
   endfunction
 
   function automatic byte unsigned ref_ptr_at(const ref ref_job_t job, const ref ref_dp_t dp,
                                               input int i, input int j);
     int m;
-    m = j - i - job.band_lo;
-    if (!ref_computed(job, i, j)) begin
+    int lo;
+    lo = (i >= 0 && i < dp.rows) ? dp.lo[i] : job.band_lo;
+    m  = j - i - lo;
+    if (!ref_computed_at(job, lo, i, j)) begin
       $error("msw_ref_pkg: walk reached masked cell (%0d,%0d)", i, j);
       return 0;
     end
@@ -494,8 +664,10 @@ package msw_ref_pkg;
     int first;
     int last;
     int open_extend;
+    int offsets[$];
 
     why = "";
+    if (ref_step(job) > 0) ref_pass_offsets(job, offsets);
     rows = job.query.size();
     cols = job.target.size();
     open_extend = job.gap_open + job.gap_extend;
@@ -583,7 +755,7 @@ package msw_ref_pkg;
           REF_OP_M: begin
             i++;
             j++;
-            if (!ref_computed(job, i, j)) begin
+            if (!ref_in_band(job, offsets, i, j)) begin
               why = $sformatf("match at (%0d,%0d) outside the band or window", i, j);
               return 0;
             end
@@ -591,7 +763,7 @@ package msw_ref_pkg;
           end
           REF_OP_I: begin
             i++;
-            if (!ref_computed(job, i, j) && !(j == -1 && i < rows)) begin
+            if (!ref_in_band(job, offsets, i, j) && !(j == -1 && i < rows)) begin
               why = $sformatf("insertion at (%0d,%0d) outside the band or window", i, j);
               return 0;
             end
@@ -599,7 +771,7 @@ package msw_ref_pkg;
           end
           REF_OP_D: begin
             j++;
-            if (!ref_computed(job, i, j) && !(i == -1 && j < cols)) begin
+            if (!ref_in_band(job, offsets, i, j) && !(i == -1 && j < cols)) begin
               why = $sformatf("deletion at (%0d,%0d) outside the band or window", i, j);
               return 0;
             end
@@ -656,6 +828,33 @@ package msw_ref_pkg;
         query.push_back(base);
         position++;
       end
+    end
+  endfunction
+
+  // Query read off the target with a net drift of the path. A positive drift skips a target base
+  // with that chance per query base and moves the path right, a negative one inserts a query
+  // base and moves it left.
+  function automatic void ref_drifting_pair(
+      input int query_len, input int target_len, input int sub_permille, input int drift_permille,
+      output byte unsigned query[$], output byte unsigned target[$]);
+    int position;
+    byte unsigned base;
+
+    query.delete();
+    target.delete();
+    for (int k = 0; k < target_len; k++) target.push_back(byte'($urandom_range(0, 3)));
+
+    position = 0;
+    while (query.size() < query_len) begin
+      if ($urandom_range(0, 999) < (drift_permille < 0 ? -drift_permille : drift_permille)) begin
+        if (drift_permille > 0) position++;
+        else query.push_back(byte'($urandom_range(0, 3)));
+        continue;
+      end
+      base = (position < target_len) ? target[position] : byte'($urandom_range(0, 3));
+      if ($urandom_range(0, 999) < sub_permille) base = byte'((base + $urandom_range(1, 3)) % 4);
+      query.push_back(base);
+      position++;
     end
   endfunction
 
