@@ -212,7 +212,8 @@ module tb_ref_code_selftest;
            ));
   endtask
 
-  task automatic dp_streams(input int pes);
+  // With a band shift the band drifts after the pairs, and each pass has its own offset.
+  task automatic dp_streams(input int pes, input int band_shift);
     for (int mode = 0; mode < 3; mode++) begin
       ref_job_t job;
       ref_dp_t dp;
@@ -234,23 +235,32 @@ module tb_ref_code_selftest;
       job.gap_extend = 2;
       for (int q = 0; q < 5; q++)
       for (int t = 0; t < 5; t++) job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : (q == t) ? 2 : -4;
-      ref_random_pair(300, (mode == 1) ? 300 : 340, 50, 10, query, target);
+      if (band_shift > 0) ref_drifting_pair(300, (mode == 1) ? 300 : 340, 30, -150, query, target);
+      else ref_random_pair(300, (mode == 1) ? 300 : 340, 50, 10, query, target);
       job.query = query;
       job.target = target;
       width = (mode == 0) ? 64 : 128;
       job.band_width = width;
       job.band_lo = (mode == 1) ? int'(target.size()) - int'(query.size()) - width / 2 : -(width / 2);
+      ref_set_band(job, band_shift, 0, pes);
       ref_fill(job, dp);
 
-      period = (width > 2 * pes + wrap_margin(0)) ? width : 2 * pes + wrap_margin(0);
-      geom   = code_geometry(pes, period, width, job.band_lo, query.size(), target.size(), 0, 0);
+      period = 2 * pes + wrap_margin(0) + ref_step(job);
+      if (width > period) period = width;
+      geom = code_geometry(pes, period, width, job.band_lo, query.size(), target.size(), 0, 0);
+      if (band_shift > 0) begin
+        code_set_offsets(geom, dp.pass_lo);
+        checks++;
+        if (dp.pass_lo.max() == dp.pass_lo.min())
+          fail($sformatf("mode %0d %0d PEs: the band never moved", mode, pes));
+      end
       check_active(geom);
       first_step = code_first_step(geom);
       last = code_last_step(geom);
       rows.delete();
       for (longint step = first_step; step <= last; step++)
       rows.push_back(code_dp_row(geom, step, dp.ptr, width));
-      name = $sformatf("dp mode %0d %0d PEs", mode, pes);
+      name = $sformatf("dp mode %0d %0d PEs shift %0d", mode, pes, band_shift);
       round_trip(name, geom, mode, first_step, rows);
 
       // the stored pointers back in the matrix
@@ -273,10 +283,10 @@ module tb_ref_code_selftest;
         int i;
         int j;
         i = (mode == 0) ? $urandom_range(0, query.size() - 1) : query.size() - 1;
-        j = i + job.band_lo + $urandom_range(0, width - 1);
+        j = i + dp.lo[i] + $urandom_range(0, width - 1);
         if (mode == 1) j = target.size() - 1;
-        if (!ref_computed(job, i, j)) continue;
-        if (mode == 0 && (dp.ptr[i*width+j-i-job.band_lo] & 3) == REF_SRC_ZERO) continue;
+        if (!ref_computed_at(job, dp.lo[i], i, j)) continue;
+        if (mode == 0 && (dp.ptr[i*width+j-i-dp.lo[i]] & 3) == REF_SRC_ZERO) continue;
         walk_both(name, job, dp, kept, i, j);
       end
     end
@@ -285,7 +295,8 @@ module tb_ref_code_selftest;
   initial begin
     for (int pes = 16; pes <= 64; pes *= 2) begin
       random_streams(pes);
-      dp_streams(pes);
+      dp_streams(pes, 0);
+      dp_streams(pes, 16);
     end
     if (errors == 0) begin
       $display("TEST ref_code_selftest PASS (%0d checks, %0d walks)", checks, walks);

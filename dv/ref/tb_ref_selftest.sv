@@ -3,6 +3,7 @@ module tb_ref_selftest;
 
   int errors = 0;
   int checks = 0;
+  int unreachable = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -90,6 +91,18 @@ module tb_ref_selftest;
   endfunction
 
   function automatic void brute_align(input ref_job_t job, output ref_result_t res);
+    int offsets[$];
+    brute_band_align(job, 0, res, offsets);
+  endfunction
+
+  function automatic int plus(input int a, input int s);
+    return (a == -524288) ? a : sat(longint'(a) + s);
+  endfunction
+
+  // With banded set, every row is masked to its pass's band, and each decision row picks the
+  // offset two passes on from the full matrix.
+  function automatic void brute_band_align(input ref_job_t job, input bit banded,
+                                           output ref_result_t res, output int offsets[$]);
     int rows;
     int cols;
     int stride;
@@ -108,6 +121,10 @@ module tb_ref_selftest;
     int unsigned words[$];
     int count;
     byte last;
+    bit mask[];
+    int step;
+    int passes;
+    int lo;
 
     rows = job.query.size();
     cols = job.target.size();
@@ -116,11 +133,28 @@ module tb_ref_selftest;
     hv = new[(rows + 1) * stride];
     ev = new[(rows + 1) * stride];
     fv = new[(rows + 1) * stride];
+    mask = new[(rows + 1) * stride];
+    offsets.delete();
+    if (banded) begin
+      step   = (job.band_shift > 0) ? ref_min(job.band_shift, job.band_width / 2) : 0;
+      passes = (job.pass_rows > 0) ? (rows + job.pass_rows - 1) / job.pass_rows : 1;
+      for (int p = 0; p < passes; p++) offsets.push_back(job.band_lo);
+    end
 
     for (int r = -1; r < rows; r++) begin
       for (int c = -1; c < cols; c++) begin
         int at;
         at = (r + 1) * stride + (c + 1);
+        if (banded && r >= 0 && c >= 0) begin
+          lo = (step > 0) ? offsets[r/job.pass_rows] : job.band_lo;
+          if (c - r - lo < 0 || c - r - lo >= job.band_width) begin
+            mask[at] = 1;
+            hv[at]   = -524288;
+            ev[at]   = -524288;
+            fv[at]   = -524288;
+            continue;
+          end
+        end
         if (r == -1 || c == -1) begin
           ev[at] = -524288;
           fv[at] = -524288;
@@ -134,13 +168,45 @@ module tb_ref_selftest;
             minus(ev[at-1], job.gap_extend) : minus(hv[at-1], oe);
         fv[at] = (minus(fv[at-stride], job.gap_extend) > minus(hv[at-stride], oe)) ?
             minus(fv[at-stride], job.gap_extend) : minus(hv[at-stride], oe);
-        d = sat(longint'(hv[at-stride-1]) +
-                job.matrix[((job.query[r] > 4) ? 4 : job.query[r])*5 +
-                           ((job.target[c] > 4) ? 4 : job.target[c])]);
+        d = plus(
+            hv[at-stride-1],
+            job.matrix[((job.query[r]>4)?4 : job.query[r])*5+((job.target[c]>4)?4 : job.target[c])]
+        );
         hv[at] = d;
         if (ev[at] > hv[at]) hv[at] = ev[at];
         if (fv[at] > hv[at]) hv[at] = fv[at];
         if (job.mode == 0 && hv[at] < 0) hv[at] = 0;
+      end
+
+      // decision for the pass after next
+      if (banded && step > 0 && r >= 0 && (r + 1) % job.pass_rows == 0 &&
+          r / job.pass_rows <= passes - 3) begin
+        int pass;
+        int best_h;
+        int best_c;
+        int next;
+        int slack;
+        pass   = r / job.pass_rows;
+        best_h = -524288;
+        best_c = -1;
+        for (int c = 0; c < cols; c++) begin
+          if (mask[(r+1)*stride+c+1]) continue;
+          if (best_c < 0 || hv[(r+1)*stride+c+1] > best_h) begin
+            best_h = hv[(r+1)*stride+c+1];
+            best_c = c;
+          end
+        end
+        next = offsets[pass+1];
+        if (best_c >= 0 && best_h != -524288 && !(job.mode == 0 && best_h == 0))
+          next += ref_max(-step, ref_min(step, best_c - r - job.band_width / 2 - next));
+        slack = step * (passes - 3 - pass);
+        if (job.mode == 1)
+          next = ref_max(
+              cols - rows - job.band_width + 1 - slack, ref_min(cols - rows + slack, next)
+          );
+        if (job.mode == 2)
+          next = ref_max(2 - rows - job.band_width - slack, ref_min(cols - rows + slack, next));
+        offsets[pass+2] = next;
       end
     end
 
@@ -155,6 +221,7 @@ module tb_ref_selftest;
     end else begin
       for (int r = (job.mode == 2) ? rows - 1 : 0; r < rows; r++) begin
         for (int c = 0; c < cols; c++) begin
+          if (mask[(r+1)*stride+c+1]) continue;
           if (hv[(r+1)*stride+c+1] > best) begin
             best   = hv[(r+1)*stride+c+1];
             best_i = r;
@@ -203,9 +270,10 @@ module tb_ref_selftest;
         break;
       end
       if (state == 0) begin
-        d = sat(longint'(hv[at-stride-1]) +
-                job.matrix[((job.query[i] > 4) ? 4 : job.query[i])*5 +
-                           ((job.target[j] > 4) ? 4 : job.target[j])]);
+        d = plus(
+            hv[at-stride-1],
+            job.matrix[((job.query[i]>4)?4 : job.query[i])*5+((job.target[j]>4)?4 : job.target[j])]
+        );
         if (job.mode == 0 && hv[at] == 0) begin
           res.query_start  = i + 1;
           res.target_start = j + 1;
@@ -493,7 +561,261 @@ module tb_ref_selftest;
     end
   endtask
 
+  // adaptive band
+
+  function automatic string sequence_of(input int length, input byte fill, input int positions[$],
+                                        input string letters);
+    string text;
+    text = "";
+    for (int k = 0; k < length; k++) text = {text, " "};
+    for (int k = 0; k < length; k++) text.putc(k, fill);
+    foreach (positions[k]) text.putc(positions[k], letters[k]);
+    return text;
+  endfunction
+
+  function automatic ref_job_t band_job(input int mode, input string query, input string target,
+                                        input int band_lo, input int band_width,
+                                        input int band_shift, input int pass_rows);
+    ref_job_t job;
+    job = make_job(mode, query, target, band_lo, band_width);
+    job.band_shift = band_shift;
+    job.pass_rows = pass_rows;
+    return job;
+  endfunction
+
+  function automatic string offsets_string(input int offsets[$]);
+    string text;
+    text = "";
+    foreach (offsets[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", offsets[k])};
+    return text;
+  endfunction
+
+  // model against the full-matrix band, offsets and result
+  task automatic cross_check_band(input string name, input ref_job_t job);
+    ref_result_t res;
+    ref_result_t score_only;
+    ref_result_t expected;
+    int offsets[$];
+    int score_offsets[$];
+    int brute_offsets[$];
+    string why;
+    checks++;
+    ref_score_band(job, score_only, score_offsets);
+
+    // The specification gives no walk for an end cell of NEG_INF, which a global or semi-global
+    // band that leaves the window can reach. Such jobs are counted and not compared.
+    if (job.mode != REF_MODE_LOCAL && score_only.score == REF_NEG_INF) begin
+      unreachable++;
+      return;
+    end
+
+    ref_align(job, res);
+    ref_pass_offsets(job, offsets);
+    brute_band_align(job, 1, expected, brute_offsets);
+    if (offsets != brute_offsets || score_offsets != offsets)
+      fail($sformatf(
+           "%s: offsets %s, score-only %s, full matrix %s",
+           name,
+           offsets_string(
+               offsets
+           ),
+           offsets_string(
+               score_offsets
+           ),
+           offsets_string(
+               brute_offsets
+           )
+           ));
+    if (!same_result(res, expected))
+      fail($sformatf(
+           "%s: model %s, full matrix %s", name, ref_result_string(res), ref_result_string(expected)
+           ));
+    if (score_only.score != res.score || score_only.end_row != res.end_row ||
+        score_only.end_col != res.end_col)
+      fail($sformatf("%s: score-only %s", name, ref_result_string(score_only)));
+    if (!ref_rescore(job, res, why)) fail($sformatf("%s: rescoring failed: %s", name, why));
+  endtask
+
+  task automatic expect_offsets(input string name, input ref_job_t job, input int expected[$]);
+    int offsets[$];
+    checks++;
+    if (ref_job_invalid(job, 0)) fail($sformatf("%s: job invalid", name));
+    ref_pass_offsets(job, offsets);
+    if (offsets != expected)
+      fail($sformatf(
+           "%s: offsets %s, expected %s", name, offsets_string(offsets), offsets_string(expected)));
+    cross_check_band(name, job);
+  endtask
+
+  // Passes of two rows. The target is N but for the A at the given columns, so the decision
+  // row's best cell is that A.
+  task automatic band_cases();
+    ref_job_t job;
+    ref_dp_t dp;
+    int offsets[$];
+    string query;
+    string target;
+
+    query = sequence_of(8, "N", '{1}, "A");
+    expect_offsets("right shift", band_job(0, query, sequence_of(16, "N", '{6}, "A"), 0, 8, 3, 2),
+                   '{0, 0, 1, 1});
+    expect_offsets("right shift capped", band_job(
+                   0, query, sequence_of(24, "N", '{15}, "A"), 0, 16, 2, 2), '{0, 0, 2, 2});
+    expect_offsets("left shift", band_job(0, query, sequence_of(16, "N", '{3}, "A"), 0, 8, 3, 2),
+                   '{0, 0, -2, -2});
+    expect_offsets("left shift capped", band_job(
+                   0, query, sequence_of(16, "N", '{1}, "A"), 0, 8, 3, 2), '{0, 0, -3, -3});
+    expect_offsets("shift above half the band", band_job(
+                   0, query, sequence_of(16, "N", '{1}, "A"), 0, 8, 64, 2), '{0, 0, -4, -4});
+    expect_offsets("tie to the smallest column", band_job(
+                   0, query, sequence_of(16, "N", '{2, 7}, "AA"), 0, 8, 3, 2), '{0, 0, -3, -3});
+    expect_offsets("local row of zeros holds", band_job(
+                   0, sequence_of(8, "N", {}, ""), sequence_of(16, "A", {}, ""), 0, 8, 3, 2),
+                   '{0, 0, 0, 0});
+
+    // semi-global rows left of the window, then the reach interval
+    expect_offsets("no computed cell holds", band_job(2, "ACGTTGCA", "ACGTACGT", -8, 4, 2, 2),
+                   '{-8, -8, -8, -8});
+
+    // reach interval of 8 by 8 with W 4 and D 2: global [-3, 0], semi-global [-10, 0]
+    expect_offsets("global upper reach", band_job(1, "ACGTTGCA", "ACGTACGT", 4, 4, 2, 2),
+                   '{4, 4, 2, 0});
+    expect_offsets("global lower reach", band_job(1, "ACGTTGCA", "ACGTACGT", -7, 4, 2, 2),
+                   '{-7, -7, -5, -3});
+    expect_offsets("semi-global upper reach", band_job(2, "ACGTTGCA", "ACGTACGT", 4, 4, 2, 2),
+                   '{4, 4, 2, 0});
+    expect_offsets("semi-global lower reach", band_job(2, "ACGTTGCA", "ACGTACGT", -14, 4, 2, 2),
+                   '{-14, -14, -12, -10});
+
+    // H(32, 0) takes its diagonal from the column -1 boundary below the band above
+    query = sequence_of(48, "N", '{15, 32}, "AC");
+    target = sequence_of(64, "N", '{0, 3}, "CA");
+    job = band_job(0, query, target, -31, 64, 8, 16);
+    expect_offsets("local left across column 0", job, '{-31, -31, -39});
+    ref_fill(job, dp);
+    checks++;
+    if (dp.lo[32] != -39 || dp.h[32*64+7] != 2)
+      fail($sformatf(
+           "local left across column 0: H(32,0) %0d at lo %0d, expected 2 at -39",
+           dp.h[32*64+7],
+           dp.lo[32]
+           ));
+
+    job = band_job(1, "AAAACGTACGTA", "CGTACGTA", -3, 8, 2, 2);
+    cross_check_band("global left across column 0", job);
+    ref_pass_offsets(job, offsets);
+    checks++;
+    if (!(offsets[2] < offsets[1] && 4 + offsets[2] <= 0))
+      fail($sformatf("global left across column 0: offsets %s", offsets_string(offsets)));
+  endtask
+
+  task automatic band_validity_cases();
+    ref_job_t job;
+    job = band_job(1, "ACGTTGCA", "ACGTACGT", 4, 4, 2, 2);
+    check_valid("global lo at the reach limit", job, 0, 1);
+    job.band_lo = 5;
+    check_valid("global lo above the reach", job, 0, 0);
+    job.band_lo = -8;
+    check_valid("global lo below the reach", job, 0, 0);
+    job.band_lo = 4;
+    job.band_shift = 0;
+    check_valid("global static band off the end cell", job, 0, 0);
+    job = band_job(2, "ACGTTGCA", "ACGTACGT", -14, 4, 2, 2);
+    check_valid("semi-global lo at the reach limit", job, 0, 1);
+    job.band_lo = -15;
+    check_valid("semi-global lo below the reach", job, 0, 0);
+    job.band_lo = 5;
+    check_valid("semi-global lo above the reach", job, 0, 0);
+    job = band_job(1, "ACGT", "ACGT", 2, 4, 2, 2);
+    check_valid("global two passes keep the static interval", job, 0, 0);
+    job = band_job(0, "ACGT", "ACGT", 0, 4, 64, 2);
+    check_valid("shift of 64", job, 0, 1);
+    job.band_shift = 65;
+    check_valid("shift of 65", job, 0, 0);
+    job = band_job(0, "ACGTACGT", "ACGTACGT", 40, 4, 2, 2);
+    check_valid("local static band outside the window", job, 0, 0);
+  endtask
+
+  function automatic void random_band_job(input int max_query, input int max_target,
+                                          output ref_job_t job);
+    int rows;
+    int cols;
+    do begin
+      rows = $urandom_range(1, max_query);
+      cols = $urandom_range(1, max_target);
+      job.mode = $urandom_range(0, 2);
+      job.gap_open = $urandom_range(0, 12);
+      job.gap_extend = $urandom_range(0, 4);
+      random_matrix(job.matrix);
+      job.band_width = $urandom_range(2, 24);
+      job.band_lo = $urandom_range(0, rows + cols + 8) - rows - 4;
+      job.band_shift = $urandom_range(1, 12);
+      job.pass_rows = $urandom_range(1, 6);
+      if ($urandom_range(0, 1))
+        ref_drifting_pair(rows, cols, $urandom_range(0, 100), $urandom_range(0, 400) - 200,
+                          job.query, job.target);
+      else
+        ref_random_pair(rows, cols, $urandom_range(0, 150), $urandom_range(0, 80), job.query,
+                        job.target);
+    end while (ref_job_invalid(
+        job, 0
+    ));
+  endfunction
+
+  task automatic random_band_cross_check(input int count);
+    ref_job_t job;
+    for (int n = 0; n < count; n++) begin
+      random_band_job(40, 50, job);
+      cross_check_band($sformatf(
+                       "band %0d mode %0d lo %0d w %0d s %0d rows %0d",
+                       n,
+                       job.mode,
+                       job.band_lo,
+                       job.band_width,
+                       job.band_shift,
+                       job.pass_rows
+                       ), job);
+    end
+  endtask
+
+  // pairs that drift by more than half the band need the adaptive band
+  task automatic drifting_pairs(input int count);
+    ref_job_t job;
+    ref_job_t static_job;
+    ref_result_t adaptive;
+    ref_result_t fixed;
+    string why;
+    int drift;
+    for (int n = 0; n < count; n++) begin
+      job.mode = (n % 2 == 0) ? REF_MODE_LOCAL : REF_MODE_SEMI;
+      job.gap_open = 4;
+      job.gap_extend = 2;
+      default_matrix(job.matrix, 2, -4, -1);
+      drift = (n % 4 < 2) ? 150 : -150;
+      ref_drifting_pair(200, 280, 30, drift, job.query, job.target);
+      job.band_width = 16;
+      job.band_lo = -8;
+      job.band_shift = 4;
+      job.pass_rows = 8;
+      static_job = job;
+      static_job.band_shift = 0;
+      ref_align(job, adaptive);
+      ref_align(static_job, fixed);
+      checks++;
+      if (adaptive.score <= fixed.score)
+        fail($sformatf("drifting pair %0d: adaptive %0d, static %0d", n, adaptive.score, fixed.score
+             ));
+      if (!ref_rescore(job, adaptive, why))
+        fail($sformatf("drifting pair %0d: rescoring failed: %s", n, why));
+      cross_check_band($sformatf("drifting pair %0d", n), job);
+    end
+  endtask
+
   initial begin
+    band_cases();
+    band_validity_cases();
+    random_band_cross_check(600);
+    drifting_pairs(16);
     directed_cases();
     validity_cases();
     boundary_cases();
@@ -502,6 +824,7 @@ module tb_ref_selftest;
     brute_cross_check(1000, 40, 50, 0);
     brute_cross_check(6, 3, 2200, 240);
 
+    $display("%0d adaptive jobs ended at NEG_INF and were not compared", unreachable);
     if (errors == 0) begin
       $display("TEST ref_selftest PASS (%0d checks)", checks);
     end else begin
