@@ -1247,7 +1247,7 @@ endfunction
 
 function automatic longint plan_period(input tb_job_t t);
   longint period;
-  period = 2 * (PES_PER_CORE << t.group_log2) + 8 * (1 << t.group_log2) + 40;
+  period = 2 * (PES_PER_CORE << t.group_log2) + 8 * (1 << t.group_log2) + 40 + ref_step(t.job);
   return t.job.band_width > period ? t.job.band_width : period;
 endfunction
 

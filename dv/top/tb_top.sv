@@ -443,7 +443,7 @@ module tb_top;
     // a raw record wider than a store word can build a backlog that overflows on a short job
     if (PES_PER_CORE >= TB_STORE_KIB) return 1;
     rows_per_pass = (1 << t.group_log2) * PES_PER_CORE;
-    period = 2 * rows_per_pass + 8 * (1 << t.group_log2) + 40;
+    period = 2 * rows_per_pass + 8 * (1 << t.group_log2) + 40 + ref_step(t.job);
     if (t.job.band_width > period) period = t.job.band_width;
     passes = (t.job.query.size() + rows_per_pass - 1) / rows_per_pass;
     steps = passes * period + t.job.band_width + 2 * PES_PER_CORE;
@@ -454,6 +454,7 @@ module tb_top;
   function automatic void plan_job(inout tb_job_t t);
     bit invalid;
     t.job.mode = t.mode_field;
+    t.job.pass_rows = PES_PER_CORE << t.group_log2;
     invalid = ref_job_invalid(t.job, t.group_log2) || (!t.score_only && t.cigar_addr[1:0] != 2'b00);
     t.expected.cigar.delete();
     t.retried = 0;
@@ -570,6 +571,7 @@ module tb_top;
     control[1:0] = 2'(t.mode_field);
     control[2] = t.score_only;
     control[6:4] = 3'(t.group_log2);
+    control[14:8] = 7'(t.job.band_shift);
     u_mem.poke32(slot + 32'h04, control);
     u_mem.poke32(slot + 32'h08, t.query_addr[31:0]);
     u_mem.poke32(slot + 32'h0C, t.query_addr[63:32]);
@@ -658,7 +660,7 @@ module tb_top;
 
   function automatic string describe(input tb_job_t t);
     return $sformatf(
-        "tag %08h mode %0d g %0d%s Nq %0d Nt %0d lo %0d W %0d o %0d e %0d",
+        "tag %08h mode %0d g %0d%s Nq %0d Nt %0d lo %0d W %0d S %0d o %0d e %0d",
         t.tag,
         t.mode_field,
         t.group_log2,
@@ -667,6 +669,7 @@ module tb_top;
         t.job.target.size(),
         t.job.band_lo,
         t.job.band_width,
+        t.job.band_shift,
         t.job.gap_open,
         t.job.gap_extend
     );
@@ -1034,6 +1037,7 @@ module tb_top;
   // tests
   `include "msw_top_tests.svh"
   `include "msw_top_link_tests.svh"
+  `include "msw_top_band_tests.svh"
 
   initial begin
     int seed;
