@@ -39,3 +39,17 @@ TOP_BUILD_c4p16s32 := -G NUM_CORES=4 -G PES_PER_CORE=16 -G TB_STORE_KIB=32
 $(foreach t,$(TOP_LINK_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
+
+# adaptive band, at the default build and at 4 cores of 16 PEs, and the spill case at 32 PEs.
+# The long job and the overflow take the store's fill from the traceback code model.
+TOP_BAND_TESTS := band_drift band_spill band_detach band_reach band_column0 band_window \
+  band_rules band_invalid band_walk band_retry band_abort
+TOP_BAND_CODE_TESTS := band_passes band_overflow
+
+$(foreach t,$(TOP_BAND_TESTS), \
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
+  $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
+$(foreach t,$(TOP_BAND_CODE_TESTS), \
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +define+MSW_TB_CODE_MODEL,1,msw_top) \
+  $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) +define+MSW_TB_CODE_MODEL $(TOP_BUILD_c4p16s32),1,msw_top))
+$(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill +name=c4p32s64_band_spill $(TOP_BUILD_c4p32s64),1,msw_top)
