@@ -72,13 +72,17 @@ function automatic int static_best(input tb_job_t t);
   return best;
 endfunction
 
-// A drifting pair drawn again until the static band at the same width scores lower
+// A pair whose path drifts by half the step a pass in the given direction, so that the band
+// can follow it, drawn again until the static band at the same width scores lower
 task automatic moving_job(input int mode, input int group_log2, input bit score_only,
                           input int query_len, input int band_width, input int band_shift,
-                          input int drift, output tb_job_t t);
+                          input int direction, output tb_job_t t);
   byte unsigned q[$];
   byte unsigned s[$];
+  int drift;
   bit found;
+  drift = direction *
+      ref_min(250, 500 * ref_min(band_shift, band_width / 2) / (PES_PER_CORE << group_log2));
   found = 0;
   for (int attempt = 0; attempt < 8 && !found; attempt++) begin
     ref_drifting_pair(query_len, query_len + query_len / 3 + 64, 30, drift, q, s);
@@ -123,20 +127,17 @@ task automatic drift_job(input int mode, input int group_log2, input int band_sh
   band_check_case(t, "drifting pair");
 endtask
 
-// drifting pairs on 1, 4 and 16 cores where the build has them
+// drifting pairs on groups of 1 and 4 cores, or of 16 cores alone
 
-task automatic test_band_drift();
+task automatic test_band_drift(input int first_log2, input int last_log2);
   tb_job_t t;
-  int groups[$];
   int shifts[2];
   start(6, 6);
-  groups = '{0, 2, 4};
   shifts = '{16, 64};
-  foreach (groups[g]) begin
-    if ((1 << groups[g]) > NUM_CORES) continue;
+  for (int group_log2 = first_log2; group_log2 <= last_log2; group_log2 += 2) begin
     foreach (shifts[k]) begin
       for (int mode = 0; mode < 3; mode++) begin
-        drift_job(mode, groups[g], shifts[k], ((mode + k) % 2 == 0) ? 1 : -1, t);
+        drift_job(mode, group_log2, shifts[k], ((mode + k) % 2 == 0) ? 1 : -1, t);
         band_submit(t);
       end
     end
@@ -197,8 +198,9 @@ task automatic test_band_detach();
   wait_idle(3000);
 endtask
 
-// global, Nq = Nt = 16 passes of one core, W = 32 and S = 64, with a path that drifts right
-// while the end cell stays on diagonal 0, so the reach interval must pull the band back
+// Global, Nq = Nt = 16 passes of one core, W = 32 and S = 64, with a path that drifts right by
+// 8% while the end cell stays on diagonal 0, so the reach interval must pull the band back.
+// A faster drift leaves a 32-column band behind within the two passes of the lag.
 
 task automatic test_band_reach();
   tb_job_t t;
@@ -210,20 +212,22 @@ task automatic test_band_reach();
   int clipped;
   start(6, 6);
   for (int trial = 0; trial < 2; trial++) begin
-    ref_drifting_pair(16 * PES_PER_CORE, 20 * PES_PER_CORE, 30, 150, q, s);
-    s = s[0:16*PES_PER_CORE-1];
-    t = band_new_job(REF_MODE_GLOBAL, 0, trial, q, s, -16, 32, 64);
-    place_job(t, -1);
-    band_check_case(t, "reach case");
-    ref_pass_offsets(t.job, offsets);
     clipped = 0;
-    for (int p = 2; p < offsets.size(); p++) begin
-      band_reach_of_pass(t.job, p, lo_min, lo_max);
-      if (offsets[p] == lo_max) clipped++;
+    for (int attempt = 0; attempt < 8 && clipped == 0; attempt++) begin
+      ref_drifting_pair(16 * PES_PER_CORE, 20 * PES_PER_CORE, 30, 80, q, s);
+      s = s[0:16*PES_PER_CORE-1];
+      t = band_new_job(REF_MODE_GLOBAL, 0, trial, q, s, -16, 32, 64);
+      place_job(t, -1);
+      ref_pass_offsets(t.job, offsets);
+      for (int p = 2; p < offsets.size(); p++) begin
+        band_reach_of_pass(t.job, p, lo_min, lo_max);
+        if (offsets[p] == lo_max) clipped++;
+      end
     end
     if (clipped == 0)
       fail($sformatf("%s: offsets %s never meet the reach limit", describe(t), offsets_text(offsets)
            ));
+    band_check_case(t, "reach case");
     band_submit(t);
   end
   wait_all(1000000);
@@ -503,7 +507,7 @@ task automatic test_band_retry();
 
   // link failure
   rows = PES_PER_CORE << 1;
-  moving_job(REF_MODE_LOCAL, 1, 0, 5 * rows - PES_PER_CORE / 2, 64, 16, -250, t);
+  moving_job(REF_MODE_LOCAL, 1, 0, 5 * rows - PES_PER_CORE / 2, 32, 16, -1, t);
   band_submit(t);
   pending[t.tag].retried = 1;
   wait_row_flit(0, 100000, seen);
@@ -518,7 +522,7 @@ task automatic test_band_retry();
 
   // watchdog
   rows = PES_PER_CORE;
-  moving_job(REF_MODE_SEMI, 0, 0, 6 * rows, 64, 16, 250, t);
+  moving_job(REF_MODE_SEMI, 0, 0, 6 * rows, 32, 16, 1, t);
   u_mem.add_hold(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1, 1);
   band_submit(t);
   pending[t.tag].retried = 1;
@@ -540,7 +544,7 @@ task automatic test_band_abort();
   tb_job_t again;
   bit seen;
   start(5, 5);
-  moving_job(REF_MODE_SEMI, 0, 0, 12 * PES_PER_CORE, 128, 32, 200, t);
+  moving_job(REF_MODE_SEMI, 0, 0, 12 * PES_PER_CORE, 128, 32, 1, t);
   again = t;
   band_submit(t);
   pending[t.tag].allowed = 1 << STATUS_ABORTED;
@@ -645,7 +649,8 @@ endtask
 
 `endif
 
-`MSW_TOP_TEST("band_drift", test_band_drift())
+`MSW_TOP_TEST("band_drift", test_band_drift(0, 2))
+`MSW_TOP_TEST("band_drift16", test_band_drift(4, 4))
 `MSW_TOP_TEST("band_spill", test_band_spill())
 `MSW_TOP_TEST("band_detach", test_band_detach())
 `MSW_TOP_TEST("band_reach", test_band_reach())

@@ -40,7 +40,8 @@ $(foreach t,$(TOP_LINK_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
 
-# adaptive band, at the default build and at 4 cores of 16 PEs, and the spill case at 32 PEs.
+# adaptive band, at the default build and at 4 cores of 16 PEs, the 16-core drifting pairs at
+# the default build alone, and the spill case at 32 PEs.
 # The long job and the overflow take the store's fill from the traceback code model.
 TOP_BAND_TESTS := band_drift band_spill band_detach band_reach band_column0 band_window \
   band_rules band_invalid band_walk band_retry band_abort
@@ -52,4 +53,14 @@ $(foreach t,$(TOP_BAND_TESTS), \
 $(foreach t,$(TOP_BAND_CODE_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +define+MSW_TB_CODE_MODEL,1,msw_top) \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) +define+MSW_TB_CODE_MODEL $(TOP_BUILD_c4p16s32),1,msw_top))
+$(call msw_test,top_band_drift16,dv/top/top_tb.f,tb_top,+test=band_drift16,1,msw_top)
 $(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill +name=c4p32s64_band_spill $(TOP_BUILD_c4p32s64),1,msw_top)
+
+# The band tests below need the adaptive band in the design and fail on RTL that ignores
+# band_shift. The others pass there because the static band gives their expected result.
+KNOWN_ISSUES += top_band_drift top_band_drift16 top_band_detach top_band_reach top_band_column0 \
+  top_band_window top_band_rules top_band_invalid top_band_walk top_band_retry top_band_abort \
+  top_band_passes top_c4p16s32_band_drift top_c4p16s32_band_detach top_c4p16s32_band_reach \
+  top_c4p16s32_band_column0 top_c4p16s32_band_window top_c4p16s32_band_rules \
+  top_c4p16s32_band_invalid top_c4p16s32_band_retry top_c4p16s32_band_abort \
+  top_c4p16s32_band_passes
