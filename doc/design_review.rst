@@ -342,3 +342,82 @@ was reviewed again by working cases through it.
        completes with NO_CORES, and no core is isolated for a link failure.
      - ``top_link_fail``, ``top_link_dead``, their 4-core twins,
        ``host_link_alloc``, ``host_link_retry``, ``host_link_ras``
+
+Review of the adaptive band revision
+------------------------------------
+
+The adaptive band, which follows the best cell from pass to pass, was added to
+the plan as its Adaptive band section. A reviewer outside the work read the
+requirements and the revised plan, and a second reviewer read the plan again
+with findings 23 and 24 fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - After a left shift the first core read the spill row later than in a
+       static band, but the last core still wrote all of its row. A one-core
+       job at 16 PEs with W = 2,048 and a shift of -64 needs 2,082 spill
+       cells where 2,048 exist. The spill write blocks, the core's single
+       enable stops the reader as well, and the job hangs through its retry.
+       The unread cells at the end would also be taken as the start of the
+       next row.
+     - high
+     - The last core writes only the band steps that the next pass reads,
+       0 to min(W-1, W+Δ).
+     - ``top_c4p16s32_band_spill`` (16 PEs), ``top_c4p32s64_band_spill``
+       (32 PEs), ``top_band_spill`` (64 PEs)
+   * - 24
+     - A shift of up to S with S ≥ W could move a band clear of the band
+       above. A semi-global one-core job with W = 32 and S = 64 moved past
+       the previous pass's band, every cell of the new pass was NEG_INF and
+       the job ended without a score.
+     - high
+     - The step is D = min(S, ⌊W/2⌋), so consecutive bands overlap by at
+       least half their width.
+     - ``top_band_detach``, ``top_c4p16s32_band_detach``, ``ref_selftest``
+   * - 25
+     - The global reach limit counted S columns a pass, while the cap moved
+       the band by at most D. A global job on one core of 64 PEs with
+       Nq = Nt = 1,024, W = 32 and S = 64 reached lo = 160 at pass 12, within
+       64 × 3 of the end, and the last pass's band then missed diagonal 0, so
+       the end cell was masked.
+     - high
+     - Reach limits count D columns a pass, and the descriptor's offset is
+       checked against them at dispatch. The same D enters T.
+     - ``top_band_reach``, ``top_c4p16s32_band_reach``,
+       ``top_band_invalid``, ``ref_selftest``
+   * - 26
+     - The offset table held 256 passes, but a one-core job at 16 PEs can
+       run Nq/16 = 1,024 passes, so the walker had no offset past pass 255.
+       A 4,800-base query with W = 16 already needs 300. 256 full offsets
+       in flops were also over the 4,096-bit limit.
+     - high
+     - A table of ⌈16,384 / PES_PER_CORE⌉ entries behind the RAM wrapper.
+     - ``top_c4p16s32_band_passes`` (300 passes), ``top_band_passes``
+   * - 27
+     - After a left shift the diagonal source of column 0 in the new pass is
+       the column -1 boundary cell of the row above, which lies below the
+       previous band's step 0, and the plan read it as NEG_INF. Local, 16
+       PEs, W = 64, S = 8, lo = -31: H(32, 0) was 0 instead of 2.
+     - medium
+     - The first core generates that boundary cell's H as it generates row
+       -1.
+     - ``top_band_column0``, ``top_c4p16s32_band_column0`` (local and
+       global), ``ref_selftest`` (H(32, 0) = 2)
+   * - 28
+     - A per-pass window limit could ask for a move far beyond the cap (16
+       cores, W = 256, Nt = 4,000 and Nq = 8,192 needs 992 columns at pass
+       4), and the plan did not say which rule wins, so the RTL and the
+       model could differ.
+     - low
+     - The cap always wins. Limits clip only within it, local mode has none,
+       and a pass outside the window is masked as in a static band.
+       Semi-global keeps its last row reachable as global does.
+     - ``top_band_window``, ``top_c4p16s32_band_window``, ``ref_selftest``

@@ -27,7 +27,8 @@ The model's API is a fixed set of functions that the unit benches share.
      - Result
    * - ``ref_fill``
      - H, E, F and the 4-bit pointer of every cell of the band, indexed by
-       row and band step
+       row and band step, with each row's offset (``lo``) and each pass's
+       offset (``pass_lo``)
    * - ``ref_best``
      - Score and end cell with the mode's tie-break, or the empty local result
    * - ``ref_walk``
@@ -48,6 +49,29 @@ The model's API is a fixed set of functions that the unit benches share.
        ``ref_computed_cells``
      - Boundary H, descriptor validity, whether a job runs on a build, and the
        computed-cell count that ``PERF_CELLS`` must show
+   * - ``ref_set_band``
+     - Sets a job's ``band_shift`` (S) and ``pass_rows`` (N = G ·
+       PES_PER_CORE) from S, the group's ``group_log2`` and the PEs per core
+   * - ``ref_step``, ``ref_passes``, ``ref_reach``
+     - The step D, the pass count P and the reach interval [L\ :sub:`q`,
+       U\ :sub:`q`] of pass q
+   * - ``ref_pass_offsets``, ``ref_score_band``
+     - The offset of every pass, alone or with the score and end cell
+   * - ``ref_computed_at``, ``ref_in_band``
+     - Whether a cell is computed at a given offset, or at the offset of the
+       pass that holds its row
+   * - ``ref_drifting_pair``
+     - A target and a query copied from it whose path drifts by the given
+       permille a base, to the right for a positive drift (target bases
+       skipped) and to the left for a negative one (query bases inserted)
+
+Every function that fills, scores, walks or rescores a job applies the
+adaptive band when the job's ``band_shift`` is above 0. It then needs
+``pass_rows``, and stops the simulation without it. A job with S = 0 is
+computed exactly as before the adaptive band. In the model of the traceback
+code, ``code_set_offsets`` gives the geometry the offset of each pass, and
+``code_cell`` takes every PE's column from the offset of that PE's own pass,
+because the PEs of one step belong to two passes at the wrap.
 
 ``ref_valid`` treats a well-formed descriptor whose group is larger than the
 build as not valid, because it completes with NO_CORES. For an empty local
@@ -70,6 +94,55 @@ The self-test ``ref_selftest`` checks the model in three ways:
   stored values rather than from pointers, on 1,000 random jobs whose band
   covers the whole matrix, and on six long global jobs at the saturation
   floor.
+
+The adaptive band has its own checks in ``ref_selftest``. The hand-worked
+cases use passes of two rows, a query and target of N bases with one A in
+the target, so that the decision row's best cell is known. Each case checks
+every pass offset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Offsets
+   * - Right shift, W = 8, S = 3, best cell at column 6
+     - 0, 0, 1, 1 (the second decision row holds with a best H of 0)
+   * - Right shift capped, W = 16, S = 2, column 15
+     - 0, 0, 2, 2
+   * - Left shift, and capped at D = 3 and at D = W/2 = 4 with S = 64
+     - 0, 0, -2, -2 and 0, 0, -3, -3 and 0, 0, -4, -4
+   * - Two best cells of equal H at columns 2 and 7
+     - 0, 0, -3, -3 (the smaller column wins)
+   * - Local rows of zeros
+     - 0, 0, 0, 0
+   * - Semi-global rows with no computed cell
+     - -8, -8, -8, -8
+   * - Reach limits of an 8 by 8 job, W = 4, D = 2
+     - Global from lo = 4 and -7: 4, 4, 2, 0 and -7, -7, -5, -3.
+       Semi-global from lo = 4 and -14: 4, 4, 2, 0 and -14, -14, -12, -10
+   * - Local, 16 PEs, W = 64, S = 8, lo = -31 (design review finding 27)
+     - -31, -31, -39, and H(32, 0) = 2
+   * - Global band of pass 2 moving left to start at column 0
+     - Against the full matrix below
+
+Validity is checked at the reach limits of both modes and one past them, for
+S = 64 and 65, and for a two-pass job, whose interval is the static one.
+Every hand-worked case, 600 random adaptive jobs (passes of 1 to 6 rows, S
+from 1 to 12, W from 2 to 24, drifting pairs in half of them) and 16 drifting
+pairs are also compared with an independent full-matrix model, which masks
+each row to its pass's band and takes each decision from the full matrix
+rows. Offsets, score, end cell and CIGAR must agree, the score-only model
+must give the same offsets and score, and the CIGAR must rescore. The 16
+drifting pairs (200 bases, W = 16, S = 4, passes of 8 rows, a drift of 15%
+either way) must also score higher than the static band at the same offset.
+A global or semi-global job whose band leaves the window can end at
+NEG_INF, for which the specification gives no walk. The random jobs that do
+(about one in eleven) are counted and not compared.
+
+``ref_code_selftest`` repeats its round trip and its walks from the stored
+pointers on a job of each mode with S = 16, whose band moves with a drifting
+pair, at 16, 32 and 64 PEs, and fails if the band never moves.
 
 Top-level testbench
 -------------------
@@ -348,6 +421,101 @@ memories held at reset.
        error per 10,000 flits on every link, after a small first job that
        takes the start-up delay after reset. The extra cycles must stay
        within 3%, with the result bit-exact.
+
+Adaptive band tests
+~~~~~~~~~~~~~~~~~~~
+
+The adaptive band tests run at the default build and at 4 cores of 16 PEs
+with 32 KiB stores (``top_c4p16s32_band_*``). Every job's expected offsets,
+score, end cell and CIGAR come from the reference model with the job's S and
+rows per pass, and the bench writes S into ``band_shift``. Each job is
+printed before it is submitted, as ``band case`` with its descriptor fields,
+the model's pass offsets and its expected result, so a failing completion
+can be replayed from the log. A job whose expected global or semi-global
+score is NEG_INF fails the test, because the specification gives it no walk.
+The cases are built so that the model shows the rule under test (a move of
+exactly D, a hold, a clip at the reach limit, a path placed across a wrap),
+and the test fails if it does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Make test
+     - Checks
+   * - ``top_band_drift``
+     - Drifting pairs on one and four cores (one and two at 16 PEs) with
+       W = 128, S = 16 and 64, in every mode. The path drifts about 110
+       columns from its first diagonal, and the pair is drawn again until
+       the model's static band at the same width, at the job's offset or
+       centred on the end diagonal, scores lower.
+   * - ``top_band_drift16``
+     - The same on a 16-core group with a 3,584-base query, at the default
+       build only.
+   * - ``top_band_spill``
+     - One core, W = 2,048, S = 64, the path 124 steps off the band's
+       centre, so the first decision moves by 64: to the left in local and
+       semi-global mode and to the right in local mode (finding 23). Also
+       run at 4 cores of 32 PEs (``top_c4p32s64_band_spill``).
+   * - ``top_band_detach``
+     - Semi-global, W = 32, S = 64, pairs drifting either way (finding 24).
+   * - ``top_band_reach``
+     - Global, Nq = Nt = 16 passes of one core, W = 32, S = 64, a path
+       drifting right by 8% while the end cell is on diagonal 0. The model's
+       offsets must meet the upper reach limit (finding 25). One traceback
+       and one score-only job.
+   * - ``top_band_passes``
+     - One core, a 4,800-base semi-global query, 300 passes at 16 PEs and 75
+       at 64 (finding 26). W = 16 is used where the model of the traceback
+       code fits the pointers in 90% of the store, else W = 8, and the job
+       must complete OK.
+   * - ``top_band_column0``
+     - Local and global, W = 4N, S = 8, lo = 1 - 2N (N = PES_PER_CORE), with
+       an 8-base match at the end of pass 0 that moves pass 2 left by 8 to
+       start below column 0, and a 40-base match from (2N, 0). At 16 PEs
+       this is finding 27's case, and the local path must start at row 2N.
+   * - ``top_band_window``
+     - A query three times longer than the target window. Semi-global at the
+       upper reach limit, where every pass from 2 on must sit at its limit,
+       and local, where the band leaves the window (finding 28).
+   * - ``top_band_rules``
+     - A semi-global decision row without a computed cell and a local one
+       of zeros, both placed so that a move would lose the path, and the
+       first decision capped at +16 and at -16 on a 128-column band, with
+       the path then jumping 30 diagonals out of the static band.
+   * - ``top_band_invalid``
+     - Global and semi-global descriptors at both reach limits of pass 1 and
+       one past each, which complete INVALID, and S = 64 and 65.
+   * - ``top_band_walk``
+     - Walks that cross the wrap into pass 3 with a moved offset, along a
+       diagonal and inside an insertion, on one core and on two, in every
+       mode. The pair is drawn again until the model's CIGAR crosses so.
+   * - ``top_band_retry``
+     - A two-core job that loses pair 0 in its first run and a one-core job
+       whose CIGAR writes are held until the watchdog stops its first run.
+       Both complete bit-exact with ``retried``.
+   * - ``top_band_abort``
+     - A host abort in the middle of a one-core adaptive job, then the same
+       job again on the idle cores.
+   * - ``top_band_overflow``
+     - Unrelated sequences, W = 1,024, S = 64 on one core, which the model of
+       the traceback code overflows, complete TB_OVERFLOW with the exact
+       score and end cell.
+
+The jobs of ``top_band_retry``, ``top_band_abort``, the capped decisions of
+``top_band_rules`` and the drifting pairs need the adaptive band, because
+the static band at the same width scores lower. The static band gives the
+expected result for ``top_band_spill``, ``top_band_overflow``, the held
+decisions of ``top_band_rules`` and, at 16 PEs, the walks of
+``top_band_walk``. These pass on a design without the adaptive band (run on
+this release, whose RTL ignores ``band_shift``), and they check the spill
+range, the overflow, the holds and the walker's offsets only on a design
+that has it. Every other adaptive band test fails on this release.
+
+Measured two at a time on the shared 8-core machine, each test at 4 cores
+of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,
+except ``top_band_drift`` (about 4 minutes for 14,000 simulated cycles) and
+``top_band_drift16`` (about 2.5 minutes alone for 114,000 cycles).
 
 Unit benches
 ------------
