@@ -487,6 +487,11 @@ package msw_ref_pkg;
     dp.pass_lo = band.pass_lo;
   endfunction
 
+  // a matrix built without row offsets is read at the descriptor's offset
+  function automatic int ref_dp_lo(const ref ref_job_t job, const ref ref_dp_t dp, input int i);
+    return (i >= 0 && i < dp.lo.size()) ? dp.lo[i] : job.band_lo;
+  endfunction
+
   function automatic void ref_best(input ref_job_t job, input ref_dp_t dp, output ref_result_t res);
     ref_best_t best;
     int index;
@@ -497,7 +502,8 @@ package msw_ref_pkg;
     for (int i = 0; i < dp.rows; i++) begin
       for (int m = 0; m < dp.width; m++) begin
         index = i * dp.width + m;
-        if (dp.computed[index]) ref_best_offer(job, i, i + dp.lo[i] + m, dp.h[index], best);
+        if (dp.computed[index])
+          ref_best_offer(job, i, i + ref_dp_lo(job, dp, i) + m, dp.h[index], best);
       end
     end
     ref_result_from_best(job, best, res);
@@ -544,7 +550,7 @@ package msw_ref_pkg;
                                               input int i, input int j);
     int m;
     int lo;
-    lo = (i >= 0 && i < dp.rows) ? dp.lo[i] : job.band_lo;
+    lo = ref_dp_lo(job, dp, i);
     m  = j - i - lo;
     if (!ref_computed_at(job, lo, i, j)) begin
       $error("msw_ref_pkg: walk reached masked cell (%0d,%0d)", i, j);
