@@ -467,7 +467,7 @@ and the test fails if it does not.
    * - ``top_band_passes``
      - One core, a 4,800-base semi-global query, 300 passes at 16 PEs and 75
        at 64 (finding 26). W = 16 is used where the model of the traceback
-       code fits the pointers in 90% of the store, else W = 8, and the job
+       code fits the pointers in 95% of the store, else W = 8, and the job
        must complete OK.
    * - ``top_band_column0``
      - Local and global, W = 4N, S = 8, lo = 1 - 2N (N = PES_PER_CORE), with

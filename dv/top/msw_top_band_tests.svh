@@ -616,9 +616,10 @@ task automatic test_band_passes();
     t = band_new_job(REF_MODE_SEMI, 0, 0, q, s, -width / 2, width, width / 2);
     place_job(t, -1);
     lanes = band_store_lanes(t);
-    if (lanes >= 0 && lanes < longint'(TB_STORE_KIB) * 256 * 9 / 10) break;
+    $display("W %0d: pointer stream of %0d lanes in a store of %0d (-1 is an overflow)", width,
+             lanes, TB_STORE_KIB * 256);
+    if (lanes >= 0 && lanes < longint'(TB_STORE_KIB) * 256 * 95 / 100) break;
   end
-  $display("pointer stream of %0d lanes in a store of %0d", lanes, TB_STORE_KIB * 256);
   if (lanes < 0) fail($sformatf("%s: the model's pointers overflow the store", describe(t)));
   band_check_case(t, "long case");
   t.allowed = 1 << STATUS_OK;
