@@ -24,8 +24,12 @@ module msw_sched_check
   localparam int PRODUCT_PL_W = PASS_W + 1 + 16;
   localparam int SUM_BASE_W = PRODUCT_PT_W + 1;
   localparam int SHIFTED_W = SUM_BASE_W + 7;
+  localparam int SPAN_W = BAND_SHIFT_W + PASS_W;
+  localparam int REACH_W = SIGNED_W + 2;
 
   typedef logic signed [SIGNED_W-1:0] wide_t;
+  typedef logic signed [REACH_W-1:0] reach_t;
+  typedef logic [SPAN_W-1:0] span_t;
 
   // the stages move together, so a stall at the head holds the whole pipeline.
   logic advance;
@@ -53,63 +57,79 @@ module msw_sched_check
   end
 
   // stage 2: rules, passes and period
-  logic  [         2:0] group_log2_1;
-  logic  [         4:0] size_log2_1;
-  logic  [  QLEN_W-1:0] query_last_1;
-  logic  [        11:0] cores_n_1;
-  logic  [        11:0] period_min_1;
-  logic  [PERIOD_W-1:0] period_1;
-  wide_t                query_1;
-  wide_t                target_1;
-  wide_t                band_lo_1;
-  wide_t                width_1;
-  wide_t                global_diag_1;
-  wide_t                semi_first_1;
-  wide_t                local_last_1;
-  logic                 global_bad_1;
-  logic                 semi_bad_1;
-  logic                 local_bad_1;
-  logic                 shape_bad_1;
-  logic                 range_bad_1;
+  logic        [         2:0] group_log2_1;
+  logic        [         4:0] size_log2_1;
+  logic        [  QLEN_W-1:0] query_last_1;
+  logic        [  QLEN_W-1:0] pass_last_1;
+  logic        [        11:0] cores_n_1;
+  logic        [        11:0] period_min_1;
+  logic        [PERIOD_W-1:0] period_1;
+  logic        [        15:0] half_width_1;
+  band_shift_t                step_1;
+  pass_t                      reach_passes_1;
+  pass_t                      clip_passes_1;
+  wide_t                      query_1;
+  wide_t                      target_1;
+  wide_t                      band_lo_1;
+  wide_t                      width_1;
+  wide_t                      reach_low_1;
+  wide_t                      reach_high_1;
+  wide_t                      local_last_1;
+  logic                       bounded_1;
+  logic                       local_bad_1;
+  logic                       range_bad_1;
 
   assign group_log2_1 = (desc_1.group_log2 > 3'(MAX_GROUP_LOG2)) ? 3'(MAX_GROUP_LOG2) : desc_1.group_log2;
   assign size_log2_1 = 5'(group_log2_1) + 5'(PES_LOG2);
   assign query_last_1 = desc_1.query_len - 1'b1;
   assign cores_n_1 = 12'd1 << size_log2_1;
-  assign period_min_1 = (cores_n_1 << 1) + (12'd8 << group_log2_1) + 12'd40;
+  assign pass_last_1 = query_last_1 >> size_log2_1;
+
+  // step of the band, which also lengthens the pass
+  assign half_width_1 = desc_1.band_width >> 1;
+  assign step_1 = (16'(desc_1.band_shift) < half_width_1) ? desc_1.band_shift :
+      BAND_SHIFT_W'(half_width_1);
+  assign period_min_1 = (cores_n_1 << 1) + (12'd8 << group_log2_1) + 12'd40 + 12'(step_1);
   assign period_1 = (12'(desc_1.band_width) > period_min_1) ? 12'(desc_1.band_width) : period_min_1;
+
+  // steps left after pass 1 and after pass 2, P-2 and P-3 held at 0
+  assign reach_passes_1 = (pass_last_1 == '0) ? '0 : PASS_W'(pass_last_1 - 1'b1);
+  assign clip_passes_1 = (pass_last_1 <= QLEN_W'(1)) ? '0 : PASS_W'(pass_last_1 - 2'd2);
 
   assign query_1 = wide_t'({1'b0, desc_1.query_len});
   assign target_1 = wide_t'({1'b0, desc_1.target_len});
   assign band_lo_1 = wide_t'(desc_1.band_lo);
   assign width_1 = wide_t'({1'b0, desc_1.band_width});
 
-  // band reach of the end cell, of row Nq-1 and of the whole matrix
-  assign global_diag_1 = target_1 - query_1 - band_lo_1;
-  assign semi_first_1 = query_1 - wide_t'(1) + band_lo_1;
+  // offsets whose band holds the end cell (global) or a cell of row Nq-1 (semi-global)
+  assign bounded_1 = (desc_1.mode == MODE_GLOBAL) || (desc_1.mode == MODE_SEMI);
+  assign reach_low_1 = (desc_1.mode == MODE_GLOBAL) ? target_1 - query_1 - width_1 + wide_t'(1) :
+      wide_t'(2) - query_1 - width_1;
+  assign reach_high_1 = target_1 - query_1;
+
+  // local mode needs one computed cell in the static band
   assign local_last_1 = query_1 + band_lo_1 + width_1 - wide_t'(2);
-
-  assign global_bad_1 = (global_diag_1 < 0) || (global_diag_1 >= width_1);
-  assign semi_bad_1 = (semi_first_1 >= target_1) || (semi_first_1 + width_1 <= 0);
-  assign local_bad_1 = (band_lo_1 >= target_1) || (local_last_1 < 0);
-
-  always_comb begin
-    case (desc_1.mode)
-      MODE_GLOBAL: shape_bad_1 = global_bad_1;
-      MODE_SEMI: shape_bad_1 = semi_bad_1;
-      default: shape_bad_1 = local_bad_1;
-    endcase
-  end
+  assign local_bad_1 = (desc_1.mode == MODE_LOCAL)
+      && ((band_lo_1 >= target_1) || (local_last_1 < 0));
 
   assign range_bad_1 = (desc_1.mode == MODE_INVALID)
       || (desc_1.query_len == '0) || (desc_1.query_len > QLEN_W'(MAX_QUERY_LEN))
       || (desc_1.target_len == '0) || (desc_1.target_len > TLEN_W'(MAX_TARGET_LEN))
       || (desc_1.band_width == '0) || (desc_1.band_width > 16'(MAX_BAND_WIDTH))
       || (desc_1.group_log2 > 3'(MAX_GROUP_LOG2))
+      || (desc_1.band_shift > BAND_SHIFT_W'(MAX_BAND_SHIFT))
       || (!desc_1.score_only && (desc_1.cigar_addr[1:0] != 2'b00));
 
-  logic     valid_2;
-  job_rec_t rec_2;
+  logic        valid_2;
+  job_rec_t    rec_2;
+  band_shift_t step_2;
+  pass_t       reach_passes_2;
+  pass_t       clip_passes_2;
+  wide_t       reach_low_2;
+  wide_t       reach_high_2;
+  wide_t       band_lo_2;
+  logic        bounded_2;
+  logic        clip_free_2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_2 <= 1'b0;
@@ -118,8 +138,21 @@ module msw_sched_check
 
   always_ff @(posedge clk) begin
     if (advance && valid_1) begin
+      step_2 <= step_1;
+      reach_passes_2 <= reach_passes_1;
+      clip_passes_2 <= clip_passes_1;
+      reach_low_2 <= reach_low_1;
+      reach_high_2 <= reach_high_1;
+      band_lo_2 <= band_lo_1;
+      bounded_2 <= bounded_1;
+      clip_free_2 <= !bounded_1 || (pass_last_1 <= QLEN_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_1) begin
       rec_2 <= '0;
-      rec_2.invalid <= range_bad_1 || shape_bad_1;
+      rec_2.invalid <= range_bad_1 || local_bad_1;
       rec_2.info.tag <= desc_1.tag;
       rec_2.info.desc_index <= index_1;
       rec_2.info.query_addr <= desc_1.query_addr;
@@ -139,7 +172,8 @@ module msw_sched_check
       rec_2.ctx.target_len <= desc_1.target_len;
       rec_2.ctx.group_log2 <= desc_1.group_log2;
       rec_2.ctx.period <= period_1;
-      rec_2.ctx.passes <= PASS_W'(query_last_1 >> size_log2_1) + 1'b1;
+      rec_2.ctx.passes <= PASS_W'(pass_last_1) + 1'b1;
+      rec_2.ctx.band_step <= step_1;
     end
   end
 
@@ -150,10 +184,29 @@ module msw_sched_check
   logic     [PRODUCT_PL_W-1:0] round_trips_3;
   logic     [            16:0] lengths_3;
   logic     [             2:0] scale_3;
+  span_t                       reach_span_3;
+  span_t                       clip_span_3;
+  wide_t                       reach_low_3;
+  wide_t                       reach_high_3;
+  wide_t                       band_lo_3;
+  logic                        bounded_3;
+  logic                        clip_free_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_3 <= 1'b0;
     else if (advance) valid_3 <= valid_2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && valid_2) begin
+      reach_span_3 <= SPAN_W'(step_2) * SPAN_W'(reach_passes_2);
+      clip_span_3 <= SPAN_W'(step_2) * SPAN_W'(clip_passes_2);
+      reach_low_3 <= reach_low_2;
+      reach_high_3 <= reach_high_2;
+      band_lo_3 <= band_lo_2;
+      bounded_3 <= bounded_2;
+      clip_free_3 <= clip_free_2;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -171,10 +224,30 @@ module msw_sched_check
   job_rec_t                    rec_4;
   logic     [   SHIFTED_W-1:0] compute_4;
   logic     [PRODUCT_PL_W-1:0] round_trips_4;
+  reach_t                      reach_low_4;
+  reach_t                      reach_high_4;
+  reach_t                      clip_low_4;
+  reach_t                      clip_high_4;
+  reach_t                      band_lo_4;
+  logic                        bounded_4;
+  logic                        clip_free_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_4 <= 1'b0;
     else if (advance) valid_4 <= valid_3;
+  end
+
+  // reach interval of pass 1 for the check, and of pass 2 for the cores
+  always_ff @(posedge clk) begin
+    if (advance && valid_3) begin
+      reach_low_4 <= reach_t'(reach_low_3) - reach_t'(reach_span_3);
+      reach_high_4 <= reach_t'(reach_high_3) + reach_t'(reach_span_3);
+      clip_low_4 <= reach_t'(reach_low_3) - reach_t'(clip_span_3);
+      clip_high_4 <= reach_t'(reach_high_3) + reach_t'(clip_span_3);
+      band_lo_4 <= reach_t'(band_lo_3);
+      bounded_4 <= bounded_3;
+      clip_free_4 <= clip_free_3;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -185,10 +258,25 @@ module msw_sched_check
     end
   end
 
-  // stage 5: limit, saturated to 32 bits
-  logic [SHIFTED_W+1:0] limit_4;
+  // stage 5: limit, saturated to 32 bits, and the reach check
+  localparam int OFFSET_MIN = -(1 << (BAND_OFF_W - 1));
+  localparam int OFFSET_MAX = (1 << (BAND_OFF_W - 1)) - 1;
+
+  logic      [SHIFTED_W+1:0] limit_4;
+  logic                      reach_bad_4;
+  band_off_t                 clip_lo_4;
+  band_off_t                 clip_hi_4;
 
   assign limit_4 = (SHIFTED_W + 2)'(compute_4) + (SHIFTED_W + 2)'(round_trips_4);
+
+  assign reach_bad_4 = bounded_4 && ((band_lo_4 < reach_low_4) || (band_lo_4 > reach_high_4));
+
+  always_comb begin
+    clip_lo_4 = BAND_OFF_W'(clip_low_4);
+    clip_hi_4 = BAND_OFF_W'(clip_high_4);
+    if (clip_free_4 || (clip_low_4 < reach_t'(OFFSET_MIN))) clip_lo_4 = band_off_t'(OFFSET_MIN);
+    if (clip_free_4 || (clip_high_4 > reach_t'(OFFSET_MAX))) clip_hi_4 = band_off_t'(OFFSET_MAX);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) out_valid <= 1'b0;
@@ -198,7 +286,10 @@ module msw_sched_check
   always_ff @(posedge clk) begin
     if (advance && valid_4) begin
       out_rec <= rec_4;
+      out_rec.invalid <= rec_4.invalid || reach_bad_4;
       out_rec.info.limit <= (limit_4 > (SHIFTED_W + 2)'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : 32'(limit_4);
+      out_rec.ctx.clip_lo <= clip_lo_4;
+      out_rec.ctx.clip_hi <= clip_hi_4;
     end
   end
 
