@@ -91,18 +91,21 @@ module msw_formal_sched
   end
 
   // scheduler state
-  logic                          dispatch;
-  logic                          head_retry;
-  slot_t                         retry_slot;
-  core_id_t                      alloc_first;
-  logic     [NUM_CORES-1:0]      alloc_group;
-  logic     [NUM_CORES-1:0]      owned;
-  slot_t    [NUM_CORES-1:0]      owner;
-  logic     [NUM_CORES-1:0]      slot_live;
-  logic     [NUM_CORES-1:0]      start;
-  logic     [NUM_CORES-1:0]      abort;
-  logic     [NUM_CORES-1:0][2:0] group_log2;
-  slot_t    [NUM_CORES-1:0]      ctx_slot;
+  logic                           dispatch;
+  logic                           head_retry;
+  slot_t                          retry_slot;
+  core_id_t                       alloc_first;
+  logic      [NUM_CORES-1:0]      alloc_group;
+  logic      [NUM_CORES-1:0]      owned;
+  slot_t     [NUM_CORES-1:0]      owner;
+  logic      [NUM_CORES-1:0]      slot_live;
+  logic      [NUM_CORES-1:0]      start;
+  logic      [NUM_CORES-1:0]      abort;
+  logic      [NUM_CORES-1:0]      band_valid;
+  band_off_t [NUM_CORES-1:0]      band_lo;
+  logic      [NUM_CORES-1:0]      stopped;
+  logic      [NUM_CORES-1:0][2:0] group_log2;
+  slot_t     [NUM_CORES-1:0]      ctx_slot;
 
   assign dispatch    = u_sched.dispatch;
   assign head_retry  = u_sched.head_retry;
@@ -124,6 +127,8 @@ module msw_formal_sched
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_ctx
     assign start[core] = job[core].start;
     assign abort[core] = job[core].abort;
+    assign band_valid[core] = job[core].band_valid;
+    assign band_lo[core] = job[core].band_lo;
     assign group_log2[core] = job[core].ctx.group_log2;
     assign ctx_slot[core] = job[core].ctx.slot;
   end
@@ -160,6 +165,23 @@ module msw_formal_sched
 
     abort_to_owned_core :
     assert property (@(posedge clk) !rst_n || !abort[core] || owned[core]);
+
+    // band decisions reach only the run that made them
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[core]) stopped[core] <= 1'b0;
+      else if (abort[core]) stopped[core] <= 1'b1;
+    end
+
+    band_in_run :
+    assert property (@(posedge clk) !rst_n || !band_valid[core] || (owned[core] && !start[core]
+        && !abort[core] && !stopped[core]));
+
+    if (core < NUM_CORES - 1) begin : gen_band_group
+      band_to_whole_group :
+      assert property (@(posedge clk) !rst_n || !owned[core] || !owned[core+1]
+          || (owner[core] != owner[core+1]) || ((band_valid[core] == band_valid[core+1])
+          && (!band_valid[core] || (band_lo[core] == band_lo[core+1]))));
+    end
   end
 
   // every live slot holds its whole group, so no core is in two jobs

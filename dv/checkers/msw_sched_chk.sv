@@ -11,6 +11,9 @@ module msw_sched_chk
     input logic                        dispatch,
     input logic                        head_retry,
     input logic        [NUM_CORES-1:0] start,
+    input logic        [NUM_CORES-1:0] abort,
+    input logic        [NUM_CORES-1:0] band_valid,
+    input band_off_t   [NUM_CORES-1:0] band_lo,
     input logic        [NUM_CORES-1:0] isolated,
     input logic        [NUM_CORES-1:0] core_busy,
     input logic        [NUM_CORES-1:0] owned,
@@ -133,6 +136,27 @@ module msw_sched_chk
     ))
     else $error("%m: run dispatched across down or dead pair %0d", core);
 
+    // a decision belongs to the run that made it
+    logic stopped;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start[core]) stopped <= 1'b0;
+      else if (abort[core]) stopped <= 1'b1;
+    end
+
+    band_in_run :
+    assert property (@(posedge clk) disable iff (!rst_n) band_valid[core] |-> owned[core]
+        && !start[core] && !abort[core] && !stopped)
+    else $error("%m: offset relayed to core %0d outside its run", core);
+
+    if (core < NUM_CORES - 1) begin : gen_band_group
+      band_to_whole_group :
+      assert property (@(posedge clk) disable iff (!rst_n) owned[core] && owned[core+1]
+          && (owner[core] == owner[core+1]) |-> (band_valid[core] == band_valid[core+1])
+          && (!band_valid[core] || (band_lo[core] == band_lo[core+1])))
+      else $error("%m: offset relayed to part of the group at core %0d", core);
+    end
+
     isolation_between_jobs :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         isolated[core]
@@ -174,6 +198,9 @@ bind msw_sched msw_sched_chk #(
     .dispatch(dispatch),
     .head_retry(head_retry),
     .start(start_q),
+    .abort(abort_q),
+    .band_valid(band_valid_q),
+    .band_lo(band_lo_q),
     .isolated(isolated),
     .core_busy(core_busy),
     .owned(owned),

@@ -74,6 +74,8 @@ module msw_sched
   slot_t     [NUM_CORES-1:0]      owner;
   logic      [NUM_CORES-1:0]      isolated;
   logic      [NUM_CORES-1:0]      core_held;
+  logic      [NUM_CORES-1:0]      band_valid_q;
+  band_off_t [NUM_CORES-1:0]      band_lo_q;
 
   // a core copies the shared job fields at its start, so only the fields that
   // differ between the cores of a group, and the slot, are kept per core
@@ -97,8 +99,8 @@ module msw_sched
     assign job[core].abort = abort_q[core];
     assign job[core].ctx = ctx;
     assign job[core].isolated = isolated[core];
-    assign job[core].band_valid = 1'b0;
-    assign job[core].band_lo = '0;
+    assign job[core].band_valid = band_valid_q[core];
+    assign job[core].band_lo = band_lo_q[core];
   end
 
   always_ff @(posedge clk) begin
@@ -466,31 +468,39 @@ module msw_sched
   logic      [NUM_CORES-1:0] walk_down;
   logic      [NUM_CORES-1:0] error_down;
   logic      [NUM_CORES-1:0] poisoned_down;
+  logic      [NUM_CORES-1:0] band_down;
   core_evt_t [NUM_CORES-1:0] result_evt_down;
   core_evt_t [NUM_CORES-1:0] walk_evt_down;
+  band_off_t [NUM_CORES-1:0] band_lo_down;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_evt
     logic      result_hit;
     logic      walk_hit;
     logic      error_hit;
+    logic      band_hit;
     core_evt_t result_own;
     core_evt_t walk_own;
+    band_off_t band_own;
 
     assign evt_hit[core] = evt_valid_q[core] && owned[core] && (evt_q[core].slot == owner[core])
         && (evt_q[core].epoch == slot_epoch[CORE_INDEX_W'(owner[core])]);
     assign result_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_RESULT);
     assign walk_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_WALK_DONE);
     assign error_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_ERROR);
+    assign band_hit = evt_hit[core] && (evt_q[core].kind == CORE_EVT_BAND);
     assign result_own = result_hit ? evt_q[core] : '0;
     assign walk_own = walk_hit ? evt_q[core] : '0;
+    assign band_own = band_hit ? evt_q[core].band_lo : '0;
 
     if (core == NUM_CORES - 1) begin : gen_last
       assign result_down[core] = result_hit;
       assign walk_down[core] = walk_hit;
       assign error_down[core] = error_hit;
       assign poisoned_down[core] = error_hit && evt_q[core].poisoned;
+      assign band_down[core] = band_hit;
       assign result_evt_down[core] = result_own;
       assign walk_evt_down[core] = walk_own;
+      assign band_lo_down[core] = band_own;
     end else begin : gen_chain
       logic group_link;
 
@@ -501,13 +511,16 @@ module msw_sched
       assign error_down[core] = error_hit || (group_link && error_down[core+1]);
       assign poisoned_down[core] = (error_hit && evt_q[core].poisoned)
           || (group_link && poisoned_down[core+1]);
+      assign band_down[core] = band_hit || (group_link && band_down[core+1]);
       assign result_evt_down[core] = result_own | (group_link ? result_evt_down[core+1] : '0);
       assign walk_evt_down[core] = walk_own | (group_link ? walk_evt_down[core+1] : '0);
+      assign band_lo_down[core] = band_own | (group_link ? band_lo_down[core+1] : '0);
     end
   end
 
   // slots
   logic [NUM_CORES-1:0] slot_error;
+  logic [NUM_CORES-1:0] slot_band;
 
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
     logic heads_group;
@@ -516,6 +529,7 @@ module msw_sched
 
     assign heads_group = owned[slot] && (owner[slot] == slot_t'(slot));
     assign slot_error[slot] = heads_group && error_down[slot];
+    assign slot_band[slot] = heads_group && band_down[slot] && (slot_state[slot] == SLOT_RUN);
 
     assign fail_hit = fail_valid_q && (fail_slot_q == slot_t'(slot))
         && (fail_epoch_q == slot_epoch[slot]);
@@ -561,6 +575,42 @@ module msw_sched
         .cpl                (slot_cpl[slot]),
         .wdog_expired       (wdog_expired[slot])
     );
+  end
+
+  // band decisions, one register per slot and one per core
+  logic      [NUM_CORES-1:0] relay_valid;
+  band_off_t [NUM_CORES-1:0] relay_lo;
+  epoch_t    [NUM_CORES-1:0] relay_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) relay_valid <= '0;
+    else relay_valid <= slot_band;
+  end
+
+  always_ff @(posedge clk) begin
+    relay_lo <= band_lo_down;
+    relay_epoch <= slot_epoch;
+  end
+
+  // a decision still in flight when its run fails is dropped, so the cores of a
+  // retry see only the offsets of their own run and never one beside their abort
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_valid_q <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        band_valid_q[core] <= owned[core] && relay_valid[CORE_INDEX_W'(owner[core])]
+            && (relay_epoch[CORE_INDEX_W'(owner[core])] == slot_epoch[CORE_INDEX_W'(owner[core])])
+            && (slot_state[CORE_INDEX_W'(owner[core])] == SLOT_RUN)
+            && !abort_cores[CORE_INDEX_W'(owner[core])];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      band_lo_q[core] <= relay_lo[CORE_INDEX_W'(owner[core])];
+    end
   end
 
   // CIGAR flush requests
