@@ -159,6 +159,8 @@ module tb_host
   logic      [NUM_CORES-1:0] core_busy;
   logic      [NUM_CORES-1:0] core_evt_valid;
   core_evt_t [NUM_CORES-1:0] core_evt;
+  logic      [NUM_CORES-1:0] core_band_valid;
+  band_off_t [NUM_CORES-1:0] core_band_lo;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core_port
     assign core_start[core] = job_bus[core].start;
@@ -166,6 +168,8 @@ module tb_host
     assign core_abort[core] = job_bus[core].abort;
     assign core_isolated[core] = job_bus[core].isolated;
     assign core_ctx[core] = job_bus[core].ctx;
+    assign core_band_valid[core] = job_bus[core].band_valid;
+    assign core_band_lo[core] = job_bus[core].band_lo;
     assign job_bus[core].busy = core_busy[core];
     assign job_bus[core].evt_valid = core_evt_valid[core];
     assign job_bus[core].evt = core_evt[core];
@@ -190,6 +194,9 @@ module tb_host
     int flush_slverr_mask;
     int flush_decerr_mask;
     int flush_delay;
+    int band_count;
+    int band_first;
+    int band_gap;
   } plan_t;
 
   plan_t  plans           [int unsigned];
@@ -223,6 +230,9 @@ module tb_host
     plan.flush_slverr_mask = 0;
     plan.flush_decerr_mask = 0;
     plan.flush_delay = 5;
+    plan.band_count = 0;
+    plan.band_first = 4;
+    plan.band_gap = 5;
     return plan;
   endfunction
 
@@ -270,6 +280,10 @@ module tb_host
   job_ctx_t stale_ctx    [NUM_CORES];
   int       stale_timer  [NUM_CORES];
   bit       stale_events;
+  bit       stale_band;
+  int       stale_band_sent;
+  int       band_timer   [NUM_CORES];
+  int       band_left    [NUM_CORES];
 
   function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
     return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0));
@@ -287,6 +301,7 @@ module tb_host
         busy_timer[core]   = -1;
         idle_timer[core]   = -1;
         stale_timer[core]  = -1;
+        band_timer[core]   = -1;
       end
     end else begin
       core_evt_valid <= '0;
@@ -306,6 +321,7 @@ module tb_host
           walk_timer[core]   = -1;
           error_timer[core]  = -1;
           busy_timer[core]   = -1;
+          band_timer[core]   = -1;
           idle_timer[core]   = 3;
 
           // a late event of the aborted attempt, which must be dropped
@@ -342,7 +358,10 @@ module tb_host
             busy_timer[core] = needs_walk(ctx, plan) ? plan.run_cycles + plan.walk_cycles :
                 plan.run_cycles;
             if (plan.hang_mask[attempt]) busy_timer[core] = -1;
+            band_timer[core] = -1;
             if (32'(ctx.group_pos) == group - 1) begin
+              band_left[core] = plan.band_count;
+              if (plan.band_count > 0) band_timer[core] = plan.band_first;
               if (plan.poison_mask[attempt] || plan.link_mask[attempt]) begin
                 error_timer[core]  = plan.run_cycles / 2;
                 error_poison[core] = plan.poison_mask[attempt];
@@ -362,6 +381,26 @@ module tb_host
         // events
         ctx  = model_ctx[core];
         plan = plans.exists(ctx_tag(ctx)) ? plans[ctx_tag(ctx)] : default_plan();
+        if (band_timer[core] == 0) begin
+          core_evt_valid[core] <= 1'b1;
+          core_evt[core] <= '{
+              kind: CORE_EVT_BAND,
+              slot: ctx.slot,
+              epoch: ctx.epoch,
+              score: '0,
+              query_end: '0,
+              target_end: '0,
+              query_start: '0,
+              target_start: '0,
+              cigar_words: '0,
+              tb_overflow: 1'b0,
+              poisoned: 1'b0,
+              link_error: 1'b0,
+              band_lo: band_off_t'($urandom)
+          };
+          band_left[core]--;
+          band_timer[core] = (band_left[core] > 0) ? plan.band_gap : -1;
+        end
         if (result_timer[core] == 0) begin
           core_evt_valid[core] <= 1'b1;
           core_evt[core] <= '{
@@ -376,7 +415,8 @@ module tb_host
               cigar_words: '0,
               tb_overflow: plan.tb_overflow,
               poisoned: 1'b0,
-              link_error: 1'b0
+              link_error: 1'b0,
+              band_lo: '0
           };
         end
         if (walk_timer[core] == 0) begin
@@ -393,7 +433,8 @@ module tb_host
               cigar_words: 28'(plan.words),
               tb_overflow: 1'b0,
               poisoned: 1'b0,
-              link_error: 1'b0
+              link_error: 1'b0,
+              band_lo: '0
           };
         end
         if (error_timer[core] == 0) begin
@@ -410,14 +451,16 @@ module tb_host
               cigar_words: '0,
               tb_overflow: 1'b0,
               poisoned: error_poison[core],
-              link_error: !error_poison[core]
+              link_error: !error_poison[core],
+              band_lo: '0
           };
         end
         if (stale_timer[core] == 0 && result_timer[core] != 0 && walk_timer[core] != 0
             && error_timer[core] != 0) begin
           core_evt_valid[core] <= 1'b1;
+          if (stale_band) stale_band_sent++;
           core_evt[core] <= '{
-              kind: CORE_EVT_RESULT,
+              kind: stale_band ? CORE_EVT_BAND : CORE_EVT_RESULT,
               slot: stale_ctx[core].slot,
               epoch: stale_ctx[core].epoch,
               score: score_t'(7777),
@@ -428,7 +471,8 @@ module tb_host
               cigar_words: '0,
               tb_overflow: 1'b0,
               poisoned: 1'b0,
-              link_error: 1'b0
+              link_error: 1'b0,
+              band_lo: band_off_t'($urandom)
           };
         end
         if (busy_timer[core] == 0 || idle_timer[core] == 0) core_busy[core] <= 1'b0;
@@ -438,6 +482,155 @@ module tb_host
         if (busy_timer[core] >= 0) busy_timer[core]--;
         if (idle_timer[core] >= 0) idle_timer[core]--;
         if (stale_timer[core] >= 0) stale_timer[core]--;
+        if (band_timer[core] >= 0) band_timer[core]--;
+      end
+    end
+  end
+
+  // each band decision of a running group reaches every core of the group exactly
+  // BAND_RELAY_CYCLES after its event, and none reaches a core at or after its abort
+  localparam int BAND_RELAY_CYCLES = 3;
+
+  typedef struct {
+    longint    due;
+    band_off_t lo;
+  } band_expect_t;
+
+  band_expect_t band_expected[NUM_CORES]    [$];
+  job_ctx_t     band_ctx     [NUM_CORES];
+  bit           band_running [NUM_CORES];
+  int           band_pulses  [int unsigned];
+  int           band_relayed;
+  int           band_dropped;
+  int           ctx_checks;
+
+  // the context that every start carries, from the descriptor alone
+  task automatic check_start_ctx(input int core, input job_ctx_t ctx);
+    desc_t desc;
+    int    clip_low;
+    int    clip_high;
+    if (!descs.exists(ctx_tag(ctx))) return;
+    desc = descs[ctx_tag(ctx)];
+    clip_of(desc, clip_low, clip_high);
+    ctx_checks++;
+    if (ctx.band_lo !== desc.band_lo) begin
+      fail($sformatf(
+           "core %0d started tag %0d at offset %0d, descriptor %0d",
+           core,
+           desc.tag,
+           $signed(
+               ctx.band_lo
+           ),
+           $signed(
+               desc.band_lo
+           )
+           ));
+    end
+    if (32'(ctx.band_step) != band_step_of(desc) || 32'(ctx.period) != period_of(desc)) begin
+      fail($sformatf(
+           "core %0d tag %0d: step %0d period %0d, expected %0d and %0d",
+           core,
+           desc.tag,
+           ctx.band_step,
+           ctx.period,
+           band_step_of(
+               desc
+           ),
+           period_of(
+               desc
+           )
+           ));
+    end
+    if (32'(ctx.clip_lo) != clip_low || 32'(ctx.clip_hi) != clip_high) begin
+      fail($sformatf(
+           "core %0d tag %0d: clip %0d..%0d, expected %0d..%0d",
+           core,
+           desc.tag,
+           $signed(
+               ctx.clip_lo
+           ),
+           $signed(
+               ctx.clip_hi
+           ),
+           clip_low,
+           clip_high
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        band_expected[core].delete();
+        band_running[core] = 0;
+      end
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (core_abort[core]) begin
+          band_running[core] = 0;
+          while (band_expected[core].size() > 0 && band_expected[core][$].due >= cycle) begin
+            void'(band_expected[core].pop_back());
+            band_dropped++;
+          end
+        end
+        if (core_start[core]) begin
+          if (band_expected[core].size() > 0)
+            fail($sformatf("core %0d started with offsets due", core));
+          band_running[core] = 1;
+          band_ctx[core] = core_ctx[core];
+          check_start_ctx(core, core_ctx[core]);
+        end
+      end
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        job_ctx_t ctx;
+        ctx = band_ctx[core];
+        if (core_evt_valid[core] && core_evt[core].kind == CORE_EVT_BAND && band_running[core]
+            && core_evt[core].slot == ctx.slot && core_evt[core].epoch == ctx.epoch) begin
+          for (int member = 0; member < (1 << ctx.group_log2); member++) begin
+            band_expected[32'(ctx.first_core)+member].push_back('{cycle + BAND_RELAY_CYCLES,
+                                                                core_evt[core].band_lo});
+          end
+        end
+      end
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (core_band_valid[core]) begin
+          int unsigned tag;
+          tag = ctx_tag(band_ctx[core]);
+          band_relayed++;
+          band_pulses[tag] = band_pulses.exists(tag) ? band_pulses[tag] + 1 : 1;
+          if (band_expected[core].size() == 0) begin
+            fail($sformatf(
+                 "core %0d: offset %0d relayed with none due", core, $signed(core_band_lo[core])));
+          end else if (band_expected[core][0].due != cycle
+                       || band_expected[core][0].lo !== core_band_lo[core]) begin
+            fail($sformatf(
+                 "core %0d: offset %0d relayed at %0d, expected %0d at %0d",
+                 core,
+                 $signed(
+                     core_band_lo[core]
+                 ),
+                 cycle,
+                 $signed(
+                     band_expected[core][0].lo
+                 ),
+                 band_expected[core][0].due
+                 ));
+          end
+          if (band_expected[core].size() > 0) void'(band_expected[core].pop_front());
+        end
+        if (band_expected[core].size() > 0 && band_expected[core][0].due < cycle) begin
+          fail($sformatf(
+               "core %0d: offset %0d due at %0d never relayed",
+               core,
+               $signed(
+                   band_expected[core][0].lo
+               ),
+               band_expected[core][0].due
+               ));
+          void'(band_expected[core].pop_front());
+        end
       end
     end
   end
@@ -614,20 +807,17 @@ module tb_host
   end
 
   // expected completion from the plan, independent of the design
-  function automatic bit band_ok(input desc_t desc);
+  function automatic bit band_ok_at(input desc_t desc, input int lo);
     int nq;
     int nt;
-    int lo;
     int width;
     nq = desc.query_len;
     nt = desc.target_len;
-    lo = $signed(desc.band_lo);
     width = desc.band_width;
     if (desc.mode == MODE_GLOBAL) begin
       return ((nt - 1) - (nq - 1) - lo >= 0) && ((nt - 1) - (nq - 1) - lo < width);
     end
-    for (int row = 0; row < nq; row++) begin
-      if ((desc.mode == MODE_SEMI) && (row != nq - 1)) continue;
+    for (int row = (desc.mode == MODE_SEMI) ? nq - 1 : 0; row < nq; row++) begin
       for (int step = 0; step < width; step++) begin
         int column;
         column = row + lo + step;
@@ -638,14 +828,85 @@ module tb_host
     return 0;
   endfunction
 
+  function automatic bit band_ok(input desc_t desc);
+    return band_ok_at(desc, $signed(desc.band_lo));
+  endfunction
+
+  function automatic int band_step_of(input desc_t desc);
+    int half;
+    half = desc.band_width / 2;
+    return (desc.band_shift < half) ? desc.band_shift : half;
+  endfunction
+
+  function automatic int band_passes_of(input desc_t desc);
+    int rows;
+    rows = (1 << desc.group_log2) * PES_PER_CORE;
+    return (desc.query_len + rows - 1) / rows;
+  endfunction
+
+  // offsets of the last pass that still end the job, found by trying each offset
+  function automatic void last_pass_offsets(input desc_t desc, output int low, output int high);
+    high = desc.target_len;
+    while (!band_ok_at(desc, high)) high--;
+    low = -(desc.query_len + desc.band_width);
+    while (!band_ok_at(desc, low)) low++;
+  endfunction
+
+  // pass 1 at the descriptor's offset, then D at most per pass up to pass P-1
+  function automatic bit reach_ok(input desc_t desc);
+    int low;
+    int high;
+    int first;
+    int last;
+    int step;
+    if (desc.mode == MODE_LOCAL) return band_ok(desc);
+    last_pass_offsets(desc, low, high);
+    step  = band_step_of(desc);
+    first = $signed(desc.band_lo);
+    last  = first;
+    for (int pass = 2; pass < band_passes_of(desc); pass++) begin
+      first -= step;
+      last += step;
+    end
+    return (last >= low) && (first <= high);
+  endfunction
+
+  // offsets of pass 2 from which pass P-1 can still be reached, going back from P-1
+  localparam int OFFSET_MIN = -(1 << (BAND_OFF_W - 1));
+  localparam int OFFSET_MAX = (1 << (BAND_OFF_W - 1)) - 1;
+
+  function automatic void clip_of(input desc_t desc, output int low, output int high);
+    int step;
+    low  = OFFSET_MIN;
+    high = OFFSET_MAX;
+    if (desc.mode == MODE_LOCAL || band_passes_of(desc) <= 2) return;
+    last_pass_offsets(desc, low, high);
+    step = band_step_of(desc);
+    for (int pass = band_passes_of(desc) - 1; pass > 2; pass--) begin
+      low -= step;
+      high += step;
+    end
+    if (low < OFFSET_MIN) low = OFFSET_MIN;
+    if (high > OFFSET_MAX) high = OFFSET_MAX;
+  endfunction
+
+  function automatic int period_of(input desc_t desc);
+    int rows;
+    int period;
+    rows   = (1 << desc.group_log2) * PES_PER_CORE;
+    period = 2 * rows + 8 * (1 << desc.group_log2) + 40 + band_step_of(desc);
+    return (desc.band_width > period) ? int'(desc.band_width) : period;
+  endfunction
+
   function automatic bit desc_invalid(input desc_t desc);
     if (desc.mode == MODE_INVALID) return 1;
     if (desc.query_len == 0 || desc.query_len > 16384) return 1;
     if (desc.target_len == 0 || desc.target_len > 32768) return 1;
     if (desc.band_width == 0 || desc.band_width > 2048) return 1;
     if (desc.group_log2 > 4) return 1;
+    if (desc.band_shift > 64) return 1;
     if (!desc.score_only && desc.cigar_addr[1:0] != 0) return 1;
-    return !band_ok(desc);
+    return !reach_ok(desc);
   endfunction
 
   function automatic cpl_t expected_cpl(input desc_t desc, input plan_t plan, input bit no_cores,
@@ -729,6 +990,8 @@ module tb_host
   logic [15:0] submit_index;
 
   task automatic submit(input desc_t desc, input plan_t plan, input bit no_cores = 0);
+    if (plan.band_count > 0 && plan.band_first + (plan.band_count - 1) * plan.band_gap >= plan.run_cycles)
+      fail($sformatf("plan of tag %0d decides after its result", desc.tag));
     plans[desc.tag] = plan;
     descs[desc.tag] = desc;
     expected[desc.tag] = expected_cpl(desc, plan, no_cores, submit_index);
@@ -1233,14 +1496,11 @@ module tb_host
 
   // limit = ((P*T + Nq + Nt) << scale) + (8 + P) * latency
   function automatic longint watchdog_limit(input desc_t desc, input int scale, input int latency);
-    longint cores_n;
     longint passes;
     longint period;
     longint limit;
-    cores_n = (1 << desc.group_log2) * PES_PER_CORE;
-    passes  = (desc.query_len + cores_n - 1) / cores_n;
-    period  = 2 * cores_n + 8 * (1 << desc.group_log2) + 40;
-    if (desc.band_width > period) period = desc.band_width;
+    passes = band_passes_of(desc);
+    period = period_of(desc);
     limit = ((passes * period + desc.query_len + desc.target_len) << scale) + (8 + passes) * latency;
     return (limit > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : limit;
   endfunction
@@ -2435,6 +2695,325 @@ module tb_host
     check_all();
   endtask
 
+  // adaptive descriptors at the shift limit and at both ends of the reach of pass 1
+  function automatic desc_t band_desc(
+      input int unsigned tag, input mode_e mode, input int group_log2, input int query_len,
+      input int target_len, input int band_lo, input int band_width, input int shift);
+    desc_t desc;
+    desc = make_desc(tag, mode, 1, group_log2, query_len, target_len, band_lo, band_width);
+    desc.band_shift = band_shift_t'(shift);
+    return desc;
+  endfunction
+
+  task automatic add_reach_cases(inout case_t cases[$], inout int unsigned tag, input mode_e mode,
+                                 input int group_log2, input int query_len, input int target_len,
+                                 input int band_width, input int shift);
+    int rows;
+    int passes;
+    int step;
+    int low;
+    int high;
+    int span;
+    desc_t desc;
+    rows = (1 << group_log2) * PES_PER_CORE;
+    passes = (query_len + rows - 1) / rows;
+    step = (shift < band_width / 2) ? shift : band_width / 2;
+    span = (passes > 2) ? step * (passes - 2) : 0;
+    high = target_len - query_len + span;
+    low = ((mode == MODE_GLOBAL) ? target_len - query_len - band_width + 1 :
+        2 - query_len - band_width) - span;
+    desc = band_desc(tag++, mode, group_log2, query_len, target_len, low, band_width, shift);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, mode, group_log2, query_len, target_len, low - 1, band_width, shift);
+    cases.push_back('{desc, 1, 0});
+    desc = band_desc(tag++, mode, group_log2, query_len, target_len, high, band_width, shift);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, mode, group_log2, query_len, target_len, high + 1, band_width, shift);
+    cases.push_back('{desc, 1, 0});
+  endtask
+
+  task automatic run_cases(input case_t cases[$]);
+    plan_t plan;
+    int    first;
+    plan  = default_plan();
+    first = cpl_order.size();
+    foreach (cases[index]) begin
+      if (desc_invalid(cases[index].desc) != cases[index].invalid) begin
+        fail($sformatf("bench rule disagrees on case %0d (tag %0d)", index, cases[index].desc.tag));
+      end
+      submit(cases[index].desc, plan, cases[index].no_cores);
+    end
+    wait_completions(first + cases.size());
+    wait_cycles(50);
+    check_all();
+    foreach (cases[index]) begin
+      if ((cases[index].invalid || cases[index].no_cores) && start_count.exists(
+              cases[index].desc.tag
+          )) begin
+        fail($sformatf("tag %0d started", cases[index].desc.tag));
+      end
+    end
+  endtask
+
+  task automatic test_band_invalid();
+    case_t       cases[$];
+    desc_t       desc;
+    int unsigned tag;
+    int          rows;
+
+    enable_host();
+    tag  = 300;
+    rows = PES_PER_CORE;
+
+    // the shift limit
+    desc = band_desc(tag++, MODE_GLOBAL, 0, 32, 32, -8, 24, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, MODE_GLOBAL, 0, 32, 32, -8, 24, 65);
+    cases.push_back('{desc, 1, 0});
+    desc = band_desc(tag++, MODE_LOCAL, 0, 32, 32, -8, 24, 127);
+    cases.push_back('{desc, 1, 0});
+
+    // pass 1 at both ends of its reach and just outside, for 1, 2, 3 and many passes
+    for (int index = 0; index < 2; index++) begin
+      mode_e mode;
+      mode = (index == 0) ? MODE_GLOBAL : MODE_SEMI;
+      add_reach_cases(cases, tag, mode, 0, rows, rows + 10, 24, 8);
+      add_reach_cases(cases, tag, mode, 0, 2 * rows, 2 * rows + 10, 24, 8);
+      add_reach_cases(cases, tag, mode, 0, 2 * rows + 1, 2 * rows - 30, 24, 8);
+      add_reach_cases(cases, tag, mode, 0, 40 * rows, 40 * rows + 300, 24, 8);
+      add_reach_cases(cases, tag, mode, 0, 40 * rows, 40 * rows - 500, 24, 64);
+      add_reach_cases(cases, tag, mode, 1, 7 * rows, 7 * rows, 31, 5);
+      add_reach_cases(cases, tag, mode, 2, 8192, 8192 - 3000, 2048, 64);
+      add_reach_cases(cases, tag, mode, 0, 4000, 300, 64, 64);
+      // W = 1 leaves no step, so the static rule holds
+      add_reach_cases(cases, tag, mode, 0, 40 * rows, 40 * rows + 3, 1, 64);
+    end
+
+    // local mode keeps the static rule whatever the shift
+    desc = band_desc(tag++, MODE_LOCAL, 0, 5, 10, 9, 3, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, MODE_LOCAL, 0, 5, 10, 10, 3, 64);
+    cases.push_back('{desc, 1, 0});
+    desc = band_desc(tag++, MODE_LOCAL, 0, 5 * rows, 10, -5 * rows - 1, 3, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, MODE_LOCAL, 0, 5 * rows, 10, -5 * rows - 2, 3, 64);
+    cases.push_back('{desc, 1, 0});
+
+    run_cases(cases);
+    $display("%0d descriptors, %0d starts with their context checked", cases.size(), ctx_checks);
+  endtask
+
+  // the context of adaptive jobs of every mode, pass count and group size
+  task automatic test_band_ctx();
+    case_t       cases[$];
+    desc_t       desc;
+    int unsigned tag;
+    int          rows;
+
+    enable_host();
+    tag  = 400;
+    rows = PES_PER_CORE;
+    for (int group_log2 = 0; (1 << group_log2) <= NUM_CORES && group_log2 <= 3; group_log2++) begin
+      int group_rows;
+      group_rows = rows << group_log2;
+      for (int index = 0; index < 2; index++) begin
+        int shift;
+        shift = (index == 0) ? 16 : 64;
+        desc =
+            band_desc(tag++, MODE_GLOBAL, group_log2, group_rows, group_rows + 5, -10, 40, shift);
+        cases.push_back('{desc, 0, 0});
+        desc = band_desc(tag++, MODE_SEMI, group_log2, 2 * group_rows, 50, 50 - 2 * group_rows - 20,
+                         40, shift);
+        cases.push_back('{desc, 0, 0});
+        desc = band_desc(tag++, MODE_GLOBAL, group_log2, 3 * group_rows, 3 * group_rows + 40, 0, 64,
+                         shift);
+        cases.push_back('{desc, 0, 0});
+        desc = band_desc(tag++, MODE_SEMI, group_log2, 9 * group_rows, 200, 200 - 9 * group_rows,
+                         33, shift);
+        cases.push_back('{desc, 0, 0});
+        desc = band_desc(tag++, MODE_LOCAL, group_log2, 9 * group_rows, 200, -100, 33, shift);
+        cases.push_back('{desc, 0, 0});
+      end
+    end
+
+    // the widest reach: 1,024 passes of one core at 16 PEs, or the longest query elsewhere
+    desc = band_desc(tag++, MODE_GLOBAL, 0, 16384, 32768, -10, 2048, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, MODE_SEMI, 0, 16384, 100, -100, 2048, 64);
+    cases.push_back('{desc, 0, 0});
+    desc = band_desc(tag++, MODE_GLOBAL, 0, 16384, 16384, 0, 7, 64);
+    cases.push_back('{desc, 0, 0});
+
+    // a static job beside them
+    desc = band_desc(tag++, MODE_GLOBAL, 0, 3 * rows, 3 * rows, -8, 24, 0);
+    cases.push_back('{desc, 0, 0});
+
+    run_cases(cases);
+    if (ctx_checks != starts_expected(cases)) begin
+      fail($sformatf("%0d starts checked, expected %0d", ctx_checks, starts_expected(cases)));
+    end
+    $display("%0d starts with their context checked", ctx_checks);
+  endtask
+
+  function automatic int starts_expected(input case_t cases[$]);
+    int count;
+    count = 0;
+    foreach (cases[index]) begin
+      if (!cases[index].invalid && !cases[index].no_cores)
+        count += 1 << cases[index].desc.group_log2;
+    end
+    return count;
+  endfunction
+
+  // the step lengthens the pass and so the watchdog limit
+  task automatic test_band_wdog();
+    plan_t  plan;
+    desc_t  jobs  [$];
+    longint limit;
+    longint taken;
+
+    enable_host(1, 3);
+    plan = default_plan();
+    plan.hang_mask = 1;
+    plan.band_count = 3;
+    jobs.push_back(band_desc(501, MODE_GLOBAL, 0, 100, 110, -2, 24, 8));
+    jobs.push_back(band_desc(502, MODE_GLOBAL, 0, 100, 110, -2, 40, 64));
+    jobs.push_back(band_desc(503, MODE_SEMI, 1, 300, 200, -120, 24, 64));
+    jobs.push_back(band_desc(504, MODE_LOCAL, 0, 100, 110, -2, 250, 64));
+    foreach (jobs[index]) begin
+      submit(jobs[index], plan);
+      wait_completions(index + 1);
+      limit = watchdog_limit(jobs[index], 1, 3);
+      taken = abort_cycle[jobs[index].tag] - start_cycle[jobs[index].tag];
+      if (taken < limit - 2 || taken > limit + 2) begin
+        fail($sformatf(
+             "tag %0d: watchdog fired after %0d cycles, limit %0d", jobs[index].tag, taken, limit));
+      end
+      if (start_count[jobs[index].tag] != 2)
+        fail($sformatf("tag %0d not retried once", jobs[index].tag));
+    end
+    if (period_of(
+            jobs[0]
+        ) != 2 * PES_PER_CORE + 48 + 8 || period_of(
+            jobs[1]
+        ) != 2 * PES_PER_CORE + 48 + 20 || period_of(
+            jobs[3]
+        ) != 250) begin
+      fail("bench periods disagree with T = max(W, 2N + R + D)");
+    end
+    wait_cycles(50);
+    check_all();
+  endtask
+
+  // decisions relayed to every core of their group, in order, and never across a restart
+  task automatic test_band_relay();
+    plan_t       plan;
+    plan_t       base;
+    desc_t       desc;
+    longint      limit;
+    int unsigned tag;
+    int          count;
+
+    enable_host(7, 4096);
+    base = default_plan();
+    base.run_cycles = 200;
+    base.band_count = 20;
+    base.band_first = 3;
+
+    // groups side by side, decisions back to back and spread out
+    tag = 600;
+    count = 0;
+    for (int group_log2 = 0; (1 << group_log2) <= NUM_CORES; group_log2++) begin
+      for (int gap = 1; gap <= 9; gap += 4) begin
+        plan = base;
+        plan.band_gap = gap;
+        submit(band_desc(tag++, MODE_GLOBAL, group_log2, 32, 32, -8, 24, 16), plan);
+        count++;
+      end
+    end
+    wait_completions(count);
+    wait_cycles(20);
+    for (int unsigned job = 600; job < tag; job++) begin
+      int want;
+      want = plans[job].band_count << descs[job].group_log2;
+      if (!band_pulses.exists(job) || band_pulses[job] != want) begin
+        fail($sformatf(
+             "tag %0d: %0d offsets relayed, expected %0d",
+             job,
+             band_pulses.exists(
+                 job
+             ) ? band_pulses[job] : 0,
+             want
+             ));
+      end
+    end
+
+    // runs that fail while they decide, each followed by its retry, and late events
+    // of the failed run that must be dropped
+    stale_events = 1;
+    stale_band = 1;
+    plan = base;
+    plan.run_cycles = 400;
+    plan.band_gap = 7;
+    plan.band_count = 40;
+    plan.link_mask = 1;
+    submit(band_desc(tag++, MODE_GLOBAL, 1, 32, 32, -8, 24, 16), plan);
+    plan.run_cycles = 200;
+    plan.link_mask = 0;
+    plan.poison_mask = 1;
+    plan.band_gap = 1;
+    plan.band_first = 90;
+    submit(band_desc(tag++, MODE_SEMI, 0, 32, 32, -8, 24, 16), plan);
+    wait_completions(count + 2);
+    count += 2;
+
+    // watchdog expiries in mid-job, on the run and on its retry
+    enable_host(0, 1);
+    desc = band_desc(tag, MODE_GLOBAL, 2, 32, 32, -8, 24, 16);
+    limit = watchdog_limit(desc, 0, 1);
+    plan = base;
+    plan.run_cycles = 2 * int'(limit) + 10;
+    plan.band_gap = 2;
+    plan.band_count = int'(limit);
+    plan.hang_mask = 3;
+    submit(desc, plan);
+    wait_completions(++count);
+    if (abort_cycle[tag] - start_cycle[tag] > limit + 2)
+      fail("watchdog did not stop the decisions");
+    tag++;
+
+    // a host abort while decisions arrive every cycle
+    plan = base;
+    plan.run_cycles = 3000;
+    plan.band_gap = 1;
+    plan.band_count = 2000;
+    submit(band_desc(tag, MODE_GLOBAL, 1, 32, 32, -8, 24, 16), plan);
+    expected[tag].status = STATUS_ABORTED;
+    expected[tag].score = 0;
+    expected[tag].query_end = 0;
+    expected[tag].target_end = 0;
+    while (!start_count.exists(tag)) @(posedge clk);
+    wait_cycles(30);
+    reg_write(REG_ABORT, 32'(tag));
+    wait_completions(++count);
+    wait_cycles(50);
+    stale_events = 0;
+    stale_band   = 0;
+    check_all();
+    for (int unsigned job = tag - 3; job <= tag; job++) begin
+      if (!band_pulses.exists(job)) fail($sformatf("tag %0d relayed no offset", job));
+    end
+    if (band_dropped == 0 || stale_band_sent == 0) begin
+      fail($sformatf(
+           "%0d offsets cut off by an abort and %0d late events, expected some of each",
+           band_dropped,
+           stale_band_sent
+           ));
+    end
+    $display("%0d offsets relayed, %0d cut off by an abort, %0d late events of failed runs",
+             band_relayed, band_dropped, stale_band_sent);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "regs": test_regs();
@@ -2462,6 +3041,10 @@ module tb_host
       end
       "link_alloc": test_link_alloc();
       "link_retry": test_link_retry();
+      "band_invalid": test_band_invalid();
+      "band_ctx": test_band_ctx();
+      "band_wdog": test_band_wdog();
+      "band_relay": test_band_relay();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -2476,6 +3059,11 @@ module tb_host
     perf_active = '0;
     dma_busy_hold = 1'b0;
     stale_events = 1'b0;
+    stale_band = 1'b0;
+    band_relayed = 0;
+    band_dropped = 0;
+    stale_band_sent = 0;
+    ctx_checks = 0;
     probe_clear = 1'b0;
     probe_freeze = 1'b0;
     probe_step = '0;
