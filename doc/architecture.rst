@@ -445,6 +445,43 @@ with LINK_ERROR if it loses a flit at the pair and is retried like any link
 failure. A retry is allocated like a first dispatch, so after a link failure
 it takes cores that do not span the down pair, or waits until the pair is up.
 
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+Each descriptor passes through a five-stage check before it reaches the head
+of dispatch. The stages advance together, so a stall at the head holds all of
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Capture of the descriptor and its index
+   * - 2
+     - Range rules, the local band rule, the pass count P, the step
+       D = min(S, floor(W/2)) and the period T = max(W, 2N + R + D), and
+       the bounds A and B of the last pass's offset
+   * - 3
+     - P × T and (8 + P) × ``WDOG_LATENCY`` for the watchdog limit, and
+       D × (P-2) and D × (P-3) for the reach intervals of passes 1 and 2
+   * - 4
+     - The scaled compute time, and the reach intervals
+       [A - D·(P-2), B + D·(P-2)] and [A - D·(P-3), B + D·(P-3)]
+   * - 5
+     - The watchdog limit saturated to 32 bits, the reach check of the
+       descriptor's offset in global and semi-global mode, and the clamp
+       interval of the context
+
+Both products use P-2 and P-3 held at 0, so a job of one or two passes is
+checked against [A, B]. A static job has D = 0, and its reach check is the
+static band rule. The clamp interval is the reach interval of pass 2 in
+global and semi-global mode when P is at least 3, and the whole range of
+``band_off_t`` otherwise. The clamp interval of a valid job lies within
+-83,774 to 98,111, so its saturation to ``band_off_t`` never binds.
+
 Job context
 ~~~~~~~~~~~
 
@@ -455,6 +492,13 @@ the group size, the position in the group, the slot and the epoch. The context
 of a core is therefore complete only in its ``start`` cycle. Outside that cycle
 only ``ctx.group_log2``, ``ctx.group_pos``, ``ctx.first_core``, ``ctx.slot``
 and ``ctx.epoch`` hold the values of the core's current job.
+
+The adaptive band adds three fields, which the descriptor checks compute
+once per job. ``band_step`` is D, ``clip_lo`` and ``clip_hi`` are the clamp
+interval of pass 2, and ``period`` includes D. A core steps the clamp
+interval outward by D after every pass, so it needs no multiply. A retry
+loads the context of its job record, so its cores start again from the
+descriptor's offset and clamp interval.
 
 Core events
 ~~~~~~~~~~~
@@ -467,11 +511,47 @@ none. The first core of a group thus hands its slot the events of the whole
 group, and the logic grows with the number of cores and not with cores times
 slots.
 
+Band decisions
+~~~~~~~~~~~~~~
+
+An adaptive job's band decisions come from the group's last core as
+``CORE_EVT_BAND`` events, one per decision and in pass order. Each one passes
+down the event chain like any event of the slot, and the scheduler sends its
+``band_lo`` to every core of the group as a one-cycle ``band_valid`` pulse on
+``msw_job_if``. All cores of the group see the pulse in the same cycle, three
+cycles after the event is on the last core's port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 0
+     - The event is on the last core's ``msw_job_if``
+   * - 1
+     - The event register holds it, it matches the slot and epoch of the
+       core's owner, and it passes down the chain to the slot while the slot
+       is in its run state
+   * - 2
+     - A register per slot holds the decision, its epoch and a valid flag
+   * - 3
+     - A register per core drives ``band_valid`` and ``band_lo``. It took
+       its owner's decision only if the slot was still in its run state with
+       the same epoch and was not failing in cycle 2
+
+A failure increments the slot's epoch and stops its run in the same cycle,
+so a decision still in the chain or the slot register when the run fails is
+dropped. No pulse reaches a core in the cycle of its ``abort`` or after it,
+and a decision of the failed run never reaches the cores of its retry. Events
+of an old epoch are dropped at the input of the chain like any other kind. The
+relay takes 21 register bits per slot and 19 per core.
+
 Job records
 ~~~~~~~~~~~
 
 The fields that only a retry reads back, which are the query and target
-addresses, the watchdog limit and the job context, form a record of 438 bits.
+addresses, the watchdog limit and the job context, form a record of 481 bits.
 Each dispatch writes its record into the row of its slot in a ``msw_ram_1r1w``,
 and a retry reads its row when it becomes the pending retry. The read data
 holds until the retry is dispatched, refused or aborted. No row is written
