@@ -28,6 +28,7 @@ dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sched_chk.sv
 -f dv/models/models.f
 dv/common/msw_reg_map_pkg.sv
+dv/ref/msw_ref_pkg.sv
 dv/common/msw_axil_host.sv
 dv/host/tb_host.sv
 dv/host/tb_host_full.sv

@@ -898,15 +898,41 @@ module tb_host
     return (desc.band_width > period) ? int'(desc.band_width) : period;
   endfunction
 
-  function automatic bit desc_invalid(input desc_t desc);
+  // the band and length rules as the reference model reads them, sequences of any bases
+  function automatic bit model_invalid(input desc_t desc);
+    msw_ref_pkg::ref_job_t job;
+    job = '{default: 0, query: {}, target: {}};
+    job.mode = (desc.mode == MODE_GLOBAL) ? msw_ref_pkg::REF_MODE_GLOBAL :
+        (desc.mode == MODE_SEMI) ? msw_ref_pkg::REF_MODE_SEMI :
+        (desc.mode == MODE_LOCAL) ? msw_ref_pkg::REF_MODE_LOCAL : -1;
+    job.band_lo = $signed(desc.band_lo);
+    job.band_width = desc.band_width;
+    for (int base = 0; base < desc.query_len; base++) job.query.push_back(0);
+    for (int base = 0; base < desc.target_len; base++) job.target.push_back(0);
+    msw_ref_pkg::ref_set_band(job, desc.band_shift, desc.group_log2, PES_PER_CORE);
+    return msw_ref_pkg::ref_job_invalid(job, desc.group_log2);
+  endfunction
+
+  function automatic bit bench_invalid(input desc_t desc);
     if (desc.mode == MODE_INVALID) return 1;
     if (desc.query_len == 0 || desc.query_len > 16384) return 1;
     if (desc.target_len == 0 || desc.target_len > 32768) return 1;
     if (desc.band_width == 0 || desc.band_width > 2048) return 1;
     if (desc.group_log2 > 4) return 1;
     if (desc.band_shift > 64) return 1;
-    if (!desc.score_only && desc.cigar_addr[1:0] != 0) return 1;
     return !reach_ok(desc);
+  endfunction
+
+  // the status comes from the model, and the bench's own rule must agree with it
+  function automatic bit desc_invalid(input desc_t desc);
+    bit invalid;
+    invalid = model_invalid(desc);
+    if (invalid != bench_invalid(desc)) begin
+      errors++;
+      $error("tag %0d: the model reads the descriptor as %s, the bench as %s", desc.tag,
+             invalid ? "invalid" : "valid", invalid ? "valid" : "invalid");
+    end
+    return invalid || (!desc.score_only && desc.cigar_addr[1:0] != 0);
   endfunction
 
   function automatic cpl_t expected_cpl(input desc_t desc, input plan_t plan, input bit no_cores,
