@@ -901,7 +901,8 @@ module tb_host
   // the band and length rules as the reference model reads them, sequences of any bases
   function automatic bit model_invalid(input desc_t desc);
     msw_ref_pkg::ref_job_t job;
-    job = '{default: 0, query: {}, target: {}};
+    job.query.delete();
+    job.target.delete();
     job.mode = (desc.mode == MODE_GLOBAL) ? msw_ref_pkg::REF_MODE_GLOBAL :
         (desc.mode == MODE_SEMI) ? msw_ref_pkg::REF_MODE_SEMI :
         (desc.mode == MODE_LOCAL) ? msw_ref_pkg::REF_MODE_LOCAL : -1;
