@@ -570,6 +570,7 @@ module tb_top;
     control[1:0] = 2'(t.mode_field);
     control[2] = t.score_only;
     control[6:4] = 3'(t.group_log2);
+    control[14:8] = 7'd0;
     u_mem.poke32(slot + 32'h04, control);
     u_mem.poke32(slot + 32'h08, t.query_addr[31:0]);
     u_mem.poke32(slot + 32'h0C, t.query_addr[63:32]);
