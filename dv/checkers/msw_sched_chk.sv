@@ -14,6 +14,8 @@ module msw_sched_chk
     input logic        [NUM_CORES-1:0] abort,
     input logic        [NUM_CORES-1:0] band_valid,
     input band_off_t   [NUM_CORES-1:0] band_lo,
+    input logic        [NUM_CORES-1:0] evt_hit,
+    input core_evt_t   [NUM_CORES-1:0] evt,
     input logic        [NUM_CORES-1:0] isolated,
     input logic        [NUM_CORES-1:0] core_busy,
     input logic        [NUM_CORES-1:0] owned,
@@ -149,6 +151,13 @@ module msw_sched_chk
         && !start[core] && !abort[core] && !stopped)
     else $error("%m: offset relayed to core %0d outside its run", core);
 
+    // the relay merges a group's decisions, so only one core of the group may send them
+    band_from_last_core :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_hit[core]
+        && (evt[core].kind == CORE_EVT_BAND) |-> (32'(ctx[core].group_pos) + 1
+        == (1 << ctx[core].group_log2)))
+    else $error("%m: band decision from core %0d, which is not its group's last", core);
+
     if (core < NUM_CORES - 1) begin : gen_band_group
       band_to_whole_group :
       assert property (@(posedge clk) disable iff (!rst_n) owned[core] && owned[core+1]
@@ -201,6 +210,8 @@ bind msw_sched msw_sched_chk #(
     .abort(abort_q),
     .band_valid(band_valid_q),
     .band_lo(band_lo_q),
+    .evt_hit(evt_hit),
+    .evt(evt_q),
     .isolated(isolated),
     .core_busy(core_busy),
     .owned(owned),
