@@ -64,7 +64,7 @@ $(foreach t,$(TESTS),$(eval COV_BENCH.$(t) := $(call cov_bench,$(t))) \
     $(eval $(call cov_add_bench,$(COV_BENCH.$(t)),$($(t).files),$($(t).top),$(call cov_params,$(t))))) \
   $(eval COV_DEFINES.$(COV_BENCH.$(t)) := $(sort $(COV_DEFINES.$(COV_BENCH.$(t))) $(call cov_defines,$(t)))))
 
-# benches to run (a % stands for any text); every bench by default, as CI runs it
+# benches to run (a % stands for any text); every bench by default
 COV_BENCHES ?= %
 COV_TESTS := $(foreach t,$(TESTS),$(if $(filter $(COV_BENCHES),$(COV_BENCH.$(t))),$(t)))
 COV_OUTSIDE := $(filter-out $(COV_TESTS),$(TESTS))
@@ -78,7 +78,12 @@ COV_UNIT_RESULTS := $(foreach t,$(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DI
 COV_SKIPS := $(foreach t,$(COV_TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),$(COV_DIR)/run/$(t)/bench))
 COV_RUNTIME := $(COV_DIR)/runtime/built
 
-.PHONY: coverage coverage-top coverage-units
+# CI runs the benches that hit a cover point no other bench hits, with every test of each, so a
+# new test of these benches and every new top-level test joins it; make coverage runs all of them
+COV_CI_BENCHES := tb_top% tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk tb_common_ram \
+  tb_common_store_read tb_sbuf tb_tbcode_64_store64
+
+.PHONY: coverage coverage-ci coverage-top coverage-units
 
 coverage:
 	@rm -rf $(COV_DIR)/run $(COV_DIR)/*/built
@@ -87,6 +92,9 @@ coverage:
 	  ($(words $(COV_OUTSIDE)) tests; make coverage runs them): $(COV_OUTSIDE)",:)
 	@scripts/coverage_report.sh $(COV_DIR) "$(COV_TESTS)" "$(KNOWN_ISSUES)" $(COV_GOAL) "$(COVERAGE_KNOWN_MISS)" \
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
+
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COV_BENCHES="$(COV_CI_BENCHES)"
 
 # The top-level bench and its tests have a make of their own, which shares the job slots.
 # In one make they waited behind every unit goal, because make starts the goals in list
