@@ -78,10 +78,12 @@ COV_UNIT_RESULTS := $(foreach t,$(filter-out $(COV_RUN_TOP),$(COV_RUN)),$(COV_DI
 COV_SKIPS := $(foreach t,$(COV_TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BENCH.$(t))),$(COV_DIR)/run/$(t)/bench))
 COV_RUNTIME := $(COV_DIR)/runtime/built
 
-# CI runs the benches that hit a cover point no other bench hits, with every test of each, so a
-# new test of these benches and every new top-level test joins it; make coverage runs all of them
-COV_CI_BENCHES := tb_top% tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk tb_common_ram \
+# CI runs the unit benches that hit a cover point no other unit bench hits, with every test of
+# each. The top-level tests, which run in make test, and every other bench are measured by
+# make coverage alone, and the CI run takes the cover points that only they hit from its own list.
+COV_CI_BENCHES := tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk tb_common_ram \
   tb_common_store_read tb_sbuf tb_tbcode_64_store64
+COV_CI_COVER_WAIVERS := coverage/cover_points_ci.txt
 
 .PHONY: coverage coverage-ci coverage-top coverage-units
 
@@ -94,7 +96,9 @@ coverage:
 	  $(COV_EXCLUSIONS) $(COV_UNCOVERED_BENCHES) $(COV_COVER_WAIVERS)
 
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COV_BENCHES="$(COV_CI_BENCHES)"
+	@mkdir -p $(COV_DIR)
+	@cat $(COV_COVER_WAIVERS) $(COV_CI_COVER_WAIVERS) > $(COV_DIR)/cover_points_ci.txt
+	@$(MAKE) --no-print-directory coverage COV_BENCHES="$(COV_CI_BENCHES)" COV_COVER_WAIVERS=$(COV_DIR)/cover_points_ci.txt
 
 # The top-level bench and its tests have a make of their own, which shares the job slots.
 # In one make they waited behind every unit goal, because make starts the goals in list
