@@ -42,6 +42,10 @@ Missed targets
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
+   * - Clean-clone CI run within 60 minutes on two cores
+     - Not yet run on two cores with ``make coverage-ci``. Its steps take
+       7,271 processor seconds, at least 61 minutes on two cores.
+     - ``.ci/run``
    * - 64-PE lane array on its own at 360 MHz
      - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
        0.3-period input budget; inside the pass controller the same logic
@@ -158,6 +162,18 @@ Limitations and weaknesses
   test runs in both simulators. The gap rate tests draw their sequences from
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
+* CI checks coverage with ``make coverage-ci``, which runs the unit benches
+  of ``COV_CI_BENCHES`` and leaves out the top-level bench, because the full
+  ``make coverage`` took 9,880 of the 14,818 processor seconds of a two-core
+  clean-clone CI run (4,961 s of wall time). ``make coverage-ci`` took 2,333
+  processor seconds on a loaded machine. The nineteen cover points that only
+  the top-level tests hit are listed for the CI run in
+  ``coverage/cover_points_ci.txt``, and the full ``make coverage`` must pass
+  before each release.
+* The host bench does not build in Verilator since the band event was added
+  to the core events: its assignment patterns of ``core_evt`` leave out the
+  new ``band_lo`` field, which the simulator accepts and Verilator refuses.
+  Every host test then fails in ``make coverage`` and ``make coverage-ci``.
 * A lint of the traceback store on its own (``make lint
   LINT_UNITS=tb_store``) fails on parameters of the trace package that only
   the walker uses. The lint of the top level, which CI runs, passes, and so
