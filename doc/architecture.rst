@@ -970,46 +970,46 @@ Default build
 The flat synthesis of the default build (``make synth``) stopped out of
 memory under its 12 GB cap after about 28 minutes. ``make synth-split``
 therefore times the default build in two parts. One core (``msw_core`` with
-``CORE_INDEX=0``) is synthesized at full size. The timing engine then writes a
+``CORE_INDEX=0``) is synthesized at full size, and the timing engine writes a
 timing model of the core's netlist, with a setup and a hold check on each
 input pin, a clock-to-output delay on each output and a combinational arc for
-each path that crosses the core without a register. Its delays are scaled by
-``MODEL_DERATE`` (1.10), because the engine sees no wires and an ideal clock.
-The top is synthesized with that model standing for all 16 cores, so every
-path through a core pin is timed against the core's own logic, and the timing
-engine finally reports the worst path through any core pin. The build's slack
-is the lower of the core's and the top's, and its cells and macros are the
-top's plus 16 times the core's. The model is taken from core 0, and the cores
-differ only in their core number.
+each path that crosses the core without a register. The top is synthesized
+with that model standing for all 16 cores. The same engine times the core's
+own paths and every path of the top, through the model and with no factor on
+its delays, so every path of the build has one figure from one engine at the
+slow corner. That engine sees ideal wires and an ideal clock, so the
+synthesis estimates of the core and the top, which include wires, are given
+beside it. The model is taken from core 0, and the cores differ only in their
+core number. The synthesis notes (Default build in two parts) give the model's
+fit against the engine's timing of the core's netlist.
 
 .. list-table:: Default build at the slow corner (``make synth-split``)
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 34 18 18 15 15
 
    * - Part
-     - Worst setup slack
+     - Timing engine
+     - Synthesis estimate
      - Cells
      - Macros
    * - Core
-     - +6 ps
-     - 477,812
+     - +289 ps
+     - +53 ps
+     - 479,311
      - 29
    * - Top with the 16 core models
-     - +17 ps
-     - 317,603
-     - 80
+     - +249 ps
+     - +9 ps
+     - 316,405
+     - 81
    * - Default build
-     - +6 ps
-     - 7,962,595
-     - 544
+     - +249 ps
+     - +9 ps
+     - 7,985,381
+     - 545
 
-In the same run the timing engine finds +687 ps of slack on the worst path
-through a core pin, from a slot register of the DMA to a core's
-``fill.query_ready``. On the core's own paths the engine at the model's
-derate finds -118 ps, on a ring stop's link output register, where the
-synthesis estimate finds the core met; the derate was fitted on the core
-before the present traceback code, and is now more pessimistic than the
-synthesis estimate.
+The worst path through a core pin meets with +415 ps by the timing engine,
+from a slot register of the DMA to a core's ``fill.query_ready``.
 
 Layout
 ------

@@ -172,11 +172,3 @@ Limitations and weaknesses
   the top-level tests hit are listed for the CI run in
   ``coverage/cover_points_ci.txt``, and the full ``make coverage`` must pass
   before each release.
-* The host bench does not build in Verilator since the band event was added
-  to the core events: its assignment patterns of ``core_evt`` leave out the
-  new ``band_lo`` field, which the simulator accepts and Verilator refuses.
-  Every host test then fails in ``make coverage`` and ``make coverage-ci``.
-* A lint of the traceback store on its own (``make lint
-  LINT_UNITS=tb_store``) fails on parameters of the trace package that only
-  the walker uses. The lint of the top level, which CI runs, passes, and so
-  does the walker's own.
