@@ -97,7 +97,8 @@ module msw_formal_ring
         .push_payload   (push_payload[s]),
         .drop           (drop[s]),
         .drop_type      (drop_type),
-        .drop_dest      (drop_dest)
+        .drop_dest      (drop_dest),
+        .blocked        ('0)
     );
 
     assign drop_marked[s] = drop[s] && head_payload[1][0];

@@ -232,7 +232,13 @@ module msw_formal_ring_pair
       .report_valid  (a_report_valid),
       .report_slot   (a_report_slot),
       .report_epoch  (a_report_epoch),
-      .report_take   (take[0])
+      .report_take   (take[0]),
+      .run_start     (1'b0),
+      .run_slot      ('0),
+      .run_epoch     ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .blocked       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // end b
@@ -324,7 +330,13 @@ module msw_formal_ring_pair
       .report_valid  (b_report_valid),
       .report_slot   (b_report_slot),
       .report_epoch  (b_report_epoch),
-      .report_take   (take[1])
+      .report_take   (take[1]),
+      .run_start     (1'b0),
+      .run_slot      ('0),
+      .run_epoch     ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .blocked       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // reset in the first two cycles, so the input registers of the receivers settle

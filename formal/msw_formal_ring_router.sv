@@ -18,7 +18,8 @@ module msw_formal_ring_router
     input logic      [TAG_W-1:0] inject_tag,
     input logic                  deliver_ready,
     input logic                  window_open,
-    input logic      [      1:0] credit_ok
+    input logic      [      1:0] credit_ok,
+    input logic      [(1 << (SLOT_W + EPOCH_W))-1:0] blocked
 );
 
   flit_hdr_t                      head_hdr       [2];
@@ -65,7 +66,8 @@ module msw_formal_ring_router
       .push_payload   (push_payload),
       .drop           (drop),
       .drop_type      (drop_type),
-      .drop_dest      (drop_dest)
+      .drop_dest      (drop_dest),
+      .blocked        (blocked)
   );
 
   // reset in the first cycle, and the stop's position is fixed
@@ -126,6 +128,8 @@ module msw_formal_ring_router
   logic [1:0] to_link;
   logic [1:0] to_drop;
   logic       injected;
+  logic [2:0] stale;
+  logic [2:0] sent;
 
   for (genvar v = 0; v < 2; v++) begin : gen_fate
     assign local_head[v]  = head_valid[v] && !isolated && (head_hdr[v].dest == core_id);
@@ -152,11 +156,21 @@ module msw_formal_ring_router
 
   assign injected = u_router.forward_grant[2];
 
+  // a flit of a blocked run leaves its queue without a push
+  assign stale = {blocked[{inject_hdr.slot, inject_hdr.epoch}],
+                  blocked[{head_hdr_1.slot, head_hdr_1.epoch}],
+                  blocked[{head_hdr_0.slot, head_hdr_0.epoch}]};
+  assign sent = {injected, to_link} & ~stale;
+
   // a forwarded flit keeps its header and payload and leaves on vc1 after the dateline
   push_has_one_source :
   assert property (@(posedge clk) !rst_n
-      || (push_valid == ((32'(to_link[0]) + 32'(to_link[1]) + 32'(injected)) == 1))
+      || (push_valid == ((32'(sent[0]) + 32'(sent[1]) + 32'(sent[2])) == 1))
       && ((32'(to_link[0]) + 32'(to_link[1]) + 32'(injected)) <= 1));
+
+  blocked_run_kept_out :
+  assert property (@(posedge clk) !rst_n || !push_valid
+      || !blocked[{push_hdr.slot, push_hdr.epoch}]);
 
   push_obeys_link :
   assert property (@(posedge clk) !rst_n || !push_valid

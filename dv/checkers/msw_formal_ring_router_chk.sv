@@ -30,7 +30,9 @@ module msw_formal_ring_router_chk
     input core_id_t                        drop_dest,
     input logic                            deliver_load,
     input logic       [               1:0] deliver_grant,
-    input logic       [               2:0] forward_grant
+    input logic       [               2:0] forward_grant,
+
+    input logic [(1 << (SLOT_W + EPOCH_W))-1:0] blocked
 );
 
   // where each head goes this cycle
@@ -39,6 +41,8 @@ module msw_formal_ring_router_chk
   logic [1:0] to_link;
   logic [1:0] to_drop;
   logic       injected;
+  logic [2:0] stale;
+  logic [2:0] sent;
 
   assign local_head[0] = head_valid[0] && !isolated && (head_hdr_0.dest == core_id);
   assign local_head[1] = head_valid[1] && !isolated && (head_hdr_1.dest == core_id);
@@ -46,6 +50,12 @@ module msw_formal_ring_router_chk
   assign to_link = forward_grant[1:0];
   assign to_drop = {drop, 1'b0};
   assign injected = forward_grant[2];
+  assign stale = {
+    blocked[{inject_hdr.slot, inject_hdr.epoch}],
+    blocked[{head_hdr_1.slot, head_hdr_1.epoch}],
+    blocked[{head_hdr_0.slot, head_hdr_0.epoch}]
+  };
+  assign sent = {injected, to_link} & ~stale;
 
   for (genvar v = 0; v < 2; v++) begin : gen_fate
     pop_has_one_fate :
@@ -71,11 +81,17 @@ module msw_formal_ring_router_chk
 
   push_has_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid == $onehot(
-      {to_link, injected}
+      sent
   ) && $onehot0(
       {to_link, injected}
   ))
   else $error("%m: push without exactly one source");
+
+  blocked_run_kept_out :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !blocked[{
+    push_hdr.slot, push_hdr.epoch
+  }])
+  else $error("%m: flit of a blocked run pushed to the link");
 
   push_obeys_link :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,5 +188,6 @@ bind msw_ring_router msw_formal_ring_router_chk u_formal_ring_router_chk (
     .drop_dest      (drop_dest),
     .deliver_load   (deliver_load),
     .deliver_grant  (deliver_grant),
-    .forward_grant  (forward_grant)
+    .forward_grant  (forward_grant),
+    .blocked        (blocked)
 );

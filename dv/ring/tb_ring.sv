@@ -107,6 +107,23 @@ module tb_ring;
   int fence_pair[N][N][2];
   int fence_episode[N][N][2];
 
+  // run starts per stop, and the runs each end reported, which may not enter its pair until
+  // the bench starts a run of the same slot and epoch at that stop
+  logic run_start[N];
+  slot_t run_slot[N];
+  epoch_t run_epoch[N];
+  bit [63:0] blocked_runs[N][2];
+  logic [63:0] design_blocked[N][2];
+  int entry_violations = 0;
+  int tag_taken[N][2][64];
+
+  // flits the test queues at a port ahead of the random traffic
+  typedef struct {
+    int dest;
+    int tag;
+  } tb_manual_t;
+  tb_manual_t manual_q[N][2][$];
+
   // pair state from the link_down ports
   logic [N-1:0] pair_down;
   logic [N-1:0] pair_down_q = '0;
@@ -174,6 +191,9 @@ module tb_ring;
         .rst_n(rst_n),
         .core_id(core_id_t'(c)),
         .isolated(isolated[c]),
+        .run_start(run_start[c]),
+        .run_slot(run_slot[c]),
+        .run_epoch(run_epoch[c]),
         .cw_in(seen_cw[(c+N-1)%N]),
         .ccw_in(seen_ccw[(c+1)%N]),
         .cw_out(ring_cw[c]),
@@ -298,22 +318,65 @@ module tb_ring;
         return (tries < 100) ? dest : -1;
       endfunction
 
-      task automatic new_flit(input int dest);
-        tx_hdr.ftype <= (d == CW) ? ($urandom_range(
-            1
-        ) ? FLIT_ROW : FLIT_REDUCE) : ($urandom_range(
-            1
-        ) ? FLIT_WALK_START : FLIT_HANDOFF);
-        tx_hdr.vc <= 1'($urandom_range(1));
+      // A new flit never belongs to a run that an end on its way blocks while its pair is up,
+      // because a flit sent towards a down pair may be discarded anyway. The stop's own bits are
+      // read too, since an end can be up again before its report reaches the bench.
+      function automatic bit tag_free(input int dest, input int tag);
+        int k;
+        k = c;
+        for (int hop = 0; hop < N && k != dest; hop++) begin
+          if ((blocked_runs[k][d][tag] || design_blocked[k][d][tag]) &&
+              !pair_down[(d == CW) ? k : (k + N - 1) % N])
+            return 1'b0;
+          k = (d == CW) ? (k + 1) % N : (k + N - 1) % N;
+        end
+        return 1'b1;
+      endfunction
+
+      function automatic int pick_tag(input int dest);
+        int tag;
+        tag = $urandom_range(63);
+        for (int tries = 0; tries < 64 && !tag_free(dest, tag); tries++) tag = $urandom_range(63);
+        return tag_free(dest, tag) ? tag : -1;
+      endfunction
+
+      task automatic manual_flit(input tb_manual_t m);
+        tx_hdr.ftype <= (d == CW) ? FLIT_ROW : FLIT_WALK_START;
+        tx_hdr.vc <= 1'b0;
+        tx_hdr.dest <= core_id_t'(m.dest);
+        tx_hdr.slot <= slot_t'(m.tag % 16);
+        tx_hdr.epoch <= epoch_t'(m.tag / 16);
+        tx_payload <= {32'(c), 32'(d), 32'(serial[c][d]), $urandom()};
+        serial[c][d]++;
+      endtask
+
+      task automatic new_flit(input int dest, output bit made);
+        flit_type_e ftype;
+        logic vc;
+        int slot;
+        int epoch;
+        int tag;
+        ftype = (d == CW) ? ($urandom_range(1) ? FLIT_ROW : FLIT_REDUCE) :
+            ($urandom_range(1) ? FLIT_WALK_START : FLIT_HANDOFF);
+        vc = 1'($urandom_range(1));
+        slot = $urandom_range(15);
+        epoch = $urandom_range(3);
+        tag = 16 * epoch + slot;
+        if (!tag_free(dest, tag)) tag = pick_tag(dest);
+        made = (tag >= 0);
+        if (!made) return;
+        tx_hdr.ftype <= ftype;
+        tx_hdr.vc <= vc;
         tx_hdr.dest <= core_id_t'(dest);
-        tx_hdr.slot <= slot_t'($urandom_range(15));
-        tx_hdr.epoch <= epoch_t'($urandom_range(3));
+        tx_hdr.slot <= slot_t'(tag % 16);
+        tx_hdr.epoch <= epoch_t'(tag / 16);
         tx_payload <= {32'(c), 32'(d), 32'(serial[c][d]), $urandom()};
         serial[c][d]++;
       endtask
 
       function automatic tb_flit_t expectation();
         tb_flit_t e;
+        int k;
         e.payload = tx_payload;
         e.tag = {tx_hdr.epoch, tx_hdr.slot};
         e.inject = cycle;
@@ -329,6 +392,16 @@ module tb_ring;
             e.risk_episode = down_count[k];
           end
         end
+        // a flit whose run an end on its way blocks is discarded at that end
+        k = c;
+        for (int hop = 0; hop < N && k != int'(tx_hdr.dest); hop++) begin
+          if (!e.lossable && (blocked_runs[k][d][e.tag] || design_blocked[k][d][e.tag])) begin
+            e.lossable = 1'b1;
+            e.risk_pair = (d == CW) ? k : (k + N - 1) % N;
+            e.risk_episode = down_count[e.risk_pair];
+          end
+          k = (d == CW) ? (k + 1) % N : (k + N - 1) % N;
+        end
         // a flit offered to this stop's own down end goes to its transmitter
         if (link_down[c][d]) e.doomed_end = 2 * c + d;
         return e;
@@ -343,6 +416,7 @@ module tb_ring;
 
       always @(posedge clk) begin
         int dest;
+        bit made;
         if (tx_valid && tx_ready && (tx_hdr.dest >= N || isolated[tx_hdr.dest])) begin
           strays[c][d]++;
           strays_to[tx_hdr.dest%N][d]++;
@@ -354,14 +428,15 @@ module tb_ring;
           inject_cycle[c][d] <= cycle;
           tx_valid <= 1'b0;
         end
-        if ((!tx_valid || tx_ready) && traffic_on && dir_on[d] && inject_enable[c][d] && !isolated[c] &&
-            ($urandom_range(
-                999
-            ) < inject_permille)) begin
+        if ((!tx_valid || tx_ready) && manual_q[c][d].size() != 0) begin
+          tx_valid <= 1'b1;
+          manual_flit(manual_q[c][d].pop_front());
+        end else if ((!tx_valid || tx_ready) && traffic_on && dir_on[d] && inject_enable[c][d] &&
+                     !isolated[c] && ($urandom_range(999) < inject_permille)) begin
           dest = pick_dest();
           if (dest >= 0) begin
-            tx_valid <= 1'b1;
-            new_flit(dest);
+            new_flit(dest, made);
+            if (made) tx_valid <= 1'b1;
           end
         end
         rx_ready <= ($urandom_range(999) < ((ready_override[c][d] >= 0) ? ready_override[c][d] :
@@ -377,12 +452,35 @@ module tb_ring;
           src = int'(rx_payload[127:96]);
           deliver_cycle[c][d] <= cycle;
           last_delivery = cycle;
+          tag_taken[c][d][{rx_hdr.epoch, rx_hdr.slot}]++;
           delivered[c][d]++;
           if (rx_hdr.dest != c) error($sformatf("stop %0d took a flit for %0d", c, rx_hdr.dest));
           else if (src >= N || int'(rx_payload[95:64]) != d)
             error($sformatf("stop %0d dir %0d took a flit of unknown origin", c, d));
           else take_delivery(src, c, d, rx_payload);
         end
+      end
+    end
+
+    // nothing of a blocked run is written into an end's replay buffer
+    for (genvar d = 0; d < 2; d++) begin : gen_entry
+      assign design_blocked[c][d] = u_stop.blocked[d];
+
+      always @(posedge clk) begin
+        flit_hdr_t pushed;
+        pushed = u_stop.gen_dir[d].u_router.push_hdr;
+        if (rst_n && u_stop.gen_dir[d].u_tx.written && blocked_runs[c][d][{pushed.epoch, pushed.slot}]) begin
+          entry_violations++;
+          error($sformatf("stop %0d end %0d took a flit of reported slot %0d epoch %0d into its pair",
+                          c, d, pushed.slot, pushed.epoch));
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && run_start[c]) begin
+        blocked_runs[c][CW][{run_epoch[c], run_slot[c]}] = 1'b0;
+        blocked_runs[c][CCW][{run_epoch[c], run_slot[c]}] = 1'b0;
       end
     end
 
@@ -402,6 +500,7 @@ module tb_ring;
               link_fail[c].epoch != ras[c].info[9:8])
             error($sformatf("stop %0d link failure event without its link_fail report", c));
           reported_tags[pair][ras[c].info[9:4]] = 1'b1;
+          blocked_runs[c][ras[c].info[0]][ras[c].info[9:4]] = 1'b1;
           reports[pair]++;
         end else if (ras[c].kind == RAS_FLIT_DROP) begin
           int dir;
@@ -891,6 +990,32 @@ module tb_ring;
     end
   endtask
 
+  // a run of one slot and epoch starts at the listed stops, one cycle
+  task automatic start_run(input bit [N-1:0] stops, input int tag);
+    for (int c = 0; c < N; c++) begin
+      run_start[c] <= stops[c];
+      run_slot[c]  <= slot_t'(tag % 16);
+      run_epoch[c] <= epoch_t'(tag / 16);
+    end
+    clocks(1);
+    for (int c = 0; c < N; c++) run_start[c] <= 1'b0;
+  endtask
+
+  // new runs of every slot and epoch at every stop, so that traffic after a fault may use any
+  // tag again
+  task automatic start_every_run();
+    for (int tag = 0; tag < 64; tag++) start_run('1, tag);
+    clocks(1);
+  endtask
+
+  task automatic queue_flits(input int src, input int d, input int dest, input int tag,
+                             input int count);
+    tb_manual_t m;
+    m.dest = dest;
+    m.tag  = tag;
+    repeat (count) manual_q[src][d].push_back(m);
+  endtask
+
   task automatic clear_traffic_shape();
     cross_pair = -1;
     blocked_pair = -1;
@@ -1100,7 +1225,8 @@ module tb_ring;
     else if (up_time > UP_BOUND) error($sformatf("pair 0 came up %0d cycles after the release", up_time));
     if (reports[0] == 0) error("no link failure was reported");
 
-    // new traffic everywhere
+    // new runs and new traffic everywhere
+    start_every_run();
     clear_traffic_shape();
     inject_permille = 400;
     run_traffic(4000);
@@ -1189,6 +1315,7 @@ module tb_ring;
       else if (waited > UP_BOUND)
         error($sformatf("trial %0d: pair %0d came up %0d cycles after the fault", trial, pair,
                         waited));
+      start_every_run();
     end
     blocked_pair = -1;
     run_traffic(3000);
@@ -1292,6 +1419,7 @@ module tb_ring;
       episodes = down_count[0];
       wait_pair(0, 1'b0, 5000, waited);
       if (pair_down[0]) error($sformatf("trial %0d: pair 0 did not come up", trial));
+      start_every_run();
       clocks(600);
       traffic_on = 1'b0;
       clocks(200);
@@ -1310,6 +1438,82 @@ module tb_ring;
     $display("ring: the stale reset case was reached in %0d of 6 trials, %0d flits discarded",
              reached, lost_total);
     if (reached == 0) error("the stale reset case was never reached");
+  endtask
+
+  // Flits of a run wait in stop 1's clockwise buffer behind a flit for stop 1 that its core
+  // does not take, and the clockwise wire of pair 1 breaks while stop 1 sends flits of the
+  // same run into it. Stop 1 reports the run, and the pair comes up again before the waiting
+  // flits reach its entry. The retry starts under the next epoch while they still wait, and
+  // once stop 1 takes its flit, none of the failed run's may enter pair 1, while every flit of
+  // the retry arrives. A run of the same slot and epoch, started later, passes again.
+  task automatic test_fail_queued();
+    int failed_run;
+    int retry_run;
+    int other_run;
+    int waited;
+    int queued;
+
+    failed_run = 16 * 1 + 5;
+    retry_run = 16 * 2 + 5;
+    other_run = 3;
+    clear_traffic_shape();
+    strict_old = 1'b1;
+    traffic_on = 1'b0;
+    ready_override[1][CW] = 0;
+    start_run(4'b0111, failed_run);
+    clocks(20);
+
+    queue_flits(0, CW, 1, other_run, 2);
+    queue_flits(0, CW, 2, failed_run, 4);
+    clocks(40);
+    if (gen_stop[1].u_stop.gen_dir[CW].u_rx.fifo_level[0] != 5)
+      error($sformatf("stop 1's clockwise buffer holds %0d flits, not 5",
+                      gen_stop[1].u_stop.gen_dir[CW].u_rx.fifo_level[0]));
+
+    hold_wire[wire_of(1, CW)] = 1'b1;
+    queue_flits(1, CW, 2, failed_run, 3);
+    wait_pair(1, 1'b1, 2000, waited);
+    if (!pair_down[1]) error("pair 1 did not go down");
+    waited = 0;
+    while (!blocked_runs[1][CW][failed_run] && waited < 200) begin
+      clocks(1);
+      waited++;
+    end
+    if (!blocked_runs[1][CW][failed_run]) error("stop 1 did not report the run");
+    hold_wire[wire_of(1, CW)] = 1'b0;
+    wait_pair(1, 1'b0, 2000, waited);
+    if (pair_down[1]) error("pair 1 did not come up");
+
+    // the case: the run's flits still wait at the entry of the restarted pair
+    queued = gen_stop[1].u_stop.gen_dir[CW].u_rx.fifo_level[0];
+    if (queued != 5) error($sformatf("%0d flits wait at stop 1 when pair 1 comes up, not 5", queued));
+
+    start_run(4'b0111, retry_run);
+    queue_flits(0, CW, 2, retry_run, 3);
+    queue_flits(1, CW, 2, retry_run, 2);
+    clocks(30);
+    if (gen_stop[1].u_stop.gen_dir[CW].u_rx.fifo_level[0] != 8)
+      error("the retry's flits are not queued behind the failed run's");
+    ready_override[1][CW] = -1;
+    drain(5000);
+    if (tag_taken[2][CW][failed_run] != 0)
+      error($sformatf("stop 2 took %0d flits of the failed run", tag_taken[2][CW][failed_run]));
+    if (tag_taken[2][CW][retry_run] != 5)
+      error($sformatf("stop 2 took %0d of the retry's 5 flits", tag_taken[2][CW][retry_run]));
+    if (tag_taken[1][CW][other_run] != 2)
+      error($sformatf("stop 1 took %0d of its 2 flits", tag_taken[1][CW][other_run]));
+
+    // the slot's epoch comes round
+    start_run(4'b0111, failed_run);
+    queue_flits(0, CW, 2, failed_run, 2);
+    drain(5000);
+    if (tag_taken[2][CW][failed_run] != 2)
+      error($sformatf("stop 2 took %0d of 2 flits of a new run of the same slot and epoch",
+                      tag_taken[2][CW][failed_run]));
+    check_reports();
+    if (down_count[1] != 1) error($sformatf("pair 1 went down %0d times", down_count[1]));
+    $display("ring: %0d flits waited at stop 1 when pair 1 came up, %0d of them of the failed run; %0d entered the pair, the retry's %0d of 5 arrived",
+             queued, queued - 1, entry_violations, tag_taken[2][CW][retry_run]);
   endtask
 
   task automatic test_latency();
@@ -1376,6 +1580,13 @@ module tb_ring;
       end
     end
     for (int w = 0; w < 2 * N; w++) noise_permille[w] = 0;
+    for (int c = 0; c < N; c++) begin
+      run_start[c] = 1'b0;
+      run_slot[c] = '0;
+      run_epoch[c] = '0;
+      blocked_runs[c] = '{'0, '0};
+      for (int d = 0; d < 2; d++) for (int t = 0; t < 64; t++) tag_taken[c][d][t] = 0;
+    end
     clear_traffic_shape();
     clocks(5);
     rst_n <= 1'b1;
@@ -1398,6 +1609,7 @@ module tb_ring;
       "fail_dead": test_fail_dead();
       "fail_handshake": test_fail_handshake();
       "stale_reset": test_stale_reset();
+      "fail_queued": test_fail_queued();
       "latency": test_latency();
       "throughput": test_throughput(0);
       "throughput_errors": test_throughput(100);

@@ -33,7 +33,12 @@ module msw_ring_link_end
     output logic   report_valid,
     output slot_t  report_slot,
     output epoch_t report_epoch,
-    input  logic   report_take
+    input  logic   report_take,
+
+    input  logic                                   run_start,
+    input  slot_t                                  run_slot,
+    input  epoch_t                                 run_epoch,
+    output logic   [(1 << (SLOT_W + EPOCH_W))-1:0] blocked
 );
 
   typedef struct packed {
@@ -58,6 +63,7 @@ module msw_ring_link_end
   logic      last_valid;
   run_tag_t  last_tag;
   run_tag_t  report_tag;
+  run_tag_t  start_tag;
 
   assign up = !down;
   assign drained = !tx_drain_valid && (rx_held_valid == '0);
@@ -135,7 +141,21 @@ module msw_ring_link_end
     end
   end
 
-  assign report_slot  = report_tag.slot;
+  assign report_slot = report_tag.slot;
   assign report_epoch = report_tag.epoch;
+
+  // A reported run stays blocked at the entry to the pair until a run with the same slot
+  // and epoch starts at this core, because its flits can outlast the handshake while the
+  // retry runs under the next epoch. A report in the cycle of such a start wins.
+  assign start_tag = '{slot: run_slot, epoch: run_epoch};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked <= '0;
+    end else begin
+      if (run_start) blocked[start_tag] <= 1'b0;
+      if (capture) blocked[capture_tag] <= 1'b1;
+    end
+  end
 
 endmodule

@@ -31,7 +31,9 @@ module msw_ring_router
 
     output logic       drop,
     output flit_type_e drop_type,
-    output core_id_t   drop_dest
+    output core_id_t   drop_dest,
+
+    input logic [(1 << (SLOT_W + EPOCH_W))-1:0] blocked
 );
 
   localparam int LOCAL = 2;
@@ -50,6 +52,10 @@ module msw_ring_router
   logic       local_open;
   logic       local_turn;
   logic       local_take;
+
+  logic [1:0] head_stale;
+  logic       inject_stale;
+  logic [2:0] stale;
 
   // heads for this core, heads passing through
   for (genvar v = 0; v < 2; v++) begin : gen_head
@@ -124,7 +130,14 @@ module msw_ring_router
     else if (inject_valid && (through_grant != '0)) local_turn <= 1'b1;
   end
 
-  assign push_valid = |forward_grant;
+  // a flit of a blocked run is taken from its queue and never reaches the transmitter
+  for (genvar v = 0; v < 2; v++) begin : gen_stale
+    assign head_stale[v] = blocked[{head_hdr[v].slot, head_hdr[v].epoch}];
+  end
+  assign inject_stale = blocked[{inject_hdr.slot, inject_hdr.epoch}];
+  assign stale = {inject_stale, head_stale};
+
+  assign push_valid = |(forward_grant & ~stale);
 
   always_comb begin
     push_hdr = inject_hdr;

@@ -9,6 +9,10 @@ module msw_ring_stop
     input core_id_t core_id,
     input logic     isolated,
 
+    input logic   run_start,
+    input slot_t  run_slot,
+    input epoch_t run_epoch,
+
     input  flit_t cw_in,
     input  flit_t ccw_in,
     output flit_t cw_out,
@@ -32,6 +36,9 @@ module msw_ring_stop
     logic [LINK_CREDIT_W-1:0] credit0;
     logic [LINK_CREDIT_W-1:0] credit1;
   } link_fields_t;
+
+  // one bit per slot and epoch
+  typedef logic [(1 << (SLOT_W + EPOCH_W))-1:0] run_mask_t;
 
   // index 0 is the clockwise direction, 1 the counter-clockwise one
   flit_t                             link_in        [2];
@@ -73,6 +80,7 @@ module msw_ring_stop
   logic         [               1:0] drop;
   flit_type_e                        drop_type      [2];
   core_id_t                          drop_dest      [2];
+  run_mask_t                         blocked        [2];
 
   logic                              inject_valid   [2];
   logic                              inject_ready   [2];
@@ -172,7 +180,8 @@ module msw_ring_stop
         .push_payload(push_payload[d]),
         .drop(drop[d]),
         .drop_type(drop_type[d]),
-        .drop_dest(drop_dest[d])
+        .drop_dest(drop_dest[d]),
+        .blocked(blocked[d])
     );
 
     msw_ring_link_tx #(
@@ -234,7 +243,11 @@ module msw_ring_stop
         .report_valid(report_valid[d]),
         .report_slot(report_slot[d]),
         .report_epoch(report_epoch[d]),
-        .report_take(report_take[d])
+        .report_take(report_take[d]),
+        .run_start(run_start),
+        .run_slot(run_slot),
+        .run_epoch(run_epoch),
+        .blocked(blocked[d])
     );
   end
 
