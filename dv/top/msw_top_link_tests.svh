@@ -484,6 +484,146 @@ task automatic test_link_crc_burst();
   check_no_memory_events();
 endtask
 
+// Flits of a failed run held in stop 1 while the retry of the same slot runs. Pair 1 fails
+// inside a whole-ring run, whose retry must wait for it, and comes straight back up. Once the run is stopped, stop 0 injects
+// flits of the failed run in place of its idle core, two for core 1, whose deliveries are held,
+// and three for core 2 behind them. The retry starts on the same slot with the old flits still
+// queued, and after the hold none of them may be written into stop 1's clockwise end.
+bit stale_watch = 0;
+bit stale_known = 0;
+slot_t stale_slot;
+epoch_t stale_epoch;
+int stale_entered = 0;
+int stale_delivered = 0;
+bit retry_started = 0;
+slot_t retry_slot;
+epoch_t retry_epoch;
+flit_hdr_t stale_hdr;
+logic [FLIT_PAYLOAD_W-1:0] stale_payload;
+
+`ifndef MSW_GATE_LEVEL
+always @(posedge clk) begin
+  if (stale_watch && rst_n) begin
+    if (!stale_known && u_top.gen_core[1].u_core.link_fail.valid) begin
+      stale_known = 1;
+      stale_slot  = u_top.gen_core[1].u_core.link_fail.slot;
+      stale_epoch = u_top.gen_core[1].u_core.link_fail.epoch;
+    end
+    if (stale_known && !retry_started && u_top.gen_core[1].u_core.u_ring_stop.run_start) begin
+      retry_started = 1;
+      retry_slot = u_top.gen_core[1].u_core.u_ring_stop.run_slot;
+      retry_epoch = u_top.gen_core[1].u_core.u_ring_stop.run_epoch;
+    end
+    if (stale_known && u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_tx.written &&
+        u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_router.push_hdr.slot == stale_slot &&
+        u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_router.push_hdr.epoch == stale_epoch)
+      stale_entered++;
+    if (stale_known && u_top.gen_core[2].u_core.cw_rx.valid && u_top.gen_core[2].u_core.cw_rx.ready &&
+        u_top.gen_core[2].u_core.cw_rx.hdr.slot == stale_slot &&
+        u_top.gen_core[2].u_core.cw_rx.hdr.epoch == stale_epoch)
+      stale_delivered++;
+  end
+end
+`endif
+
+task automatic inject_stale_flit(input int dest, input int serial, output bit sent);
+  refuse_on_netlist();
+  sent = 0;
+`ifndef MSW_GATE_LEVEL
+  stale_hdr = '{
+      ftype: FLIT_ROW,
+      vc: 1'b0,
+      dest: core_id_t'(dest),
+      slot: stale_slot,
+      epoch: stale_epoch
+  };
+  stale_payload = FLIT_PAYLOAD_W'(serial);
+  @(negedge clk);
+  force u_top.gen_core[0].u_core.cw_tx.hdr = stale_hdr;
+  force u_top.gen_core[0].u_core.cw_tx.payload = stale_payload;
+  force u_top.gen_core[0].u_core.cw_tx.valid = 1'b1;
+  for (int k = 0; k < 100 && !sent; k++) begin
+    @(posedge clk);
+    sent = u_top.gen_core[0].u_core.cw_tx.ready;
+  end
+  @(negedge clk);
+  release u_top.gen_core[0].u_core.cw_tx.valid;
+  release u_top.gen_core[0].u_core.cw_tx.hdr;
+  release u_top.gen_core[0].u_core.cw_tx.payload;
+`endif
+endtask
+
+task automatic test_link_queued();
+  tb_job_t t;
+  bit seen;
+  bit sent;
+  int queued;
+  longint start_cycle;
+  int pairs[$];
+  int slots[$];
+
+  refuse_on_netlist();
+  expect_clean_ras = 0;
+  start(5, 5);
+  pass_job(t, 0, $clog2(NUM_CORES), 0, 2);
+  submit(t);
+  pending[t.tag].retried = 1;
+  wait_row_flit(1, 100000, seen);
+  if (!seen) fail("no row flit crossed pair 1");
+`ifndef MSW_GATE_LEVEL
+  stale_watch = 1;
+  hold_link(1, 0);
+  start_cycle = cycle;
+  while (!stale_known && cycle - start_cycle < 5000) @(posedge clk);
+  if (!stale_known) fail("stop 1 reported no link failure");
+  release_link(1, 0);
+  start_cycle = cycle;
+  while (u_top.pair_down[1] && cycle - start_cycle < 2000) @(posedge clk);
+  if (u_top.pair_down[1]) fail("pair 1 did not come up");
+
+  // the failed run's cores stop, then stop 0 sends the old flits
+  @(negedge clk);
+  force u_top.gen_core[1].u_core.cw_rx.ready = 1'b0;
+  start_cycle = cycle;
+  while ((u_top.job[0].busy || u_top.job[1].busy || u_top.job[2].busy) &&
+         cycle - start_cycle < 20000)
+    @(posedge clk);
+  for (int n = 0; n < 5; n++) begin
+    if (u_top.gen_core[0].u_core.cw_tx.valid) fail("core 0 sent before the old flits were in");
+    inject_stale_flit((n < 2) ? 1 : 2, n, sent);
+    if (!sent) fail("stop 0 took no old flit");
+  end
+
+  // the retry runs on the same slot while the old flits wait
+  start_cycle = cycle;
+  while (!retry_started && cycle - start_cycle < 20000) @(posedge clk);
+  if (!retry_started) fail("the retry did not start at core 1");
+  else if (retry_slot != stale_slot || retry_epoch == stale_epoch)
+    fail($sformatf("core 1 started slot %0d epoch %0d after slot %0d epoch %0d failed", retry_slot,
+                   retry_epoch, stale_slot, stale_epoch));
+  repeat (300) @(posedge clk);
+  queued = u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_rx.fifo_level[0];
+  if (queued < 4) fail($sformatf("%0d flits wait in stop 1 while the retry runs", queued));
+  @(negedge clk);
+  release u_top.gen_core[1].u_core.cw_rx.ready;
+`endif
+
+  wait_all(1000000);
+  wait_idle(5000);
+  stale_watch = 0;
+  pairs.push_back(1);
+  slots.push_back(0);
+  check_link_log(pairs, slots);
+  if (stale_entered != 0)
+    fail($sformatf("%0d flits of the failed run entered pair 1 after it came up", stale_entered));
+  if (stale_delivered != 0)
+    fail($sformatf("core 2 was handed %0d flits of the failed run", stale_delivered));
+  check_no_memory_events();
+  $display("slot %0d epoch %0d failed on pair 1, its retry ran as epoch %0d with %0d flits waiting in stop 1, %0d flits of the failed run entered the pair",
+           stale_slot, stale_epoch, retry_epoch, queued, stale_entered);
+endtask
+
+`MSW_TOP_TEST("link_queued", test_link_queued())
 `MSW_TOP_TEST("link_fail", test_link_fail())
 `MSW_TOP_TEST("link_fail_crc", test_link_fail_crc())
 `MSW_TOP_TEST("link_dead", test_link_dead())

@@ -33,7 +33,7 @@ $(call msw_test,top_c8p64s32_store_behind,dv/top/top_tb.f,tb_top, \
   +test=store_behind +name=c8p64s32_store_behind $(TOP_BUILD_c8p64s32),1,msw_top)
 
 # ring link faults, at the default build and at 4 cores of 16 PEs with 32 KiB stores
-TOP_LINK_TESTS := link_fail link_fail_crc link_dead link_outside link_crc_burst
+TOP_LINK_TESTS := link_fail link_fail_crc link_dead link_outside link_crc_burst link_queued
 TOP_BUILD_c4p16s32 := -G NUM_CORES=4 -G PES_PER_CORE=16 -G TB_STORE_KIB=32
 
 $(foreach t,$(TOP_LINK_TESTS), \
