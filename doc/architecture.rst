@@ -685,6 +685,16 @@ reports the slot and epoch of a discarded data flit, as a RAS_LINK_FAIL event
 and on ``link_fail``, when they differ from the last ones it reported since it
 went down.
 
+Flits of the failed run can outlast the handshake in the stop, for example in
+a VC buffer behind a flit for the stop's own core. Each end controller
+therefore keeps one bit per slot and epoch, set by each of its reports and
+cleared when the core starts a run of that slot and epoch (``run_start``,
+taken from the core's ``start`` and job context). The router compares the
+slot and epoch of both VC heads and of the injection port with these bits
+beside its arbitration, and a granted flit of a blocked run leaves its queue
+without a push to the transmitter. The retry runs under the next epoch, so
+its flits pass while the failed run's are discarded at the entry.
+
 The pair comes back up through a handshake of reset flits. Each down end sends
 a reset flit every cycle with its target generation and its peer-seen bit. It
 restarts in that generation, with its sequence numbers and counts at zero and

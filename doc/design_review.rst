@@ -305,9 +305,15 @@ was reviewed again by working cases through it.
      - high
      - Going down discards everything held for the pair (replay buffers, VC
        buffers and flits waiting to enter), and a down end discards every
-       flit that reaches it.
+       flit that reaches it. A flit of a reported run that still waits in
+       the stop after the handshake is discarded at the entry to the pair
+       until a run of the same slot and epoch starts at the stop's core.
      - ``ring_fail_full`` (a full replay window on both VCs, full entry
-       queues and a full receiver), ``ring_fail_dead``, ``top_link_fail``
+       queues and a full receiver), ``ring_fail_dead``, ``top_link_fail``,
+       ``ring_fail_queued`` (the failed run's flits queued behind a flit for
+       the stop's own core while the pair restarts and the retry starts),
+       ``top_link_queued`` (the retry of the same slot runs while flits of
+       the failed run wait in a stop)
    * - 20
      - Reset flits of the new generation that trailed the peer's restart
        carried its counts from before the reset. The restarted end took them,

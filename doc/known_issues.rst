@@ -112,7 +112,9 @@ Limitations and weaknesses
   more are cover runs that reach the handshake's follow and restart. A run
   of link progress with two corrupted flits passed at depth 40 in about 15
   minutes, and the link pair at depth 24 in 194 s, outside ``make formal``.
-  The ring proof holds isolation fixed and covers the clockwise direction.
+  The ring proof holds isolation fixed, covers the clockwise direction and
+  blocks no run at the routers' entries, whose discard only the router
+  proof covers.
 * The RAS manager remembers four corrected locations per source and job run,
   so a run that keeps reading more than four corrected locations of one
   source counts them again as they are replaced.
@@ -121,14 +123,12 @@ Limitations and weaknesses
   round to the remembered value is not logged.
 * A dispatch within about two cycles of a stop reporting its link pair down
   is not held back. That run fails with LINK_ERROR and is retried.
-* A flit of the failed run that still waits in a stop to enter a pair when
-  the pair's handshake ends, such as one queued behind a flit of the stop's
-  own core, is not discarded and enters the pair after the restart with the
-  failed run's slot and epoch. The pass controllers and walkers drop flits
-  of another slot or epoch, and the retry runs with the next epoch, so such
-  a flit is dropped; only a run of the same slot four epochs later could
-  take it. This follows from reading the ring protocol and the receivers;
-  no test makes the case.
+* A stop discards at the entry to a pair the flits of every run that an end
+  of the pair reported, until its core starts a run of the same slot and
+  epoch. A flit of the failed run that still waited in the stop when the
+  slot's two-bit epoch came round, which takes at least two more failed
+  runs of that slot, would enter the pair. This follows from reading the
+  RTL, and no test makes the case.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.

@@ -44,6 +44,9 @@ counter-clockwise transmitter and the clockwise receiver.
    * - isolated
      - in
      - the stop forwards only, with no delivery and no injection
+   * - run_start, run_slot, run_epoch
+     - in
+     - the core starts a run of that slot and epoch, which unblocks it (Blocked runs)
    * - cw_in, ccw_in
      - in
      - flit from the previous core (clockwise) or the next core (counter-clockwise)
@@ -289,6 +292,26 @@ meanwhile. The stop sends one report a cycle, taking its two ends in turn when
 both hold one, as a link_fail output and a RAS_LINK_FAIL event in the same
 cycle. The core of the stop turns a link_fail with its run's slot and epoch
 into an error event with link_error set, once per run.
+
+Blocked runs
+~~~~~~~~~~~~
+
+A flit of a failed run can still wait in the stop when the handshake ends,
+for example in a VC buffer behind a flit for the stop's own core that the core
+has not taken. Every slot and epoch that an end reports is therefore blocked
+at that end, and nothing of a blocked run enters the pair, whether the end is
+up or down. The router takes a flit of a blocked run from its VC buffer head
+or from the injection port when it wins the link output, as it would any flit
+bound for the pair, but does not pass it to the transmitter. It takes no
+replay entry, sequence number or credit, and raises no event, because its run
+has been reported already.
+
+A run stays blocked until the core starts a run with the same slot and epoch,
+which the stop sees as run_start with run_slot and run_epoch, and a report in
+the same cycle keeps the run blocked. The retry of a failed run and every
+later run of its slot run under other epochs until the slot's two-bit epoch
+has come round, so flits of the failed run that wait in the stop are
+discarded at the entry while the retry runs, and the retry's own flits pass.
 
 Reset flits
 ~~~~~~~~~~~

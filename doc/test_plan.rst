@@ -255,8 +255,18 @@ memories held at reset.
        bursts have started on a credit return and 20 have a credit return
        later in the burst. Every
        result is bit-exact, no pair goes down and no LINK_FAIL is logged.
+   * - ``top_link_queued``
+     - The clockwise wire of pair 1 inside a whole-ring run is held until
+       stop 1 reports the run, then released at once. Stop 1's clockwise
+       deliveries are held, and once the run's cores have stopped, stop 0
+       injects five flits of the failed run in place of its idle core, two
+       for core 1 and three for core 2. The retry starts on the same slot
+       under another epoch and runs for 300 cycles with the old flits queued
+       in stop 1 before the deliveries resume. The retry completes bit-exact,
+       no flit of the failed run is written into stop 1's clockwise end or
+       handed to core 2, and the RAS log holds one LINK_FAIL entry.
    * - ``top_c4p16s32_link_*``
-     - The five tests above at 4 cores of 16 PEs with 32 KiB stores, where
+     - The six tests above at 4 cores of 16 PEs with 32 KiB stores, where
        the four-core run and the whole ring are one group and half the ring
        is two cores
    * - ``top_sram_single``
@@ -403,6 +413,13 @@ the traffic over a pair while it is down, a flow that lost a flit takes no
 flit sent before the pair came back up. The tests of corrupted flits check
 that no pair goes down and no flit is lost.
 
+The bench also keeps, for every end, the slot and epoch of each of its
+RAS_LINK_FAIL events until it starts a run of that slot and epoch at the
+stop, and fails a test when the end's transmitter takes a flit of one of
+them. Random flits avoid the runs that an up end on their route blocks, a
+flit that meets such an end anyway may be lost there, and the failure tests
+start a run of every slot and epoch at every stop once a pair is up again.
+
 .. list-table:: Link failure tests (bench ``dv/ring``)
    :header-rows: 1
    :widths: 24 76
@@ -443,6 +460,16 @@ that no pair goes down and no flit is lost.
        wires are clean the pair must come up in one handshake and stay up,
        with no flit lost while it is up and the checkers' counts and windows
        intact. This is the reset model's counterexample 3.
+   * - ``ring_fail_queued``
+     - Four flits of a run wait in stop 1's clockwise VC0 buffer behind a
+       flit for stop 1 that stop 1 does not take, while the clockwise wire of
+       pair 1 breaks under three flits of the same run from stop 1. Stop 1
+       reports the run, and the pair comes up with the five flits still
+       queued. The retry starts under the next epoch and queues five flits
+       behind them. Once stop 1 takes its flits, no flit of the failed run
+       is written into stop 1's replay buffer or reaches stop 2, and the
+       retry's five flits arrive. A run of the failed run's slot and epoch
+       started afterwards passes the pair again.
 
 Cover points
 ------------
