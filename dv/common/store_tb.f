@@ -1,5 +1,6 @@
 rtl/pkg/msw_pkg.sv
 rtl/if/msw_ptr_if.sv
+rtl/if/msw_band_if.sv
 -f rtl/common/common.f
 -f dv/models/models.f
 rtl/tb_walk/msw_trace_pkg.sv

@@ -44,6 +44,12 @@ module tb_common_store_read;
   assign ptr.mask  = '0;
   assign ptr.last  = 1'b0;
 
+  msw_band_if band ();
+
+  assign band.valid = 1'b0;
+  assign band.pass  = '0;
+  assign band.lo    = '0;
+
   msw_tb_store #(
       .PES         (PES),
       .TB_STORE_KIB(TB_STORE_KIB)
@@ -51,6 +57,7 @@ module tb_common_store_read;
       .clk                (clk),
       .rst_n              (rst_n),
       .ptr                (ptr),
+      .band               (band),
       .start              (start),
       .abort              (abort),
       .ctx                (ctx),

@@ -42,6 +42,7 @@ module tb_tbcode #(
   logic         [  STORE_LANES-1:0] word_rsp_lane_error;
 
   msw_ptr_if #(.PES(PES)) ptr ();
+  msw_band_if band ();
 
   msw_tb_store #(
       .PES         (PES),
@@ -50,6 +51,7 @@ module tb_tbcode #(
       .clk                (clk),
       .rst_n              (rst_n),
       .ptr                (ptr),
+      .band               (band),
       .start              (start),
       .abort              (abort),
       .ctx                (ctx),
@@ -412,6 +414,7 @@ module tb_tbcode #(
     word_req_valid = 1'b0;
     word_req_addr = '0;
     ptr.valid = 1'b0;
+    band.valid = 1'b0;
     ptr.last = 1'b0;
     ptr.step = '0;
     ptr.word = '0;

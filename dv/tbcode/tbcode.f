@@ -1,5 +1,6 @@
 rtl/pkg/msw_pkg.sv
 rtl/if/msw_ptr_if.sv
+rtl/if/msw_band_if.sv
 rtl/common/msw_ram_sp.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_fifo.sv

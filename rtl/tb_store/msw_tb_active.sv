@@ -6,25 +6,29 @@ module msw_tb_active
     localparam int PE_W    = $clog2(PES),
     localparam int COUNT_W = $clog2(PES + 1)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t               ctx,
+    input  job_ctx_t                      ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   step_valid,
-    input  logic                   step_load,
-    input  step_t                  step_value,
-    output logic                   out_valid,
-    output step_t                  out_step,
-    output logic     [    PES-1:0] out_mask,
-    output logic     [    PES-1:0] out_start,
-    output logic     [    PES-1:0] out_last_row,
-    output logic     [COUNT_W-1:0] out_count,
-    output logic     [   PE_W-1:0] out_first_pe,
-    output logic                   out_row_step
+    input  logic                          step_valid,
+    input  logic                          step_load,
+    input  step_t                         step_value,
+    output logic                          lookup,
+    output logic      [ACTIVE_PASS_W-1:0] lookup_pass,
+    input  band_off_t                     lookup_lo,
+    input  band_off_t                     lookup_prev,
+    output logic                          out_valid,
+    output step_t                         out_step,
+    output logic      [          PES-1:0] out_mask,
+    output logic      [          PES-1:0] out_start,
+    output logic      [          PES-1:0] out_last_row,
+    output logic      [      COUNT_W-1:0] out_count,
+    output logic      [         PE_W-1:0] out_first_pe,
+    output logic                          out_row_step
 );
 
-  localparam int QUOT_W = PASS_W + 1;
+  localparam int QUOT_W = ACTIVE_PASS_W;
   localparam int DIV_STAGES = 4;
   localparam int DIV_BITS = QUOT_W / DIV_STAGES;
   localparam int VALUE_W = 26;
@@ -38,6 +42,7 @@ module msw_tb_active
   value_t                pass_rows;
   value_t                period_v;
   value_t                first_col;
+  logic                  adaptive;
   value_t                width_v;
   value_t                query_last;
   value_t                target_v;
@@ -49,6 +54,7 @@ module msw_tb_active
     pass_rows  <= value_t'(PES) <<< ctx.group_log2;
     period_v   <= value_t'({1'b0, ctx.period});
     first_col  <= value_t'(ctx.band_lo);
+    adaptive   <= ctx.band_step != '0;
     width_v    <= value_t'({1'b0, ctx.band_width});
     query_last <= value_t'({1'b0, ctx.query_len}) - 1;
     target_v   <= value_t'({1'b0, ctx.target_len});
@@ -59,7 +65,6 @@ module msw_tb_active
 
   logic   [PERIOD_W-1:0] period;
   logic   [PERIOD_W-1:0] period_last;
-  value_t                k_col;
   value_t                k_col_old;
   value_t                k_target;
   value_t                k_target_old;
@@ -74,10 +79,9 @@ module msw_tb_active
   always_ff @(posedge clk) begin
     period       <= PERIOD_W'(period_v);
     period_last  <= PERIOD_W'(period_v - 1);
-    k_col        <= first_col;
-    k_col_old    <= first_col + period_v - pass_rows;
-    k_target     <= first_col + 1 - target_v;
-    k_target_old <= first_col + period_v - pass_rows + 1 - target_v;
+    k_col_old    <= period_v - pass_rows;
+    k_target     <= 1 - target_v;
+    k_target_old <= period_v - pass_rows + 1 - target_v;
     k_row        <= query_last;
     k_row_old    <= query_last + pass_rows;
     k_band       <= 2 - width_v;
@@ -171,6 +175,8 @@ module msw_tb_active
   value_t                band_new;
   value_t                band_old;
 
+  logic                  fresh;
+
   value_t                load_row;
   value_t                load_col;
   logic                  wrap;
@@ -180,6 +186,12 @@ module msw_tb_active
   assign load_col = load_row + value_t'(div_out.remainder[PERIOD_W-1:0]);
   assign wrap = (offset == period_last);
 
+  // Columns are kept without the band offset, which the bound stage adds for each pass. The
+  // offsets of a loaded pass, or of the pass a wrap enters, are looked up here and arrive with
+  // the step in the bound stage.
+  assign lookup = div_out.valid && (div_out.load || wrap);
+  assign lookup_pass = div_out.load ? div_out.quotient : pass_now + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) state_valid <= 1'b0;
     else state_valid <= div_out.valid;
@@ -187,11 +199,12 @@ module msw_tb_active
     if (div_out.valid) begin
       state_load <= div_out.load;
       state_step <= div_out.step;
+      fresh      <= div_out.load || wrap;
       if (div_out.load) begin
         beyond     <= div_out.beyond;
         pass_now   <= div_out.quotient;
         offset     <= div_out.remainder[PERIOD_W-1:0];
-        col_new    <= load_col + k_col;
+        col_new    <= load_col;
         col_old    <= load_col + k_col_old;
         target_new <= load_col + k_target;
         target_old <= load_col + k_target_old;
@@ -253,6 +266,32 @@ module msw_tb_active
   logic   [  PE_W-1:0] start_pe;
   logic                start_any;
 
+  // offsets of the current and the previous pass
+  value_t              lo_new;
+  value_t              lo_old;
+  value_t              lo_new_now;
+  value_t              lo_old_now;
+
+  always_comb begin
+    if (!adaptive) begin
+      lo_new_now = first_col;
+      lo_old_now = first_col;
+    end else if (fresh) begin
+      lo_new_now = value_t'(lookup_lo);
+      lo_old_now = value_t'(lookup_prev);
+    end else begin
+      lo_new_now = lo_new;
+      lo_old_now = lo_old;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_valid) begin
+      lo_new <= lo_new_now;
+      lo_old <= lo_old_now;
+    end
+  end
+
   always_ff @(posedge clk) begin
     bound_t started;
     started = (offset[PERIOD_W-1:1] >= (PERIOD_W - 1)'(PES)) ? bound_t'(PES) :
@@ -264,16 +303,16 @@ module msw_tb_active
     bound_load <= state_load;
     bound_step <= state_step;
     bound_pass <= pass_now;
-    new_pass   <= !beyond && (pass_now < passes_v);
-    old_pass   <= !beyond && (pass_now != '0) && (pass_now <= passes_v);
-    new_low    <= larger(bound_t'(0), larger(clamp(band_new >>> 1), clamp(target_new)));
-    new_high   <= smaller(started - 1'b1, smaller(clamp(row_new), clamp(col_new)));
-    old_low    <= larger(started, larger(clamp(band_old >>> 1), clamp(target_old)));
-    old_high   <= smaller(bound_t'(PES - 1), smaller(clamp(row_old), clamp(col_old)));
-    new_last   <= clamp(row_new);
-    old_last   <= clamp(row_old);
-    start_pe   <= PE_W'(offset[PERIOD_W-1:1]);
-    start_any  <= !offset[0] && offset[PERIOD_W-1:1] < (PERIOD_W - 1)'(PES);
+    new_pass <= !beyond && (pass_now < passes_v);
+    old_pass <= !beyond && (pass_now != '0) && (pass_now <= passes_v);
+    new_low <= larger(bound_t'(0), larger(clamp(band_new >>> 1), clamp(target_new + lo_new_now)));
+    new_high <= smaller(started - 1'b1, smaller(clamp(row_new), clamp(col_new + lo_new_now)));
+    old_low <= larger(started, larger(clamp(band_old >>> 1), clamp(target_old + lo_old_now)));
+    old_high <= smaller(bound_t'(PES - 1), smaller(clamp(row_old), clamp(col_old + lo_old_now)));
+    new_last <= clamp(row_new);
+    old_last <= clamp(row_old);
+    start_pe <= PE_W'(offset[PERIOD_W-1:1]);
+    start_any <= !offset[0] && offset[PERIOD_W-1:1] < (PERIOD_W - 1)'(PES);
   end
 
   // active mask, count and first cell

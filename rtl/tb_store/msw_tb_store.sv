@@ -7,34 +7,35 @@ module msw_tb_store
     localparam int STORE_LANES = TB_STORE_KIB / 8,
     localparam int WORD_W = STORE_LANES * LANE_W
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           msw_ptr_if.sink                     ptr,
-    input  logic                               start,
+    input  logic                                clk,
+    input  logic                                rst_n,
+           msw_ptr_if.sink                      ptr,
+           msw_band_if.sink                     band,
+    input  logic                                start,
     /* verilator lint_off SYMRSVDWORD */
-    input  logic                               abort,
+    input  logic                                abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  job_ctx_t                           ctx,
-    input  core_id_t                           core_id,
-    output logic                               tb_overflow,
-    output logic                               ptr_space,
-    input  logic                               index_req_valid,
-    output logic                               index_req_ready,
-    input  logic           [BLOCK_INDEX_W-1:0] index_req_addr,
-    output logic                               index_rsp_valid,
-    output index_entry_t                       index_rsp_data,
-    output logic                               index_rsp_error,
-    input  logic                               word_req_valid,
-    output logic                               word_req_ready,
-    input  logic           [ STORE_ADDR_W-1:0] word_req_addr,
-    output logic                               word_rsp_valid,
-    output logic           [       WORD_W-1:0] word_rsp_data,
-    output logic           [  STORE_LANES-1:0] word_rsp_lane_error,
-    output logic                               info_done,
-    output step_t                              info_first_step,
-    output logic           [  BLOCK_INDEX_W:0] info_blocks,
-    output logic           [LANE_ADDR_MAX_W:0] info_end_lane,
-    output ras_evt_t                           ras
+    input  job_ctx_t                            ctx,
+    input  core_id_t                            core_id,
+    output logic                                tb_overflow,
+    output logic                                ptr_space,
+    input  logic                                index_req_valid,
+    output logic                                index_req_ready,
+    input  logic            [BLOCK_INDEX_W-1:0] index_req_addr,
+    output logic                                index_rsp_valid,
+    output index_entry_t                        index_rsp_data,
+    output logic                                index_rsp_error,
+    input  logic                                word_req_valid,
+    output logic                                word_req_ready,
+    input  logic            [ STORE_ADDR_W-1:0] word_req_addr,
+    output logic                                word_rsp_valid,
+    output logic            [       WORD_W-1:0] word_rsp_data,
+    output logic            [  STORE_LANES-1:0] word_rsp_lane_error,
+    output logic                                info_done,
+    output step_t                               info_first_step,
+    output logic            [  BLOCK_INDEX_W:0] info_blocks,
+    output logic            [LANE_ADDR_MAX_W:0] info_end_lane,
+    output ras_evt_t                            ras
 );
 
   localparam int PE_W = $clog2(PES);
@@ -99,6 +100,28 @@ module msw_tb_store
   logic  [   PE_W-1:0] active_first_pe;
   logic                active_row_step;
 
+  // Offsets of the last eight announced passes. An announcement can run two passes ahead of
+  // the pointer words, and a lookup reads the pass of a word and the pass before it.
+  localparam int RECENT = 8;
+  localparam int RECENT_W = $clog2(RECENT);
+
+  band_off_t [       RECENT-1:0] recent_lo;
+  logic                          lookup;
+  logic      [ACTIVE_PASS_W-1:0] lookup_pass;
+  band_off_t                     lookup_lo;
+  band_off_t                     lookup_prev;
+
+  always_ff @(posedge clk) begin
+    if (band.valid) recent_lo[band.pass[RECENT_W-1:0]] <= band.lo;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      lookup_lo <= recent_lo[lookup_pass[RECENT_W-1:0]];
+      lookup_prev <= (lookup_pass == '0) ? recent_lo[0] : recent_lo[lookup_pass[RECENT_W-1:0]-1'b1];
+    end
+  end
+
   msw_tb_active #(
       .PES(PES)
   ) u_active (
@@ -108,6 +131,10 @@ module msw_tb_store
       .step_valid  (ptr.valid && enabled),
       .step_load   (!first_seen),
       .step_value  (ptr.step),
+      .lookup      (lookup),
+      .lookup_pass (lookup_pass),
+      .lookup_lo   (lookup_lo),
+      .lookup_prev (lookup_prev),
       .out_valid   (active_valid),
       .out_step    (active_step),
       .out_mask    (active_mask),

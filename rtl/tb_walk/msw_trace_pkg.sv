@@ -62,8 +62,9 @@ package msw_trace_pkg;
     return KIND_W + flags_width(pes) + PTR_W * pes;
   endfunction
 
-  // active set of a step
+  // active set of a step, and the width of the pass that it looks offsets up for
   localparam int ACTIVE_LATENCY = 8;
+  localparam int ACTIVE_PASS_W = PASS_W + 1;
   // cycles that msw_tb_active needs a new ctx before its first step, not read by the RTL itself
   /* verilator lint_off UNUSEDPARAM */
   localparam int ACTIVE_SETUP = 2;
