@@ -60,6 +60,7 @@ module msw_tb_walk_chk
     input seg_id_t                                          run_end_id,
     input logic                                             single_core,
     input rel_step_t                                        jump,
+    input rel_step_t   [               2:0]                 land_shift,
     input rel_step_t                                        here_step,
     input logic        [   $clog2(PES)-1:0]                 here_pe,
     input walk_state_e                                      here_state,
@@ -248,11 +249,14 @@ module msw_tb_walk_chk
   rel_step_t   [LOOKUP_LAG-1:0]                  lag_step;
   logic        [LOOKUP_LAG-1:0][$clog2(PES)-1:0] lag_pe;
   walk_state_e [LOOKUP_LAG-1:0]                  lag_state;
+  // the landings take the pass shifts one cycle after the walker's step
+  rel_step_t   [LOOKUP_LAG-1:0][            2:0] lag_shift;
 
   always_ff @(posedge clk) begin
     lag_step  <= {lag_step[LOOKUP_LAG-2:0], here_step};
     lag_pe    <= {lag_pe[LOOKUP_LAG-2:0], here_pe};
     lag_state <= {lag_state[LOOKUP_LAG-2:0], here_state};
+    lag_shift <= {lag_shift[LOOKUP_LAG-2:0], land_shift};
   end
 
   logic [AHEAD-1:0] model_valid;
@@ -287,12 +291,16 @@ module msw_tb_walk_chk
     back = up ? int'(jump) - PES : int'(jump) - 2 * PES;
     landing_ok = 1'b1;
     for (int l = 0; l < 3; l++) begin
-      landing_ok = landing_ok && landing >= 0 && landing / BLOCK_STEPS < int'(blocks) &&
+      int shifted;
+      int shifted_floor;
+      shifted = landing + int'(lag_shift[LOOKUP_LAG-2][l]);
+      shifted_floor = floor + int'(lag_shift[LOOKUP_LAG-2][l]);
+      landing_ok = landing_ok && shifted >= 0 && shifted / BLOCK_STEPS < int'(blocks) &&
           (l == 0 || lag_state[LOOKUP_LAG-1] != WALK_E);
-      count = segment_of(landing) - segment_of(floor) + 1;
+      count = segment_of(shifted) - segment_of(shifted_floor) + 1;
       for (int n = 0; n < count && slot < AHEAD; n++) begin
-        model_valid[slot]   = landing_ok && segment_of(landing) - n >= 0;
-        model_segment[slot] = segment_of(landing) - n;
+        model_valid[slot]   = landing_ok && segment_of(shifted) - n >= 0;
+        model_segment[slot] = segment_of(shifted) - n;
         slot++;
       end
       landing = landing + back;
@@ -386,6 +394,7 @@ bind msw_tb_walk msw_tb_walk_chk #(
     .run_end_id(u_fetch.ahead_id[u_fetch.AHEAD-1]),
     .single_core(single_core),
     .jump(jump),
+    .land_shift(land_shift),
     .here_step(here_step),
     .here_pe(here_pe),
     .here_state(here_state),

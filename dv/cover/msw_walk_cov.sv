@@ -13,7 +13,10 @@ module msw_walk_cov
     input logic                           evt_valid,
     input core_evt_t                      evt,
     input logic                           close,
-    input run_op_e                        first_op
+    input run_op_e                        first_op,
+    input logic                           jumped,
+    input run_op_e                        jump_op,
+    input rel_step_t                      jump_shift
 );
 
   job_ctx_t         job;
@@ -54,6 +57,17 @@ module msw_walk_cov
   cov_global_lead_delete :
   cover property (@(posedge clk) rst_n && close && job.mode == MODE_GLOBAL && first_op == RUN_D);
 
+
+  // pass jumps of a one-core walk into a band shifted either way, on a diagonal and in a gap
+  cov_jump_diag_right :
+  cover property (@(posedge clk) rst_n && jumped && jump_op == RUN_M && jump_shift > 0);
+  cov_jump_diag_left :
+  cover property (@(posedge clk) rst_n && jumped && jump_op == RUN_M && jump_shift < 0);
+  cov_jump_up_right :
+  cover property (@(posedge clk) rst_n && jumped && jump_op == RUN_I && jump_shift > 0);
+  cov_jump_up_left :
+  cover property (@(posedge clk) rst_n && jumped && jump_op == RUN_I && jump_shift < 0);
+
 endmodule
 
 bind msw_tb_walk msw_walk_cov u_walk_cov (
@@ -68,5 +82,8 @@ bind msw_tb_walk msw_walk_cov u_walk_cov (
     .evt_valid(evt_valid),
     .evt(evt),
     .close(stage_close),
-    .first_op(stage_run_op)
+    .first_op(stage_run_op),
+    .jumped(path_wrapped),
+    .jump_op(path_op),
+    .jump_shift(pass_shift[0])
 );

@@ -36,6 +36,8 @@ module tb_segdec
   logic                           seg_done;
   logic                           seg_poisoned;
 
+  msw_band_if band ();
+
   msw_tb_seg_dec #(
       .PES        (PES),
       .STORE_LANES(STORE_LANES)
@@ -44,6 +46,7 @@ module tb_segdec
       .rst_n              (rst_n),
       .clear              (clear),
       .ctx                (ctx),
+      .band               (band),
       .seg_valid          (seg_valid),
       .seg_ready          (seg_ready),
       .seg_first_lane     (seg_first_lane),
@@ -525,6 +528,7 @@ module tb_segdec
   endtask
 
   initial begin
+    band.valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if (!$value$plusargs("name=%s", report_name)) report_name = {"segdec_", test_name};
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 60;

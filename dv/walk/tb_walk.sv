@@ -35,6 +35,7 @@ module tb_walk #(
   msw_flit_stream_if ccw_tx[CORES] ();
   msw_flit_stream_if ccw_rx[CORES] ();
   msw_sbuf_wr_if sbuf_wr[CORES] ();
+  msw_band_if band[CORES] ();
 
   for (genvar c = 0; c < CORES; c++) begin : gen_core
     logic                             index_req_valid;
@@ -61,6 +62,7 @@ module tb_walk #(
         .clk                (clk),
         .rst_n              (rst_n),
         .ptr                (ptr[c]),
+        .band               (band[c]),
         .start              (start),
         .abort              (abort),
         .ctx                (ctx[c]),
@@ -96,6 +98,7 @@ module tb_walk #(
         .start              (start),
         .abort              (abort),
         .ctx                (ctx[c]),
+        .band               (band[c]),
         .core_id            (core_id_t'(c)),
         .walk_start_valid   (walk_start_valid[c]),
         .walk_start         (walk_start),

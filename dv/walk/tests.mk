@@ -37,3 +37,9 @@ KNOWN_ISSUES += walk_rate_gap walk_rate_gap_32 walk_rate_gap_16
 
 $(call msw_test,walk_lane_next_64,dv/walk/walk.f,tb_walk,+test=lane_next +jobs=8 -G PES=64 +name=walk_lane_next_64,21)
 $(call msw_test,walk_group2_64,dv/walk/walk.f,tb_walk,+test=group2 +jobs=8 -G PES=64 +name=walk_group2_64,2)
+
+# adaptive bands: pass jumps and handoffs across the wrap with a shift of D, one core and two
+$(call msw_test,walk_band_diag,dv/walk/walk.f,tb_walk,+test=band_diag +jobs=8 +name=walk_band_diag,22)
+$(call msw_test,walk_band_diag_64,dv/walk/walk.f,tb_walk,+test=band_diag +jobs=6 -G PES=64 +name=walk_band_diag_64,23)
+$(call msw_test,walk_band_gap,dv/walk/walk.f,tb_walk,+test=band_gap +jobs=8 +name=walk_band_gap,24)
+$(call msw_test,walk_band_gap_64,dv/walk/walk.f,tb_walk,+test=band_gap +jobs=6 -G PES=64 +name=walk_band_gap_64,25)

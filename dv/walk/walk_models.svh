@@ -14,6 +14,20 @@
   int          uniform_steps = 0;
   logic [CORES-1:0] drive_done;
 
+  logic      [CORES-1:0] band_valid;
+  pass_t                 band_pass;
+  band_off_t             band_lo;
+
+  // An adaptive job has an offset per pass and pointers set cell by cell, keyed by
+  // i * 65536 + j, with every other cell a zero pointer.
+  int       pass_lo[$];
+  int       band_step = 0;
+  bit       crafted = 0;
+  byte unsigned crafted_ptr[int];
+  int       announced = 0;
+  bit       announcing = 0;
+  int       driven_step[CORES];
+
   bit path_noise = 0;
   bit on_path[int];
 
@@ -35,6 +49,15 @@
       m = x - p * period;
       i = p * rows_per_pass + c * PES + k;
       if (m >= job.band_width || i >= job.query.size()) continue;
+      if (crafted) begin
+        int j;
+        if (p >= passes) continue;
+        j = i + pass_lo[p] + m;
+        if (j < 0 || j >= job.target.size()) continue;
+        mask[k] = 1'b1;
+        if (crafted_ptr.exists(i * 65536 + j)) word[k*PTR_W+:PTR_W] = PTR_W'(crafted_ptr[i*65536+j]);
+        continue;
+      end
       // a uniform stream has every in-window cell of the geometry point the same way
       if (uniform_steps > 0) begin
         if (p < passes && i + job.band_lo + m >= 0 && i + job.band_lo + m < job.target.size()) begin
@@ -81,6 +104,11 @@
         end
         if (first < 0) first = final_step;
         for (int s = first; s <= final_step; s++) begin
+          driven_step[c] = s - 1;
+          while (crafted && announced <= s / period && announced < passes) begin
+            ptr[c].valid <= 1'b0;
+            @(posedge clk);
+          end
           while ($urandom_range(0, 99) < stall_percent) begin
             ptr[c].valid <= 1'b0;
             @(posedge clk);
@@ -95,6 +123,7 @@
         end
         ptr[c].valid <= 1'b0;
         ptr[c].last <= 1'b0;
+        driven_step[c] = final_step;
         drive_done[c] = 1'b1;
         wait (!drive_go[c]);
       end

@@ -173,11 +173,11 @@
     jobs_run++;
     group_cores = 1 << group_log2;
     rows_per_pass = group_cores * PES;
-    period = (job.band_width > 2 * rows_per_pass + wrap_margin(group_log2)) ?
-        job.band_width : 2 * rows_per_pass + wrap_margin(group_log2);
+    period = (job.band_width > 2 * rows_per_pass + wrap_margin(group_log2) + band_step) ?
+        job.band_width : 2 * rows_per_pass + wrap_margin(group_log2) + band_step;
     passes = (job.query.size() + rows_per_pass - 1) / rows_per_pass;
     // a uniform stream is checked only for its overflow, so the reference is not filled
-    if (uniform_steps == 0) begin
+    if (uniform_steps == 0 && !crafted) begin
       ref_fill(job, dp);
       ref_best(job, dp, expected);
       ref_walk(job, dp, expected);
@@ -187,7 +187,8 @@
     for (int c = 0; c < CORES; c++) begin
       ctx[c] = '0;
       ctx[c].mode = mode_e'(job.mode);
-      ctx[c].band_lo = band_lo_t'(job.band_lo);
+      ctx[c].band_lo = band_lo_t'(crafted ? pass_lo[0] : job.band_lo);
+      ctx[c].band_step = band_shift_t'(band_step);
       ctx[c].band_width = band_width_t'(job.band_width);
       ctx[c].query_len = qlen_t'(job.query.size());
       ctx[c].target_len = tlen_t'(job.target.size());
@@ -215,10 +216,14 @@
     // the store derives each step's active PEs from the context, which it takes some cycles to set up
     repeat (ACTIVE_SETUP + 2) @(posedge clk);
     if (inject_stale) push_stale();
+    for (int c = 0; c < CORES; c++) driven_step[c] = -1;
+    announced = 0;
+    announcing = crafted;
     drive_done = '0;
     for (int c = 0; c < group_cores; c++) drive_go[c] = 1'b1;
     wait ((drive_done & ((1 << group_cores) - 1)) == (1 << group_cores) - 1);
     drive_go = '0;
+    announcing = 0;
     // the top level can send the walk start before the store has written its stream
     repeat (walk_start_delay) @(posedge clk);
 
@@ -711,6 +716,97 @@
     lane_flip = 0;
   endtask
 
+  // A local job whose band moves by D at every pass from pass 2 on, alternately right and left,
+  // with a path set cell by cell: a diagonal from the last row through every pass jump, or with an
+  // insertion of gap_len rows that starts gap_row rows below a pass's top row and crosses the jump.
+  // Every other cell holds a zero pointer, so a move that reads a cell at the wrong band step ends
+  // the walk there.
+  task automatic band_job(input int group_log2, input int width, input int shift, input int passes_wanted,
+                          input int gap_row = -1, input int gap_len = 0);
+    int rows_per_pass;
+    int query_len;
+    int diagonal;
+    int i;
+    int j;
+    int stop_row;
+    int lo_min;
+    int lo_max;
+    ref_job_t wide;
+    ref_dp_t wide_dp;
+
+    rows_per_pass = PES << group_log2;
+    query_len = passes_wanted * rows_per_pass - $urandom_range(0, rows_per_pass / 2);
+    band_step = (shift < width / 2) ? shift : width / 2;
+    diagonal = $urandom_range(0, 20);
+    job = blank_job;
+    job.mode = REF_MODE_LOCAL;
+    set_matrix(job);
+    for (int n = 0; n < query_len; n++) job.query.push_back(byte'($urandom_range(0, 3)));
+    for (int n = 0; n < query_len + diagonal + width + gap_len + 8; n++)
+      job.target.push_back(byte'($urandom_range(0, 3)));
+    job.band_width = width;
+
+    // the bands at lo and lo + D both hold the path's diagonals, diagonal - gap_len to diagonal
+    pass_lo.delete();
+    pass_lo.push_back(diagonal - gap_len - band_step - $urandom_range(0, width - 1 - band_step - gap_len));
+    pass_lo.push_back(pass_lo[0]);
+    for (int p = 2; p < passes_wanted + 1; p++)
+      pass_lo.push_back(pass_lo[p-1] + ((p % 2 == 0) ? band_step : -band_step));
+    job.band_lo = pass_lo[0];
+
+    // the path, end cell first
+    crafted_ptr.delete();
+    i = query_len - 1;
+    j = i + diagonal - gap_len;
+    stop_row = $urandom_range(1, 4);
+    expected = '{default: 0, cigar: {}};
+    expected.score = 77;
+    expected.end_row = i;
+    expected.end_col = j;
+    expected.query_end = i + 1;
+    expected.target_end = j + 1;
+    while (i > stop_row) begin
+      if (gap_len > 0 && i == gap_row + gap_len - 1) begin
+        // insertion: the H cell opens F, and the F cells above extend it
+        crafted_ptr[i*65536+j] = (gap_len > 1) ? 8'hB : 8'h3;
+        for (int n = 1; n < gap_len; n++) crafted_ptr[(i-n)*65536+j] = (n < gap_len - 1) ? 8'hB : 8'h3;
+        i -= gap_len;
+      end else begin
+        crafted_ptr[i*65536+j] = 8'h1;
+        i--;
+        j--;
+      end
+    end
+
+    // expected walk over one wide band that holds every pass's band
+    lo_min = pass_lo[0];
+    lo_max = pass_lo[0];
+    foreach (pass_lo[p]) begin
+      if (pass_lo[p] < lo_min) lo_min = pass_lo[p];
+      if (pass_lo[p] > lo_max) lo_max = pass_lo[p];
+    end
+    wide = job;
+    wide.band_lo = lo_min;
+    wide.band_width = width + lo_max - lo_min;
+    wide_dp.rows = query_len;
+    wide_dp.width = wide.band_width;
+    wide_dp.ptr = new[query_len * wide.band_width];
+    foreach (crafted_ptr[key]) begin
+      int row;
+      int col;
+      row = key / 65536;
+      col = key % 65536;
+      wide_dp.ptr[row*wide.band_width+col-row-lo_min] = crafted_ptr[key];
+    end
+    ref_walk(wide, wide_dp, expected);
+
+    crafted = 1;
+    run_job(group_log2);
+    crafted = 0;
+    band_step = 0;
+    pass_lo.delete();
+  endtask
+
   initial begin
     int count;
     process self;
@@ -727,6 +823,7 @@
     walk_start = '0;
     drive_go = '0;
     for (int c = 0; c < CORES; c++) ctx[c] = '0;
+    band_valid = '0;
     ring_words = SLOT_WORDS - REGION_CIGAR;
     ring_base = REGION_CIGAR;
     void'($value$plusargs("test=%s", test_name));
@@ -740,6 +837,17 @@
     repeat (5) @(posedge clk);
 
     case (test_name)
+      "band_diag": begin
+        for (int n = 0; n < count; n++) band_job(n % 2, 32 << (n % 3), 8 << (n % 4), 5);
+      end
+      "band_gap": begin
+        for (int n = 0; n < count; n++) begin
+          int group_log2;
+          group_log2 = n % 2;
+          // the gap starts 1 to 3 rows below the top row of pass 2, so it crosses into pass 1
+          band_job(group_log2, 64, 16 << (n % 3), 5, (2 * PES << group_log2) + $urandom_range(1, 3) - 5, 5);
+        end
+      end
       "one_core": random_jobs(0, count);
       "group2": random_jobs(1, count);
       "group4": random_jobs(2, count);
@@ -948,5 +1056,29 @@
         $display("      alloc slot %0d id %p steps %0d failed %b", gen_core[c].u_walk.u_fetch.alloc_slot,
                  gen_core[c].u_walk.u_fetch.alloc_id, gen_core[c].u_walk.u_fetch.cell_row[0],
                  gen_core[c].u_walk.u_fetch.alloc_failed);
+    end
+  end
+
+  // band announcements, one a pass to every core, as the pass controller makes them
+  for (genvar c = 0; c < CORES; c++) begin : gen_band
+    assign band[c].valid = band_valid[c];
+    assign band[c].pass  = band_pass;
+    assign band[c].lo    = band_lo;
+  end
+
+  // Pass p is announced once every core of the group has driven pass p-2, so an announcement
+  // runs at most two passes ahead of a core's pointer words, as the decision lag allows.
+  always @(posedge clk) begin
+    band_valid <= '0;
+    if (announcing && announced < passes) begin
+      int slowest;
+      slowest = driven_step[0];
+      for (int c = 1; c < group_cores; c++) if (driven_step[c] < slowest) slowest = driven_step[c];
+      if (announced < 2 || slowest >= (announced - 2) * period) begin
+        band_valid <= CORES'((1 << group_cores) - 1);
+        band_pass <= pass_t'(announced);
+        band_lo <= band_off_t'(pass_lo[announced]);
+        announced <= announced + 1;
+      end
     end
   end

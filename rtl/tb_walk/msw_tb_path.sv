@@ -39,6 +39,7 @@ module msw_tb_path
     input  logic                                          primed,
     input  logic                                          used_busy,
     input  logic                                          used_poisoned,
+    output logic                                          wrapped,
     output logic                                          op_valid,
     output run_op_e                                       op,
     input  logic                                          op_ready,
@@ -203,6 +204,7 @@ module msw_tb_path
       (cell_poisoned[move] || !place[move].valid);
   assign advance = (phase == PATH_RUN) && !zero_stop && op_ready && !stop_poisoned && !blocked;
   assign op_valid = advance;
+  assign wrapped = advance && !ending && single_core && move != 2'(LEFT) && place[HERE].pe == '0;
   assign load_read = (phase == PATH_LOAD) && place[HERE].valid && cell_ready[HERE] &&
       !cell_poisoned[HERE] && primed;
 

@@ -15,6 +15,7 @@ module msw_tb_walk
     input  logic                                         abort,
     /* verilator lint_on SYMRSVDWORD */
     input  job_ctx_t                                     ctx,
+           msw_band_if.sink                              band,
     input  core_id_t                                     core_id,
     input  logic                                         walk_start_valid,
     input  walk_start_t                                  walk_start,
@@ -47,6 +48,7 @@ module msw_tb_walk
   localparam int PE_W = $clog2(PES);
   localparam int SLOT_WORDS = SBUF_WORDS >> $clog2(NUM_CORES);
   localparam int CELLS = 4;
+  localparam int LANDINGS = 3;
 
   typedef enum logic [3:0] {
     WALK_IDLE,
@@ -121,6 +123,100 @@ module msw_tb_walk
       ccw_rx.hdr.epoch == job.epoch &&
       (ccw_rx.hdr.ftype == FLIT_WALK_START || ccw_rx.hdr.ftype == FLIT_HANDOFF);
 
+  // Offsets of the passes around the walk. A walk start or handoff reads the offset of its row's
+  // pass and the shifts of that pass and the two below it, and each pass jump of a one-core walk
+  // reads one more shift, so the jump after it finds its shift in a register.
+  logic                          adaptive;
+  qlen_t                         arriving_row;
+  logic                          band_read;
+  logic signed [ACTIVE_PASS_W:0] band_read_pass;
+  band_off_t                     band_lo;
+  band_off_t                     band_prev;
+  logic signed [ACTIVE_PASS_W:0] walk_pass;
+  col_t                          lo_here;
+  band_off_t                     lo_above;
+  rel_step_t   [   LANDINGS-1:0] pass_shift;
+  rel_step_t   [   LANDINGS-1:0] land_shift;
+  logic                          fill_second;
+  logic                          refill;
+  rel_step_t                     walk_jump;
+  logic                          path_wrapped;
+
+  assign adaptive = job.band_step != '0;
+
+  always_comb begin
+    if (walk_start_valid && walk_start.slot == job.slot && walk_start.epoch == job.epoch)
+      arriving_row = walk_start.end_row;
+    else if (ccw_rx.hdr.ftype == FLIT_WALK_START) arriving_row = rx_start.end_row;
+    else arriving_row = rx_handoff.row;
+  end
+
+  always_comb begin
+    band_read = 1'b0;
+    band_read_pass = walk_pass - 3;
+    if (phase == WALK_WAIT) begin
+      band_read = job_valid && (walk_start_valid || rx_take);
+      band_read_pass = (ACTIVE_PASS_W + 1)'(arriving_row >> (PE_W + 32'(group_log2)));
+    end else if (phase == WALK_BEGIN) begin
+      band_read = 1'b1;
+      band_read_pass = (ACTIVE_PASS_W + 1)'(row >>> (PE_W + 32'(group_log2))) - 2;
+    end else if (path_wrapped) begin
+      band_read = 1'b1;
+    end
+    band_read = band_read && adaptive;
+    if (band_read_pass < 0) band_read_pass = '0;
+  end
+
+  msw_tb_band_table #(
+      .PES(PES)
+  ) u_band (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .band     (band),
+      .passes   (job.passes),
+      .read     (band_read),
+      .read_pass(ACTIVE_PASS_W'(band_read_pass)),
+      .lo       (band_lo),
+      .prev     (band_prev)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_second <= 1'b0;
+      refill <= 1'b0;
+    end else begin
+      fill_second <= adaptive && phase == WALK_BEGIN;
+      refill <= adaptive && path_wrapped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pass_shift <= '0;
+    end else if (adaptive && phase == WALK_BEGIN) begin
+      lo_here <= col_t'(band_lo);
+      lo_above <= band_prev;
+      walk_pass <= (ACTIVE_PASS_W + 1)'(row >>> (PE_W + 32'(group_log2)));
+      pass_shift[0] <= rel_step_t'(band_lo - band_prev);
+    end else if (fill_second) begin
+      pass_shift[1] <= rel_step_t'(lo_above - band_lo);
+      pass_shift[2] <= rel_step_t'(band_lo - band_prev);
+    end else if (path_wrapped) begin
+      walk_pass <= walk_pass - 1'b1;
+      pass_shift[0] <= pass_shift[1];
+      pass_shift[1] <= pass_shift[2];
+    end else if (refill) begin
+      pass_shift[2] <= rel_step_t'(band_lo - band_prev);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_jump <= jump + (path_wrapped ? pass_shift[1] : pass_shift[0]);
+    land_shift[0] <= pass_shift[0];
+    land_shift[1] <= pass_shift[0] + pass_shift[1];
+    land_shift[2] <= pass_shift[0] + pass_shift[1] + pass_shift[2];
+  end
+
   // store fetch and path
   logic                                         fetch_clear;
   logic                                         walking;
@@ -157,7 +253,8 @@ module msw_tb_walk
 
   msw_tb_fetch #(
       .PES        (PES),
-      .STORE_LANES(STORE_LANES)
+      .STORE_LANES(STORE_LANES),
+      .LANDINGS   (LANDINGS)
   ) u_fetch (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -165,6 +262,8 @@ module msw_tb_walk
       .ctx                (job),
       .single_core        (single_core),
       .jump               (jump),
+      .land_shift         (land_shift),
+      .band               (band),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
       .index_req_addr     (index_req_addr),
@@ -211,7 +310,7 @@ module msw_tb_walk
       .rst_n          (rst_n),
       .clear          (fetch_clear),
       .single_core    (single_core),
-      .jump           (jump),
+      .jump           (walk_jump),
       .first_step     (info_first_step),
       .blocks         (info_blocks),
       .start          (path_start),
@@ -239,6 +338,7 @@ module msw_tb_walk
       .primed         (primed),
       .used_busy      (used_busy),
       .used_poisoned  (used_poisoned),
+      .wrapped        (path_wrapped),
       .op_valid       (path_op_valid),
       .op             (path_op),
       .op_ready       (stage_ready && phase == WALK_RUN),
@@ -251,10 +351,13 @@ module msw_tb_walk
       .finish_poisoned(path_poisoned)
   );
 
-  // step of the first cell, p*T + 2k + m
+  // step of the first cell, p*T + 2k + m, with the offset of the cell's own pass
   col_t band_step;
+  col_t first_lo;
 
-  assign band_step = col - row - col_t'(job.band_lo);
+  assign first_lo = !adaptive ? col_t'(job.band_lo) : (phase == WALK_BEGIN) ? col_t'(band_lo) :
+      lo_here;
+  assign band_step = col - row - first_lo;
 
   logic [STEP_W-1:0] pass_offset;
   logic [STEP_W-1:0] lane_offset;

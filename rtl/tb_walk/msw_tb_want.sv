@@ -12,6 +12,7 @@ module msw_tb_want
     input  logic                          clear,
     input  logic                          single_core,
     input  rel_step_t                     jump,
+    input  rel_step_t   [   LANDINGS-1:0] land_shift,
     input  logic        [BLOCK_INDEX_W:0] blocks,
     input  logic                          walking,
     input  rel_step_t                     here_step,
@@ -97,8 +98,9 @@ module msw_tb_want
     b_here <= a_here;
     b_top  <= top;
     for (int land = 0; land < LANDINGS; land++) begin
-      b_land[land]   <= a_land + rel_step_t'(land) * (a_up ? up_back : pass_back);
-      b_bottom[land] <= a_floor + rel_step_t'(land) * (a_up ? up_back : pass_back);
+      b_land[land] <= a_land + rel_step_t'(land) * (a_up ? up_back : pass_back) + land_shift[land];
+      b_bottom[land] <= a_floor + rel_step_t'(land) * (a_up ? up_back : pass_back) +
+          land_shift[land];
     end
   end
 
