@@ -263,6 +263,19 @@ staging write position and the progress. In a one-core group the handoff stays
 inside the core. The fetch order, the slots and the measured rates are given
 in the Walker decode section of Traceback code.
 
+With an adaptive band the store and the walker take the offset of every pass
+from the pass controller's announcements (``msw_band_if``), one a pass in pass
+order. The encoder and the walker's decoders derive the active PEs of a step
+from the offset of each PE's own pass, because the PEs of one step can belong
+to two passes at the wrap. The store keeps the offsets of the last eight
+passes in flops. The walker keeps every pass's offset of its job in shift
+tables of ceil(16,384 / ``PES_PER_CORE``) entries behind ``msw_ram_sp``, one
+copy for each decoder and one for the walker itself, which translates band
+steps by the shift Δ at a pass jump and reads the offset of a handed-off
+cell's own pass. A static job uses the descriptor's offset throughout, so its
+stream, its decode and its cycles are those of a static band. The tables are
+described in the Pass offsets section of Traceback code.
+
 CIGAR staging
 ~~~~~~~~~~~~~
 

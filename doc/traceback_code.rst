@@ -35,16 +35,22 @@ Active cells of a step
 ----------------------
 
 The job context gives the period T (ctx.period), the band width W
-(ctx.band_width), the first band offset lo (ctx.band_lo), the query length Nq,
-the target length Nt, the number of passes and the core's position c in its
-group. A pass covers N = PES_PER_CORE << ctx.group_log2 rows.
+(ctx.band_width), the descriptor's band offset (ctx.band_lo), the step D of an
+adaptive band (ctx.band_step), the query length Nq, the target length Nt, the
+number of passes and the core's position c in its group. A pass covers
+N = PES_PER_CORE << ctx.group_log2 rows, and pass p has the band offset lo_p.
+A static job (D = 0) has lo_p = ctx.band_lo in every pass.
 
 PE k computes a cell at core step s when x = s - 2k is not negative and, with
 p = floor(x / T) and m = x - p T,
 
 * m < W and p < ctx.passes,
 * the row i = p N + c PES_PER_CORE + k is below Nq,
-* the column j = i + lo + m lies in 0 to Nt - 1.
+* the column j = i + lo_p + m lies in 0 to Nt - 1.
+
+Each PE takes the offset of its own pass. At a step after the wrap of an
+adaptive job the lower PEs are in pass p and the higher ones in pass p - 1,
+so one active set can hold cells at two offsets.
 
 The cells of a step are ordered by their core row r = p PES_PER_CORE + k. The
 PEs of the current pass hold the higher rows and those still in the previous
@@ -82,6 +88,16 @@ step before.
    * - step_value
      - in
      - Core step of a load
+   * - lookup
+     - out
+     - The offsets of pass lookup_pass are wanted in the next cycle
+   * - lookup_pass
+     - out
+     - The pass of PE 0 at a load, or the pass that PE 0 enters at a wrap
+   * - lookup_lo, lookup_prev
+     - in
+     - lo_p and lo_(p-1) of the pass looked up, the cycle after lookup.
+       Not read for a static job
    * - out_valid
      - out
      - The step's active set, exactly ACTIVE_LATENCY cycles after step_valid
@@ -109,7 +125,19 @@ step before.
        step. Zero after a load and when either step has no active PE
 
 A load divides the step by the period, which takes most of the latency. The
-following steps are tracked with adds and compares only.
+following steps are tracked with adds and compares only. The columns are kept
+without the band offset, and the stage that forms the PE ranges adds lo_p for
+the current pass and lo_(p-1) for the previous one. The offsets are looked up
+when a load leaves the divider and when PE 0 wraps into the next pass, so they
+arrive together with the step and the latency stays at ACTIVE_LATENCY. A
+lookup returns two offsets, so no subtraction lies on that stage's path.
+
+The store answers a lookup from the offsets of the last eight passes it was
+told of on its ``band`` port (``msw_band_if.sink``). An announcement can run
+ahead of the pointer words of its own pass by at most the two passes of the
+decision lag, and it comes no later than the first pointer word of its pass,
+so the eight entries always hold the pass of a word and the pass before it.
+The walker's decoders answer from their shift tables (Walker decode).
 
 Stored pointers
 ---------------
@@ -561,6 +589,52 @@ so a late response of an old job is dropped.
 A walk starts only once the store reports its stream written (info_done),
 because the last block's index entry and the store's end lane are final only
 then, and the walk start can arrive earlier.
+
+Pass offsets
+~~~~~~~~~~~~
+
+The walker keeps the offsets of its job's passes in shift tables
+(msw_tb_band_table), written from the pass announcements on its ``band`` port.
+A core is not given a new job before its group's walk has completed, and a
+retry or abort announces every pass again from pass 0, so the tables always
+belong to the job that the walker walks. Each decoder reads its own copy at
+every lookup of its active set, and the walker reads a fourth copy when a walk
+starts or a pass jump is taken. The copies are written together and read only
+while the job walks, so a write never meets a read.
+
+.. list-table:: Shift table
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Value
+   * - Entries
+     - ceil(16,384 / PES_PER_CORE), one per pass (1,024 at 16 PEs, 256 at
+       64 PEs)
+   * - Entry
+     - lo_p and lo_(p-1), 18 bits each, with lo_(-1) = lo_0
+   * - Memory
+     - ``msw_ram_sp``, one copy for each decoder and one for the walker
+   * - Lookup of a pass at or past P
+     - Entry P - 1, whose lo_(P-1) stands for both offsets
+
+A static job reads no table. Its decoders and walker take ctx.band_lo, so the
+tables need not be written for it.
+
+A walk start or handoff gives the walker a cell (i, j). The walker reads the
+entry of the cell's pass in the cycle it takes the flit and forms the cell's
+band step m = j - i - lo_p from it in the next cycle, so a start costs no
+cycle more than in a static band. A handoff across the wrap therefore lands at
+the band step of the previous pass's own offset. In a one-core group the path
+crosses to the previous pass itself. A move from PE 0 of pass p lands at step
+t - 1 + 2 PES_PER_CORE - T + Δ_p for an up move and t - 2 + 2 PES_PER_CORE -
+T + Δ_p for a diagonal one, where Δ_p = lo_p - lo_(p-1). The walker holds Δ
+for its own pass and the two passes below it in registers, reads the next one
+whenever the path takes a pass jump, and adds Δ_p to the jump register that
+the path's cells two moves ahead already use. The landings of the fetcher
+add the sum of the shifts of the passes that they cross. A pass lasts at least
+16 moves, so the next jump always finds its shift in place, and the pass jump
+keeps its cost of no extra cycle.
 
 The walk reads one row a cycle from the RAM that holds its next cell and takes
 its PE's nibble. Its loop is the row read, the nibble select, the affine state
