@@ -23,6 +23,13 @@ Failing tests
        three decoders are then busy with later landings, and a segment can be
        used only once it is complete, because the walk enters it at its last
        row.
+   * - ``tbcode_band_16_1024``, ``tbcode_band_32_1024``,
+       ``tbcode_band_16_128_four``, ``tbcode_band_16_256_two``
+     - The store holds more than half the raw pointer bits of adaptive bands
+       on pairs that drift by 12.5% or more: up to 63.0% (semi-global, 1,024
+       columns, one core of 16 PEs). The figures are in the adaptive band
+       table of Traceback code. Two draws of the pairs were measured, and no
+       change of the code was tried for them.
 
 Missed targets
 --------------

@@ -917,6 +917,76 @@ two-core group.
 Every case stays at or under 45.1%, which local mode reaches with a 128-column
 band at 16 PEs.
 
+Adaptive bands are measured on one drifting pair for each case, with a shift S
+of 16 and the pair of the top-level band tests: 3% substitutions and a net
+drift of deletions that moves the path by half the step D a pass (500 D / N
+per thousand bases, at most 250). The store holds every pass at its own
+offset, and the bench announces each pass before its first pointer word and
+checks the written lanes against the reference encoder as for a static band.
+The drift is heavier where a pass holds fewer rows.
+
+.. list-table:: Store bits against raw pointer bits, adaptive band (``make tbcode``)
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Band, PEs, cores
+     - Drift
+     - Local
+     - Global
+     - Semi-global
+   * - 1,024, 16, one core, 500 bases
+     - 25%
+     - 49.0%
+     - 50.4%
+     - 63.0%
+   * - 1,024, 32, one core, 500 bases
+     - 25%
+     - 43.9%
+     - 45.1%
+     - 59.4%
+   * - 1,024, 64, one core, 500 bases
+     - 12.5%
+     - 40.9%
+     - 37.3%
+     - 43.7%
+   * - 128, 16, four cores
+     - 12.5%
+     - 57.5%
+     - 44.9%
+     - 47.0%
+   * - 128, 32, four cores
+     - 6.2%
+     - 49.6%
+     - 35.6%
+     - 38.4%
+   * - 128, 64, four cores
+     - 3.1%
+     - 47.3%
+     - 34.7%
+     - 34.1%
+   * - 256, 16, two cores
+     - 25%
+     - 60.8%
+     - 50.7%
+     - 52.1%
+   * - 256, 32, two cores
+     - 12.5%
+     - 49.2%
+     - 36.0%
+     - 37.2%
+   * - 256, 64, two cores
+     - 6.2%
+     - 44.6%
+     - 30.8%
+     - 30.8%
+
+The target of at most 50% of the raw pointer bits is missed by seven of the
+27 figures, all with a drift of 12.5% or more at 16 or 32 PEs. The highest is
+63.0% (semi-global, 1,024 columns, one core of 16 PEs). An earlier draw with
+5% substitutions and a drift of 10% measured two of the cases, which missed at
+50.5% (semi-global, 1,024 columns, one core of 16 PEs) and 61.5% (local, 128
+columns, four cores of 64 PEs).
+
 The code was chosen by measuring candidates on pointer matrices of other pairs
 of the same shapes and modes (``make tbcode-candidates``, which writes the
 matrices with the reference model and codes them in a model of the store's

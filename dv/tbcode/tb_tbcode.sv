@@ -88,6 +88,9 @@ module tb_tbcode #(
   int random_jobs = 0;
   int behind_jobs = 0;
   int behind_fitting = 0;
+  // adaptive band: the shift S, and a net drift of the path in insertions or deletions a thousand
+  int shift = 0;
+  int drift = 0;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -110,6 +113,13 @@ module tb_tbcode #(
   } step_entry_t;
 
   step_entry_t pending          [$];
+
+  // Pass offsets of an adaptive job go to the store's band port. Pass p is announced once the
+  // steps of pass p-2 are under way, and a step waits for the announcement of its own pass.
+  int          band_step = 0;
+  code_geom_t  band_geom;
+  int          announced = 0;
+  int          driven_pass = 0;
   step_entry_t advancing;
   logic        advance = 1'b0;
   logic        hold = 1'b0;
@@ -137,9 +147,10 @@ module tb_tbcode #(
   // one pair through the store of every core of its group
   task automatic measure_pair(input int mode, output longint bits, output longint cells);
     ref_job_t job;
-    ref_dp_t dp;
+    ref_dp_t  dp;
 
     ref_simulated_job(mode, query_len, flank, width, job);
+    if (shift > 0) drifting_job(mode, job);
     ref_fill(job, dp);
 
     bits  = 0;
@@ -154,18 +165,50 @@ module tb_tbcode #(
     end
   endtask
 
+  // A pair whose path drifts by half the band's step a pass (the drift of the top-level band
+  // tests, at most 25%), unless +drift gives it in insertions or deletions a thousand. A global
+  // job's target ends where the query does, and its band starts halfway along the drift so that
+  // the descriptor passes the reach check.
+  task automatic drifting_job(input int mode, inout ref_job_t job);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    int target_len;
+    int step;
+    step = (shift < width / 2) ? shift : width / 2;
+    if (drift == 0) drift = 500 * step / (PES << group_log2);
+    if (drift > 250) drift = 250;
+    target_len = query_len + flank + (query_len * (drift < 0 ? 0 : drift)) / 1000 + 50;
+    ref_drifting_pair(query_len, target_len, 30, drift, query, target);
+    if (mode == REF_MODE_GLOBAL) begin
+      int end_col;
+      end_col = query_len + (query_len * drift) / 1000;
+      while (target.size() > end_col && target.size() > 1) void'(target.pop_back());
+    end
+    job.query = query;
+    job.target = target;
+    job.band_lo = (mode == REF_MODE_GLOBAL) ? (int'(target.size()) - int'(query.size())) / 2 -
+        width / 2 : -(width / 2);
+    ref_set_band(job, shift, group_log2, PES);
+    if (ref_job_invalid(job, group_log2)) $fatal(1, "drifting %s job is invalid", mode_name[mode]);
+  endtask
+
   // one core's share of a pair through the store, checked against the reference encoder
   task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
                          input int stop_after, output longint bits, output longint cells);
     code_geom_t geom;
     int rows;
     int period;
+    int step;
     rows = PES << group_log2;
-    period = (width > 2 * rows + wrap_margin_of(group_log2)) ? width :
-        2 * rows + wrap_margin_of(group_log2);
+    step = (shift == 0) ? 0 : (shift < width / 2) ? shift : width / 2;
+    period = (width > 2 * rows + wrap_margin_of(group_log2) + step) ? width :
+        2 * rows + wrap_margin_of(group_log2) + step;
     geom = code_geometry(PES, period, width, job.band_lo, job.query.size(), job.target.size(),
                          group_log2, core);
+    if (step > 0) code_set_offsets(geom, dp.pass_lo);
+    band_step = step;
     run_core(geom, job.mode, dp, -1, stop_after, bits, cells);
+    band_step = 0;
   endtask
 
   // rows drawn around the palettes, a literal for noise_permille of the cells
@@ -279,6 +322,10 @@ module tb_tbcode #(
     ctx.passes = pass_t'(geom.passes);
     ctx.group_log2 = 3'(geom.group_log2);
     ctx.group_pos = core_id_t'(geom.group_pos);
+    ctx.band_step = band_shift_t'(band_step);
+    band_geom = geom;
+    announced = 0;
+    driven_pass = int'(first / geom.period);
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -431,6 +478,8 @@ module tb_tbcode #(
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("random=%d", random_jobs));
     void'($value$plusargs("behind=%d", behind_jobs));
+    void'($value$plusargs("shift=%d", shift));
+    void'($value$plusargs("drift=%d", drift));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -465,9 +514,10 @@ module tb_tbcode #(
         total_bits += bits;
         total_cells += cells;
       end
-      $display("tbcode %s band %0d PEs %0d query %0d%s: %0d store bits, %0d raw bits, %.1f%%",
+      $display("tbcode %s band %0d PEs %0d query %0d%s%s: %0d store bits, %0d raw bits, %.1f%%",
                mode_name[mode], width, PES, query_len, (group_log2 > 0) ? $sformatf
-               (" group %0d", 1 << group_log2) : "", total_bits, 4 * total_cells,
+               (" group %0d", 1 << group_log2) : "", (shift > 0) ? $sformatf
+               (" shift %0d drift %0d", shift, drift) : "", total_bits, 4 * total_cells,
                100.0 * total_bits / (4.0 * total_cells));
       checks++;
       if (limit != 0 && 2 * total_bits > 4 * total_cells) begin
@@ -486,7 +536,8 @@ module tb_tbcode #(
   // of that block, and with it every measured pair, depends on the processes ahead of it.
   always @(posedge clk) begin
     logic enable;
-    enable = rst_n && !abort && pending.size() > 0 && !hold && ptr_space;
+    enable = rst_n && !abort && pending.size() > 0 && !hold && ptr_space && (band_step == 0 ||
+        announced >= band_geom.passes || int'(pending[0].step) / band_geom.period < announced);
     if (rst_n && pending.size() > 0 && !hold && !ptr_space) space_stalls++;
     // a store that keeps ptr_space low ends the test
     if (!enable && pending.size() > 0) waiting++;
@@ -504,6 +555,18 @@ module tb_tbcode #(
     ptr.word  <= advancing.word;
     ptr.mask  <= advancing.mask;
     ptr.last  <= advancing.last;
+  end
+
+  always @(posedge clk) begin
+    band.valid <= 1'b0;
+    if (ptr.valid && band_step > 0) driven_pass <= int'(ptr.step) / band_geom.period;
+    if (rst_n && band_step > 0 && announced < band_geom.passes &&
+        (announced < 2 || driven_pass >= announced - 2)) begin
+      band.valid <= 1'b1;
+      band.pass  <= pass_t'(announced);
+      band.lo    <= band_off_t'(band_geom.pass_lo[announced]);
+      announced  <= announced + 1;
+    end
   end
 
 endmodule

@@ -20,9 +20,22 @@ TBCODE_GROUP_TESTS := $(foreach p,$(TBCODE_PES),tbcode_$(p)_1024_two)
 $(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_$(p)_1024_two,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
   +query=1000 +flank=100 +width=1024 +pairs=2 +group_log2=1 +name=tbcode_$(p)_1024_two,1))
 
+# adaptive bands of a shift of 16 on drifting pairs: one core at 1,024 columns and groups of two
+# and four cores at 128 and 256 columns
+TBCODE_BAND_TESTS := $(foreach p,$(TBCODE_PES),tbcode_band_$(p)_1024 tbcode_band_$(p)_128_four tbcode_band_$(p)_256_two)
+$(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_band_$(p)_1024,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+  +query=500 +flank=100 +width=1024 +pairs=1 +shift=16 +name=tbcode_band_$(p)_1024,31))
+$(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_band_$(p)_128_four,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+  +query=1000 +flank=100 +width=128 +pairs=1 +shift=16 +group_log2=2 +name=tbcode_band_$(p)_128_four,32))
+$(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_band_$(p)_256_two,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+  +query=1000 +flank=100 +width=256 +pairs=1 +shift=16 +group_log2=1 +name=tbcode_band_$(p)_256_two,33))
+
+# the store exceeds half the raw bits on the heaviest drifts, see the known issues
+KNOWN_ISSUES += tbcode_band_16_1024 tbcode_band_32_1024 tbcode_band_16_128_four tbcode_band_16_256_two
+
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
-TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS)
+TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS) $(TBCODE_BAND_TESTS)
 tbcode: $(foreach t,$(TBCODE_ALL),$(TEST_DIR)/$(t)/result)
 	@for t in $(TBCODE_ALL); do \
 	  grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
