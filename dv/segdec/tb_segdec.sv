@@ -119,6 +119,9 @@ module tb_segdec
   int cycles;
   longint job_steps;
   code_geom_t geom;
+  // an adaptive job moves its band by up to D columns at every pass from pass 2 on
+  bit adaptive = 1'b0;
+  int pass_lo[$];
   code_row_t expected_rows[MAX_SEGMENTS][$];
   bit reference_ok[MAX_SEGMENTS];
   int busy_cycles;
@@ -157,6 +160,45 @@ module tb_segdec
         ctx.group_log2,
         ctx.group_pos
     );
+    pass_lo.delete();
+    if (adaptive) begin
+      // One core with a band at least as wide as the period, so the PEs of a step after the wrap
+      // belong to two passes. The previous pass's cells of such a step lie at the band's right
+      // end, so the target ends where the moving band's right end crosses it.
+      int step;
+      int direction;
+      ctx.group_log2 = '0;
+      ctx.group_pos = '0;
+      group_rows = PES;
+      margin = wrap_margin(0);
+      step = $urandom_range(PES / 2, MAX_BAND_SHIFT);
+      ctx.band_step = band_shift_t'(step);
+      ctx.band_width = band_width_t'($urandom_range(2 * PES + margin + step, 400));
+      if (step > ctx.band_width / 2) ctx.band_step = band_shift_t'(ctx.band_width / 2);
+      step = int'(ctx.band_step);
+      ctx.period = period_t'(ctx.band_width);
+      ctx.query_len = qlen_t'($urandom_range(3 * group_rows, 6 * group_rows));
+      ctx.passes = pass_t'((ctx.query_len + group_rows - 1) / group_rows);
+      ctx.band_lo = band_lo_t'(-int'(ctx.band_width) / 2);
+      direction = (step > group_rows) ? -1 : 1;
+      ctx.target_len = tlen_t'(ctx.query_len + ctx.band_width / ((direction < 0) ? 4 : 2));
+      job_steps = longint'(ctx.passes) * ctx.period + 2 * PES;
+      geom = code_geometry(
+          PES,
+          ctx.period,
+          ctx.band_width,
+          ctx.band_lo,
+          ctx.query_len,
+          ctx.target_len,
+          ctx.group_log2,
+          ctx.group_pos
+      );
+      for (int pass = 0; pass < ctx.passes; pass++) begin
+        pass_lo.push_back((pass < 2) ? int'(ctx.band_lo) : pass_lo[pass-1] + (($urandom_range(0, 3
+                          ) == 0) ? -direction : direction) * step);
+      end
+      code_set_offsets(geom, pass_lo);
+    end
   endtask
 
   function automatic int pick_pointer(input int palette, input int hit, input int second);
@@ -548,14 +590,14 @@ module tb_segdec
         dense = 1'b1;
       end
       "uniform": uniform_percent = 100;
-      "short":   short_percent = 100;
+      "short": short_percent = 100;
       "errors": begin
         dense = 1'b1;
         error_inside = 25;
         error_outside = 50;
       end
-      "clear":   clear_percent = 20;
-      "wrong":   wrong_percent = 30;
+      "clear": clear_percent = 20;
+      "wrong": wrong_percent = 30;
       "partial": begin
         dense = 1'b1;
         partial_percent = 60;
@@ -572,7 +614,8 @@ module tb_segdec
         latency_max = 2;
         short_percent = 0;
       end
-      default:   ;
+      "band": adaptive = 1'b1;
+      default: ;
     endcase
 
     random_job();
@@ -583,6 +626,16 @@ module tb_segdec
     place_errors();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
+
+    // every pass's offset reaches the decoder's shift table before the first segment
+    foreach (pass_lo[pass]) begin
+      band.valid <= 1'b1;
+      band.pass  <= pass_t'(pass);
+      band.lo    <= band_off_t'(pass_lo[pass]);
+      @(posedge clk);
+    end
+    band.valid <= 1'b0;
     @(posedge clk);
 
     for (int seg = 0; seg < segment_count; seg++) begin
@@ -621,6 +674,7 @@ module tb_segdec
     $display("job: band %0d, period %0d, query %0d, target %0d, lo %0d, group %0d of %0d",
              ctx.band_width, ctx.period, ctx.query_len, ctx.target_len, ctx.band_lo, ctx.group_pos,
              1 << ctx.group_log2);
+    if (adaptive) $display("pass offsets %p", pass_lo);
     $display("rows a cycle from the first segment to the last done: %0.2f",
              real'(rows_checked) / real'(last_done - first_accept + 1));
     if (error_inside != 0 || error_outside != 0) begin

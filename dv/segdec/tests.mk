@@ -22,3 +22,7 @@ $(call msw_test,segdec_rate_16_128,dv/segdec/segdec.f,tb_segdec_16,+test=rate -G
 $(call msw_test,segdec_span4_64_32,dv/segdec/segdec.f,tb_segdec_64,+test=span4 -G STORE_LANES=4 +name=segdec_span4_64_32,22)
 $(call msw_test,segdec_partial_64_128,dv/segdec/segdec.f,tb_segdec_64,+test=partial -G STORE_LANES=16 +name=segdec_partial_64_128,23)
 $(call msw_test,segdec_partial_16_32,dv/segdec/segdec.f,tb_segdec_16,+test=partial -G STORE_LANES=4 +name=segdec_partial_16_32,24)
+
+# adaptive bands, whose steps after a wrap hold PEs of two passes at different offsets
+$(call msw_test,segdec_band_16_128,dv/segdec/segdec.f,tb_segdec_16,+test=band +segments=150 -G STORE_LANES=16 +name=segdec_band_16_128,25)
+$(call msw_test,segdec_band_64_32,dv/segdec/segdec.f,tb_segdec_64,+test=band +segments=150 -G STORE_LANES=4 +name=segdec_band_64_32,26)
