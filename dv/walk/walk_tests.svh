@@ -729,10 +729,7 @@
     int i;
     int j;
     int stop_row;
-    int lo_min;
-    int lo_max;
-    ref_job_t wide;
-    ref_dp_t wide_dp;
+    ref_dp_t band_dp;
 
     rows_per_pass = PES << group_log2;
     query_len = passes_wanted * rows_per_pass - $urandom_range(0, rows_per_pass / 2);
@@ -778,27 +775,20 @@
       end
     end
 
-    // expected walk over one wide band that holds every pass's band
-    lo_min = pass_lo[0];
-    lo_max = pass_lo[0];
-    foreach (pass_lo[p]) begin
-      if (pass_lo[p] < lo_min) lo_min = pass_lo[p];
-      if (pass_lo[p] > lo_max) lo_max = pass_lo[p];
-    end
-    wide = job;
-    wide.band_lo = lo_min;
-    wide.band_width = width + lo_max - lo_min;
-    wide_dp.rows = query_len;
-    wide_dp.width = wide.band_width;
-    wide_dp.ptr = new[query_len * wide.band_width];
+    // expected walk of the reference model over the rows at their own pass's offset
+    band_dp.rows = query_len;
+    band_dp.width = width;
+    band_dp.ptr = new[query_len * width];
+    band_dp.lo = new[query_len];
+    for (int row = 0; row < query_len; row++) band_dp.lo[row] = pass_lo[row/rows_per_pass];
     foreach (crafted_ptr[key]) begin
       int row;
       int col;
       row = key / 65536;
       col = key % 65536;
-      wide_dp.ptr[row*wide.band_width+col-row-lo_min] = crafted_ptr[key];
+      band_dp.ptr[row*width+col-row-band_dp.lo[row]] = crafted_ptr[key];
     end
-    ref_walk(wide, wide_dp, expected);
+    ref_walk(job, band_dp, expected);
 
     crafted = 1;
     run_job(group_log2);
