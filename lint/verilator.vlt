@@ -19,6 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'araddr'[1:0
 // the walker's prefix sum reads lower levels of its own array, which without dataflow optimization reads as a loop
 split_var -module "msw_tb_deposit" -var "sums"
 
+// the RAM wrapper's shape search names a variable like the pass controller's best cell, which holds the band table
+lint_off -rule VARHIDDEN -file "*rtl/common/msw_ram_sp.sv" -match "*'best'*"
+
 // the adaptive band's context fields and offset broadcast have no reader until its band controller is in
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_job_if.sv" -match "*'band_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pe/msw_pass_ctrl.sv" -match "*'job'*"

@@ -1,4 +1,5 @@
 -f rtl/pe/pe.f
+-f dv/models/models.f
 dv/ref/msw_ref_pkg.sv
 dv/checkers/msw_pe_chk.sv
 dv/checkers/msw_pass_ctrl_chk.sv

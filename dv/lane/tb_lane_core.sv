@@ -42,9 +42,12 @@ module tb_lane_core
   msw_flit_stream_if cw_tx[NUM_CORES] ();
   msw_flit_stream_if cw_rx[NUM_CORES] ();
   msw_ptr_if #(.PES(PES)) ptr[NUM_CORES] ();
+  msw_band_if band[NUM_CORES] ();
+  logic                      band_valid;
+  band_off_t                 band_lo;
 
-  int                   group;
-  logic [NUM_CORES-1:0] start_core;
+  int                        group;
+  logic      [NUM_CORES-1:0] start_core;
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) start_core[c] = start && (c < group);
   end
@@ -73,6 +76,9 @@ module tb_lane_core
         .cw_tx           (cw_tx[c]),
         .cw_rx           (cw_rx[c]),
         .ptr             (ptr[c]),
+        .band_valid      (band_valid),
+        .band_lo_in      (band_lo),
+        .band            (band[c]),
         .tb_overflow     (overflow),
         .ptr_space       (1'b1),
         .walk_start_valid(walk_valid[c]),
@@ -323,6 +329,22 @@ module tb_lane_core
   endtask
 
   task automatic check_event(input int core, input core_evt_t event_seen);
+    if (event_seen.kind == CORE_EVT_BAND) begin
+      if (core != group - 1 || band_step == 0) begin
+        fail($sformatf("band event from core %0d, step %0d", core, band_step));
+      end else if (band_decisions + 2 >= passes ||
+                   int'(event_seen.band_lo) != dp.pass_lo[band_decisions+2] ||
+                   event_seen.epoch != epoch) begin
+        fail($sformatf(
+             "band decision %0d at %0d expected %0d",
+             band_decisions,
+             event_seen.band_lo,
+             dp.pass_lo[band_decisions+2]
+             ));
+      end
+      band_decisions++;
+      return;
+    end
     if (event_seen.kind == CORE_EVT_ERROR && (poison_spill || poison_address >= 0) &&
         event_seen.poisoned) begin
       error_seen = 1;
@@ -370,6 +392,49 @@ module tb_lane_core
            ));
     end
   endtask
+
+  // the scheduler's relay of band decisions to every core of the group, in order
+  int     band_step;
+  int     band_decisions;
+  int     band_announced [NUM_CORES];
+  int     band_relay_lo  [        $];
+  longint band_relay_time[        $];
+  longint band_now = 0;
+  int     relay_min = 1;
+  int     relay_max = 24;
+
+  always @(posedge clk) begin
+    band_now++;
+    if (rst_n && evt_valid[group-1] && evt[group-1].kind == CORE_EVT_BAND) begin
+      band_relay_lo.push_back(int'($signed(evt[group-1].band_lo)));
+      band_relay_time.push_back(band_now + $urandom_range(relay_min, relay_max));
+    end
+  end
+
+  always @(negedge clk) begin
+    band_valid <= 1'b0;
+    if (band_relay_time.size() > 0 && band_relay_time[0] <= band_now) begin
+      band_valid <= 1'b1;
+      band_lo    <= band_off_t'(band_relay_lo.pop_front());
+      void'(band_relay_time.pop_front());
+    end
+  end
+
+  // every core announces each pass once, in order, with the model's offset
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_announce
+    always @(negedge clk) begin
+      if (rst_n && checking && band[c].valid && c < group) begin
+        if (int'(band[c].pass) != band_announced[c] || band_announced[c] >= passes) begin
+          fail($sformatf(
+               "core %0d announced pass %0d, expected %0d", c, band[c].pass, band_announced[c]));
+        end else if (int'(band[c].lo) != ((band_step == 0) ? job.band_lo :
+                                           dp.pass_lo[band_announced[c]])) begin
+          fail($sformatf("core %0d announced pass %0d at %0d", c, band[c].pass, band[c].lo));
+        end
+        band_announced[c]++;
+      end
+    end
+  end
 
   // target window and query slices, as the DMA would place them
   task automatic write_nibble(input int address, input int nibble, input int code);
@@ -430,8 +495,10 @@ module tb_lane_core
     group = 1 << group_log2;
     group_rows = group * PES;
     width = job.band_width;
+    job.pass_rows = group_rows;
+    band_step = ref_step(job);
     if (!$value$plusargs("margin=%d", margin)) margin = wrap_margin(group_log2);
-    period = ref_max(width, 2 * group_rows + margin);
+    period = ref_max(width, 2 * group_rows + margin + band_step);
     passes = (job.query.size() + group_rows - 1) / group_rows;
     ref_fill(job, dp);
     ref_best(job, dp, expect_result);
@@ -442,6 +509,10 @@ module tb_lane_core
     error_seen = 0;
     checking = (abort_after < 0) && (reset_after < 0);
     epoch = epoch + 1'b1;
+    band_relay_lo.delete();
+    band_relay_time.delete();
+    band_decisions = 0;
+    for (int c = 0; c < NUM_CORES; c++) band_announced[c] = 0;
 
     memory.delete();
     written.delete();
@@ -471,6 +542,16 @@ module tb_lane_core
       ctx[c].period = period_t'(period);
       ctx[c].passes = pass_t'(passes);
       ctx[c].score_only = score_only;
+      ctx[c].band_step = band_shift_t'(band_step);
+      ctx[c].clip_lo = {1'b1, {(BAND_OFF_W - 1) {1'b0}}};
+      ctx[c].clip_hi = {1'b0, {(BAND_OFF_W - 1) {1'b1}}};
+      if (band_step != 0 && job.mode != REF_MODE_LOCAL) begin
+        int lo_min;
+        int lo_max;
+        ref_reach(job, band_step, passes, 2, lo_min, lo_max);
+        ctx[c].clip_lo = band_off_t'(lo_min);
+        ctx[c].clip_hi = band_off_t'(lo_max);
+      end
     end
     if (!quick_start) @(negedge clk);
     quick_start = 0;
@@ -521,6 +602,7 @@ module tb_lane_core
       guard++;
       if (guard > 40 * passes * period + 20000) begin
         fail("no result");
+
         $display("core 1: state %0d step %0d end %0d loaded %0d level %0d space %0d tag %0b",
                  gen_core[1].u_pass.state, gen_core[1].u_pass.step, gen_core[1].u_pass.step_end,
                  gen_core[1].u_pass.passes_loaded, gen_core[1].u_pass.element_level,
@@ -533,6 +615,12 @@ module tb_lane_core
       end
     end
     repeat (5) @(negedge clk);
+    if (band_step != 0 && band_decisions != ref_max(passes - 2, 0))
+      fail($sformatf("%0d band decisions for %0d passes", band_decisions, passes));
+    for (int c = 0; c < group; c++) begin
+      if (band_announced[c] != passes)
+        fail($sformatf("core %0d announced %0d of %0d passes", c, band_announced[c], passes));
+    end
     if (!expect_result.empty && !walk_seen && !score_only && !overflow) fail("no walk start");
     if (poison_spill && passes > 1 && !error_seen) fail("no error event on poisoned data");
     if (poison_address >= 0 && !error_seen) fail("no error event on a poisoned lane in use");
@@ -544,7 +632,10 @@ module tb_lane_core
       fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, ref_computed_cells(job)));
     end
     for (int c = 0; c < group; c++) if (busy[c]) fail($sformatf("core %0d still busy", c));
-    if (errors != 0) $display("core: job %s failed (%0d errors)", name, errors);
+    if (errors != 0) begin
+      $display("core: job %s failed (%0d errors)", name, errors);
+      if (band_step != 0) $display("core: pass offsets %p", dp.pass_lo);
+    end
     if ($test$plusargs("verbose"))
       $display(
           "core: job %s mode %0d rows %0d band %0d/%0d, %0d cells, %0t",
@@ -857,6 +948,92 @@ module tb_lane_core
     poison_address = -1;
   endtask
 
+  // adaptive jobs on drifting pairs: the path leaves the starting diagonal by more than W/2
+  task automatic band_jobs(input int count, input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    int query_len;
+    int target_len;
+    int band_width;
+    int shift;
+    int drift;
+    int tries;
+    rows  = PES << group_log2;
+    tries = 0;
+    for (int n = 0; n < count && tries < 50 * count; n++) begin
+      tries++;
+      query_len = $urandom_range(3 * rows, 6 * rows);
+      band_width = $urandom_range(8, 80);
+      shift = (n % 4 == 0) ? 64 : $urandom_range(1, 16);
+      drift = (n % 2 == 0) ? $urandom_range(40, 150) : -int'($urandom_range(40, 150));
+      target_len = query_len + ((drift > 0) ? query_len * drift / 800 : 0) + $urandom_range(0, 40);
+      new_job = make_job(n % 3, query_len, target_len, -band_width / 2, band_width);
+      ref_drifting_pair(query_len, target_len, 60, drift, new_job.query, new_job.target);
+      ref_set_band(new_job, shift, group_log2, PES);
+      if (!ref_valid(new_job, NUM_CORES, group_log2)) begin
+        n--;
+        continue;
+      end
+      run_job(new_job, group_log2, $sformatf("drifting %0d, drift %0d, shift %0d", n, drift, shift
+              ));
+    end
+    if (tries >= 50 * count) begin
+      fail("too few valid drifting jobs");
+      total_errors++;
+    end
+  endtask
+
+  // one core with the widest band, moving left by the largest shift every pass from pass 2
+  task automatic band_wide_left_jobs();
+    ref_job_t new_job;
+    for (int mode = 0; mode < 2; mode++) begin
+      new_job = make_job(mode, 6 * PES, 6 * PES + 60, -10, 2048);
+      foreach (new_job.query[i]) new_job.target[i] = new_job.query[i];
+      ref_set_band(new_job, 64, 0, PES);
+      if (!ref_valid(new_job, NUM_CORES, 0)) begin
+        fail($sformatf("wide band mode %0d rejected by the model", mode));
+        total_errors++;
+        continue;
+      end
+      run_job(new_job, 0, $sformatf("W 2048 shifting left by 64, mode %0d", mode));
+    end
+  endtask
+
+  // bands moving left across column 0, where PE 0 takes the column -1 boundary as its diagonal
+  task automatic band_column_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int n = 0; n < 3; n++) begin
+        new_job = make_job(mode, 8 * rows, 8 * rows - 40, -31, 64);
+        ref_drifting_pair(8 * rows, 8 * rows - 40, 40, -200, new_job.query, new_job.target);
+        if (mode == 0) new_job.band_lo = -31;
+        else new_job.band_lo = -40 - n;
+        ref_set_band(new_job, 8, group_log2, PES);
+        if (!ref_valid(new_job, NUM_CORES, group_log2)) continue;
+        run_job(new_job, group_log2, $sformatf("left across column 0, mode %0d, %0d", mode, n));
+      end
+    end
+  endtask
+
+  // held decisions: a row with no computed cell, a local row at zero
+  task automatic band_hold_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+    new_job = make_job(0, 4 * rows, 40, -3 * rows - 20, 3 * rows);
+    ref_set_band(new_job, 16, group_log2, PES);
+    run_job(new_job, group_log2, "band left of the window");
+    new_job = make_job(0, 4 * rows, 4 * rows, -10, 30);
+    foreach (new_job.query[k]) new_job.query[k] = 4;
+    ref_set_band(new_job, 8, group_log2, PES);
+    run_job(new_job, group_log2, "all-N query local");
+    new_job = make_job(2, 4 * rows + 3, 4 * rows + 50, -20, 40);
+    ref_set_band(new_job, 5, group_log2, PES);
+    if (ref_valid(new_job, NUM_CORES, group_log2)) run_job(new_job, group_log2, "random pair");
+  endtask
+
   string test;
   initial begin
     score_only = 0;
@@ -937,6 +1114,20 @@ module tb_lane_core
           used_poison_job(mode, REGION_TARGET, 0, "first target lane");
           used_poison_job(mode, REGION_TARGET + 1, 0, "edge target lane");
         end
+      end
+      "core_band": begin
+        band_jobs(8, 0);
+        band_jobs(6, 1);
+      end
+      "core_band4": band_jobs(6, 2);
+      "core_band_wide": band_wide_left_jobs();
+      "core_band_column": begin
+        band_column_jobs(0);
+        band_column_jobs(1);
+      end
+      "core_band_hold": begin
+        band_hold_jobs(0);
+        band_hold_jobs(1);
       end
       "core_poison": begin
         poison_spill = 1;

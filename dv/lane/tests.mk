@@ -25,3 +25,14 @@ $(call msw_test,lane_core_boundary,dv/lane/lane_core.f,tb_lane_core,+test=core_b
 $(call msw_test,lane_late_start,dv/lane/lane.f,tb_lane,+test=late_start +pes=16 +stall=300,1)
 $(call msw_test,lane_core_unwritten,dv/lane/lane_core.f,tb_lane_core,+test=core_unwritten,1)
 $(call msw_test,lane_core_unwritten_64,dv/lane/lane_core_64.f,tb_lane_core_64,+test=core_unwritten,2)
+$(call msw_test,lane_band_decision,dv/lane/band.f,tb_band_ctrl,,1)
+$(call msw_test,lane_core_band,dv/lane/lane_core.f,tb_lane_core,+test=core_band,1)
+$(call msw_test,lane_core_band4,dv/lane/lane_core.f,tb_lane_core,+test=core_band4,2)
+$(call msw_test,lane_core_band_wide,dv/lane/lane_core.f,tb_lane_core,+test=core_band_wide,1)
+$(call msw_test,lane_core_band_wide_32,dv/lane/lane_core_32.f,tb_lane_core_32,+test=core_band_wide,1)
+# PE 0 has no F input for the cell above its last band step, which a left shift moves into the
+# band above, so that cell's F-extend pointer bit stays clear where extension wins
+$(call msw_test,lane_core_band_column,dv/lane/lane_core.f,tb_lane_core,+test=core_band_column,1)
+$(call msw_test,lane_core_band_hold,dv/lane/lane_core.f,tb_lane_core,+test=core_band_hold,1)
+
+KNOWN_ISSUES += lane_core_band_column

@@ -43,6 +43,7 @@ module msw_core
   msw_ptr_if #(.PES(PES_PER_CORE)) ptr ();
   msw_sbuf_wr_if spill_wr ();
   msw_sbuf_wr_if stage_wr ();
+  msw_band_if band ();
 
   logic                             wave_busy;
   logic                             wave_evt_valid;
@@ -100,6 +101,9 @@ module msw_core
       .cw_tx(wave_tx),
       .cw_rx(wave_rx),
       .ptr(ptr),
+      .band_valid(job.band_valid),
+      .band_lo_in(job.band_lo),
+      .band(band),
       .tb_overflow(tb_overflow),
       .ptr_space(ptr_space),
       .walk_start_valid(walk_start_valid),

@@ -24,6 +24,9 @@ module msw_pass_ctrl
            msw_flit_stream_if.source                       cw_tx,
            msw_flit_stream_if.sink                         cw_rx,
            msw_ptr_if.source                               ptr,
+    input  logic                                           band_valid,
+    input  band_off_t                                      band_lo_in,
+           msw_band_if.source                              band,
     input  logic                                           tb_overflow,
     input  logic                                           ptr_space,
     output logic                                           walk_start_valid,
@@ -143,6 +146,19 @@ module msw_pass_ctrl
     end
   end
 
+  // column -1 of the row above a pass, which the first core generates after a left shift
+  logic signed [       25:0] gap_pass_column;
+  score_t                    column_pass_h;
+  logic        [SCORE_W+1:0] column_pass_step;
+  always_ff @(posedge clk) begin
+    if (state == JOB_SETUP) begin
+      gap_pass_column <= -(26'(job.gap_open) + (26'(job.gap_extend) << rows_log2));
+    end
+  end
+  assign column_pass_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_pass_column);
+  assign column_pass_step = (job.mode == MODE_LOCAL) ? '0 :
+      (SCORE_W + 2)'(job.gap_extend) << rows_log2;
+
   assign boundary_col = band_lo - 1 + element_first;
   assign gap_row = -(26'(job.gap_open) +
       (26'((boundary_col > 0) ? boundary_col : col_t'(0)) + 26'd1) * 26'(job.gap_extend));
@@ -169,6 +185,34 @@ module msw_pass_ctrl
   logic signed [PERIOD_W:0] width_phase;
   assign period_last = $signed({1'b0, job.period}) - 1;
   assign width_phase = $signed({1'b0, job.band_width});
+
+  // pass offsets of the adaptive band, and the stall before a pass whose offset is missing
+  localparam int BAND_READERS = 4;
+  localparam int READ_ISSUE = 0;
+  localparam int READ_LOAD = 1;
+  localparam int READ_SOURCE = 2;
+  localparam int READ_SINK = 3;
+
+  logic                         adaptive;
+  pass_t                        read_pass         [BAND_READERS];
+  logic                         read_known        [BAND_READERS];
+  band_off_t                    read_lo           [BAND_READERS];
+  logic signed [BAND_SHIFT_W:0] read_shift        [BAND_READERS];
+  logic                         edge_ready;
+  score_t                       source_edge_h;
+  pass_t                        source_edge_pass;
+  logic                         offset_ready;
+  logic                         next_offset_known;
+  logic signed [BAND_SHIFT_W:0] next_shift;
+
+  assign read_pass[READ_ISSUE] = pass2 + 1'b1;
+  assign offset_ready = !(adaptive && (phase2 == period_last) && (pass2 + 1'b1 < job.passes) &&
+      !next_offset_known);
+
+  always_ff @(posedge clk) begin
+    next_offset_known <= read_known[READ_ISSUE];
+    next_shift        <= read_shift[READ_ISSUE];
+  end
 
   logic                     rows_ready;
   logic        [PES_LOG2:0] rows_loaded;
@@ -209,7 +253,11 @@ module msw_pass_ctrl
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready && rows_ready && ptr_space;
+      element_ready && sink_ready && rows_ready && ptr_space && offset_ready && edge_ready;
+
+  // after a left shift PE 0's last step of a pass reads one cell past the band, from the spill row
+  assign edge_ready = !(adaptive && first_core && (phase1 == width_phase - 1) && (pass1 != '0) &&
+      (pass1 < job.passes) && (source_edge_pass != pass1));
 
   // the first pass loads one row a cycle while the core already runs. PE k reads its row
   // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
@@ -227,7 +275,8 @@ module msw_pass_ctrl
     end else begin
       rows_ready <= (passes_loaded != '0) || (load_gated && (rows_all ||
           (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
-          (edges_all || (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
+          (edges_all ||
+           (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
     end
   end
 
@@ -250,8 +299,8 @@ module msw_pass_ctrl
       phase2 <= phase_step(phase2, period_last);
       phase1 <= phase_step(phase1, period_last);
       if (phase2 == period_last) begin
-        element_pass_j <= element_pass_j + (col_t'(1) <<< rows_log2);
-        element_j      <= element_pass_j + (col_t'(1) <<< rows_log2);
+        element_pass_j <= element_pass_j + (col_t'(1) <<< rows_log2) + col_t'(next_shift);
+        element_j      <= element_pass_j + (col_t'(1) <<< rows_log2) + col_t'(next_shift);
       end else begin
         element_j <= element_j + 1'b1;
       end
@@ -273,9 +322,11 @@ module msw_pass_ctrl
 
   always_ff @(posedge clk) begin
     if (advance_next) begin
-      pop_col        <= element_j;
-      head_token     <= token_next;
-      head_edge_h    <= (first_core && pass1 == '0) ? edge_h : SCORE_NEG_INF;
+      pop_col    <= element_j;
+      head_token <= token_next;
+      if (first_core && pass1 == '0) head_edge_h <= edge_h;
+      else if (first_core && adaptive && pass1 == source_edge_pass) head_edge_h <= source_edge_h;
+      else head_edge_h <= SCORE_NEG_INF;
       executing_step <= step;
     end
   end
@@ -333,6 +384,54 @@ module msw_pass_ctrl
       .best_index     (best_index),
       .perf_cells     (perf_cells),
       .perf_active    (perf_active)
+  );
+
+  // best row cells, decisions and offsets
+  logic        row_cell_valid;
+  pass_t       row_cell_pass;
+  band_width_t row_cell_step;
+  logic        band_evt_pending;
+  band_off_t   band_evt_lo;
+  logic        band_evt_taken;
+  band_off_t   best_lo;
+  logic        unused_best_lo_sign;
+  assign unused_best_lo_sign = best_lo[BAND_OFF_W-1];
+
+  msw_band_ctrl #(
+      .PES    (PES),
+      .READERS(BAND_READERS)
+  ) u_band (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .clear        (clear),
+      .mode         (job.mode),
+      .band_lo_start(job.band_lo),
+      .width        (job.band_width),
+      .passes       (job.passes),
+      .band_step    (job.band_step),
+      .clip_lo      (job.clip_lo),
+      .clip_hi      (job.clip_hi),
+      .last_core    (last_core),
+      .adaptive     (adaptive),
+      .cell_valid   (row_cell_valid),
+      .cell_pass    (row_cell_pass),
+      .cell_step    (row_cell_step),
+      .cell_computed(ptr_mask[PES-1]),
+      .cell_h       (tail_cell.h),
+      .evt_pending  (band_evt_pending),
+      .evt_lo       (band_evt_lo),
+      .evt_taken    (band_evt_taken),
+      .band_valid   (band_valid),
+      .band_lo      (band_lo_in),
+      .read_pass    (read_pass),
+      .read_known   (read_known),
+      .read_lo      (read_lo),
+      .read_shift   (read_shift),
+      .table_read   (adaptive && state == JOB_DRAIN && best.valid),
+      .table_pass   (best.pass),
+      .table_lo     (best_lo),
+      .band         (band)
   );
 
   // pointer words, one a step
@@ -461,46 +560,61 @@ module msw_pass_ctrl
     if (cw_rx.valid && cw_rx.ready && cw_rx.hdr.ftype == FLIT_REDUCE) reduce_in <= cw_rx.payload;
   end
 
-  logic source_poisoned;
-  logic load_poisoned;
+  logic  source_poisoned;
+  logic  load_poisoned;
+  pass_t load_pass;
+  pass_t source_pass;
+  pass_t sink_head_pass;
 
   msw_row_source u_source (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (clear || start),
-      .enable         (state == JOB_RUN || state == JOB_LOAD || state == JOB_DRAIN),
-      .first_core     (first_core),
-      .mode           (job.mode),
-      .gap_extend     (job.gap_extend),
-      .target_len     (job.target_len),
-      .region_base    (region_base),
-      .boundary_col   (boundary_col),
-      .boundary_count (band_width_t'(width - element_first)),
-      .boundary_gap_h (boundary_h),
-      .spill_total    (spill_total),
-      .band_width     (job.band_width),
-      .ring_first_step(band_width_t'(element_first)),
-      .target_ready   (target_ready),
-      .target_words   (target_words),
-      .spill_commit   (spill_commit),
-      .rd_req_valid   (source_req_valid),
-      .rd_req_ready   (source_req_ready),
-      .rd_req_addr    (source_req_addr),
-      .rd_rsp_valid   (source_rsp_valid),
-      .rd_rsp_data    (sbuf_rd.rsp_data),
-      .rd_rsp_poison  (sbuf_rd.rsp_poison),
-      .ring_valid     (cw_rx.valid && flit_ours && cw_rx.hdr.ftype == FLIT_ROW),
-      .ring_ready     (ring_ready),
-      .ring_row       (cw_rx.payload),
-      .advance        (advance),
-      .pop            (pop),
-      .pop_col        (pop_col),
-      .level          (element_level),
-      .arriving       (element_arriving),
-      .head_h         (head_h),
-      .head_f         (head_f),
-      .head_col       (head_col),
-      .poisoned       (source_poisoned)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear || start),
+      .enable          (state == JOB_RUN || state == JOB_LOAD || state == JOB_DRAIN),
+      .first_core      (first_core),
+      .mode            (job.mode),
+      .gap_extend      (job.gap_extend),
+      .gap_open_extend (job.gap_open_extend),
+      .target_len      (job.target_len),
+      .region_base     (region_base),
+      .boundary_col    (boundary_col),
+      .boundary_count  (band_width_t'(width - element_first)),
+      .boundary_gap_h  (boundary_h),
+      .spill_total     (spill_total),
+      .band_width      (job.band_width),
+      .ring_first_step (band_width_t'(element_first)),
+      .adaptive        (adaptive),
+      .rows_log2       (rows_log2),
+      .passes          (job.passes),
+      .column_pass_h   (column_pass_h),
+      .column_pass_step(column_pass_step),
+      .band_pass       (source_pass),
+      .band_known      (read_known[READ_SOURCE]),
+      .band_lo         (read_lo[READ_SOURCE]),
+      .band_shift      (read_shift[READ_SOURCE]),
+      .edge_h          (source_edge_h),
+      .edge_pass       (source_edge_pass),
+      .target_ready    (target_ready),
+      .target_words    (target_words),
+      .spill_commit    (spill_commit),
+      .rd_req_valid    (source_req_valid),
+      .rd_req_ready    (source_req_ready),
+      .rd_req_addr     (source_req_addr),
+      .rd_rsp_valid    (source_rsp_valid),
+      .rd_rsp_data     (sbuf_rd.rsp_data),
+      .rd_rsp_poison   (sbuf_rd.rsp_poison),
+      .ring_valid      (cw_rx.valid && flit_ours && cw_rx.hdr.ftype == FLIT_ROW),
+      .ring_ready      (ring_ready),
+      .ring_row        (cw_rx.payload),
+      .advance         (advance),
+      .pop             (pop),
+      .pop_col         (pop_col),
+      .level           (element_level),
+      .arriving        (element_arriving),
+      .head_h          (head_h),
+      .head_f          (head_f),
+      .head_col        (head_col),
+      .poisoned        (source_poisoned)
   );
 
   msw_pass_load #(
@@ -516,14 +630,16 @@ module msw_pass_ctrl
       .query_len(job.query_len),
       .target_len(job.target_len),
       .passes(job.passes),
+      .load_pass(load_pass),
+      .next_known(read_known[READ_LOAD]),
+      .next_shift(read_shift[READ_LOAD]),
       .region_base(region_base),
       .group_rows_log2(rows_log2),
       .core_row(core_row),
       .last_row(last_row),
       .edge_col(core_row + band_lo + width - 1),
       .column_h(column_h),
-      .column_h_pass_step((job.mode == MODE_LOCAL) ? '0 :
-                          (SCORE_W + 2)'(job.gap_extend) << rows_log2),
+      .column_h_pass_step(column_pass_step),
       .target_ready(target_ready),
       .target_words(target_words),
       .query_ready(query_ready),
@@ -545,6 +661,22 @@ module msw_pass_ctrl
       .poisoned(load_poisoned)
   );
 
+  assign read_pass[READ_LOAD]   = load_pass + 1'b1;
+  assign read_pass[READ_SOURCE] = source_pass;
+  assign read_pass[READ_SINK]   = sink_head_pass + 1'b1;
+
+  // spill steps written for the row at the sink's head, from the next pass's shift
+  pass_t       range_pass;
+  logic        range_known;
+  band_width_t range_last;
+
+  always_ff @(posedge clk) begin
+    range_pass <= sink_head_pass;
+    range_known <= read_known[READ_SINK];
+    range_last  <= (read_shift[READ_SINK] < 0) ?
+        job.band_width + band_width_t'(read_shift[READ_SINK]) : job.band_width - 1'b1;
+  end
+
   // rows out: ring flits or the spill row
   logic      sink_filled;
   logic      sink_idle;
@@ -553,29 +685,37 @@ module msw_pass_ctrl
   row_flit_t row_tx_flit;
 
   msw_row_sink u_sink (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear || start),
-      .enable      (state == JOB_LOAD || state == JOB_RUN || state == JOB_DRAIN),
-      .last_core   (last_core),
-      .band_width  (job.band_width),
-      .passes      (job.passes),
-      .region_base (region_base),
-      .first_step  ((BAND_W_W + 1)'(step_begin - STEP_SW'(2 * (PES - 1)))),
-      .tail_valid  (tail_valid),
-      .tail_cell   (tail_cell),
-      .tail_token  (tail_token),
-      .space       (sink_space),
-      .filled      (sink_filled),
-      .idle        (sink_idle),
-      .row_valid   (row_tx_valid),
-      .row_ready   (row_tx_ready),
-      .row_flit    (row_tx_flit),
-      .wr_req_valid(sbuf_wr.req_valid),
-      .wr_req_ready(sbuf_wr.req_ready),
-      .wr_req_addr (sbuf_wr.req_addr),
-      .wr_req_data (sbuf_wr.req_data),
-      .wr_req_lanes(sbuf_wr.req_lanes)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear || start),
+      .enable        (state == JOB_LOAD || state == JOB_RUN || state == JOB_DRAIN),
+      .last_core     (last_core),
+      .band_width    (job.band_width),
+      .passes        (job.passes),
+      .region_base   (region_base),
+      .first_step    ((BAND_W_W + 1)'(step_begin - STEP_SW'(2 * (PES - 1)))),
+      .tail_valid    (tail_valid),
+      .tail_cell     (tail_cell),
+      .tail_token    (tail_token),
+      .row_cell_valid(row_cell_valid),
+      .row_cell_pass (row_cell_pass),
+      .row_cell_step (row_cell_step),
+      .adaptive      (adaptive),
+      .head_pass     (sink_head_pass),
+      .range_pass    (range_pass),
+      .range_known   (range_known),
+      .range_last    (range_last),
+      .space         (sink_space),
+      .filled        (sink_filled),
+      .idle          (sink_idle),
+      .row_valid     (row_tx_valid),
+      .row_ready     (row_tx_ready),
+      .row_flit      (row_tx_flit),
+      .wr_req_valid  (sbuf_wr.req_valid),
+      .wr_req_ready  (sbuf_wr.req_ready),
+      .wr_req_addr   (sbuf_wr.req_addr),
+      .wr_req_data   (sbuf_wr.req_data),
+      .wr_req_lanes  (sbuf_wr.req_lanes)
   );
   assign sbuf_wr.req_spill = 1'b1;
 
@@ -596,7 +736,7 @@ module msw_pass_ctrl
     if (state == JOB_DRAIN) begin
       best_row <= qlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index));
       best_col <= tlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index) +
-                          band_lo + row_t'(best.step));
+                          (adaptive ? row_t'(best_lo) : band_lo) + row_t'(best.step));
     end
   end
 
@@ -653,11 +793,14 @@ module msw_pass_ctrl
       if (busy && poisoned && !poison_reported) begin
         evt_valid       <= 1'b1;
         poison_reported <= 1'b1;
-      end else if (result_valid) begin
+      end else if (result_valid || band_evt_pending) begin
         evt_valid <= 1'b1;
       end
     end
   end
+
+  assign band_evt_taken = band_evt_pending && !(busy && poisoned && !poison_reported) &&
+      !result_valid;
 
   always_ff @(posedge clk) begin
     if (busy && poisoned && !poison_reported) begin
@@ -668,6 +811,12 @@ module msw_pass_ctrl
       evt.poisoned <= 1'b1;
     end else if (result_valid) begin
       evt <= result_evt;
+    end else if (band_evt_pending) begin
+      evt         <= '0;
+      evt.kind    <= CORE_EVT_BAND;
+      evt.slot    <= job.slot;
+      evt.epoch   <= job.epoch;
+      evt.band_lo <= band_evt_lo;
     end
   end
 

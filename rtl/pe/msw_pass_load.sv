@@ -14,6 +14,9 @@ module msw_pass_load
     input  qlen_t                         query_len,
     input  tlen_t                         target_len,
     input  pass_t                         passes,
+    output pass_t                         load_pass,
+    input  logic                          next_known,
+    input  logic signed [ BAND_SHIFT_W:0] next_shift,
     input  sbuf_addr_t                    region_base,
     input  logic        [            4:0] group_rows_log2,
     input  row_t                          core_row,
@@ -160,6 +163,12 @@ module msw_pass_load
 
   logic load_accept;
   assign load_accept = load_valid && (load_active || load_ready);
+  assign load_pass   = pass;
+
+  // the next pass's edge column waits for its offset, while this pass already counts as loaded
+  logic pass_moves;
+  assign pass_moves = state == LOAD_DONE && !edge_skip && (!load_valid || load_accept) &&
+      ((pass + 1'b1 >= passes) || next_known);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -227,7 +236,9 @@ module msw_pass_load
             passes_loaded <= pass + 1'b1;
             edge_late     <= 1'b0;
             patching      <= 1'b0;
-            if (pass + 1'b1 < passes) begin
+            if (!pass_moves) begin
+              state <= LOAD_DONE;
+            end else if (pass + 1'b1 < passes) begin
               state     <= LOAD_FETCH;
               pass      <= pass + 1'b1;
               requests  <= '0;
@@ -247,9 +258,9 @@ module msw_pass_load
       pass_row      <= core_row;
       pass_edge     <= edge_col;
       pass_column_h <= column_h;
-    end else if (state == LOAD_DONE && !edge_skip && (!load_valid || load_accept)) begin
+    end else if (pass_moves) begin
       pass_row      <= pass_row + (row_t'(1) <<< group_rows_log2);
-      pass_edge     <= pass_edge + (col_t'(1) <<< group_rows_log2);
+      pass_edge     <= pass_edge + (col_t'(1) <<< group_rows_log2) + col_t'(next_shift);
       pass_column_h <= step_down(pass_column_h, column_h_pass_step);
     end
 

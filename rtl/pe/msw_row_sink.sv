@@ -14,6 +14,14 @@ module msw_row_sink
     input  logic                     tail_valid,
     input  wave_cell_t               tail_cell,
     input  token_t                   tail_token,
+    output logic                     row_cell_valid,
+    output pass_t                    row_cell_pass,
+    output band_width_t              row_cell_step,
+    input  logic                     adaptive,
+    output pass_t                    head_pass,
+    input  pass_t                    range_pass,
+    input  logic                     range_known,
+    input  band_width_t              range_last,
     output logic        [       3:0] space,
     output logic                     filled,
     output logic                     idle,
@@ -49,6 +57,9 @@ module msw_row_sink
   end
   assign tail_push = tail_valid && tail_token.in_band &&
       !(last_core && (tail_entry.pass == passes - 1'b1));
+  assign row_cell_valid = tail_valid && tail_token.in_band;
+  assign row_cell_pass = tail_entry.pass;
+  assign row_cell_step = tail_entry.step;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || !enable) begin
@@ -96,8 +107,16 @@ module msw_row_sink
   );
   assign space = 4'(CELL_DEPTH) - 4'(cell_level);
 
+  // the last core of an adaptive job writes only the steps that the next pass reads
   logic row_end;
-  assign row_end = (cell_head.step == band_width - 1'b1);
+  logic ranged;
+  logic range_ready;
+  logic range_drop;
+  assign head_pass = cell_head.pass;
+  assign ranged = adaptive && last_core;
+  assign range_ready = !ranged || (range_known && (range_pass == cell_head.pass));
+  assign range_drop = ranged && (cell_head.step > range_last);
+  assign row_end = ranged ? (cell_head.step == range_last) : (cell_head.step == band_width - 1'b1);
 
   // clockwise rows, two cells a flit
   logic        pair_hold;
@@ -174,7 +193,7 @@ module msw_row_sink
   always_comb begin
     cell_pop = 1'b0;
     if (enable && cell_valid && filled) begin
-      if (last_core) cell_pop = write_free;
+      if (last_core) cell_pop = write_free && range_ready;
       else cell_pop = (pair_hold || row_end) ? flit_free : 1'b1;
     end
   end
@@ -210,7 +229,7 @@ module msw_row_sink
       if (cell_pop && !last_core) pair_hold <= !pair_hold && !row_end;
       if (flit_new && (flit_held || !row_ready)) flit_held <= 1'b1;
 
-      if (cell_pop && last_core) begin
+      if (cell_pop && last_core && !range_drop) begin
         spill_cell <= spill_cell + 1'b1;
         if ((spill_cell[2:0] == 3'd7) || row_end) begin
           wr_req_valid <= 1'b1;
@@ -234,7 +253,7 @@ module msw_row_sink
       wr_req_addr  <= region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_cell[10:3]);
     end
 
-    if (cell_pop && last_core) begin
+    if (cell_pop && last_core && !range_drop) begin
       word_data[spill_cell[2:0]*32+:32] <= spill_code;
       if ((spill_cell[2:0] == 3'd7) || row_end) begin
         wr_req_data <= word_data;

@@ -2,42 +2,54 @@ module msw_row_source
   import msw_pkg::*;
   import msw_wave_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                clear,
-    input  logic                enable,
-    input  logic                first_core,
-    input  mode_e               mode,
-    input  penalty_t            gap_extend,
-    input  tlen_t               target_len,
-    input  sbuf_addr_t          region_base,
-    input  col_t                boundary_col,
-    input  band_width_t         boundary_count,
-    input  score_t              boundary_gap_h,
-    input  logic         [21:0] spill_total,
-    input  band_width_t         band_width,
-    input  band_width_t         ring_first_step,
-    input  logic                target_ready,
-    input  logic         [ 9:0] target_words,
-    input  spill_count_t        spill_commit,
-    output logic                rd_req_valid,
-    input  logic                rd_req_ready,
-    output sbuf_addr_t          rd_req_addr,
-    input  logic                rd_rsp_valid,
-    input  sbuf_data_t          rd_rsp_data,
-    input  sbuf_lanes_t         rd_rsp_poison,
-    input  logic                ring_valid,
-    output logic                ring_ready,
-    input  row_flit_t           ring_row,
-    input  logic                advance,
-    input  logic                pop,
-    input  col_t                pop_col,
-    output logic         [ 4:0] level,
-    output logic                arriving,
-    output score_t              head_h,
-    output score_t              head_f,
-    output wave_col_t           head_col,
-    output logic                poisoned
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          enable,
+    input  logic                          first_core,
+    input  mode_e                         mode,
+    input  penalty_t                      gap_extend,
+    input  penalty_sum_t                  gap_open_extend,
+    input  tlen_t                         target_len,
+    input  sbuf_addr_t                    region_base,
+    input  col_t                          boundary_col,
+    input  band_width_t                   boundary_count,
+    input  score_t                        boundary_gap_h,
+    input  logic         [          21:0] spill_total,
+    input  band_width_t                   band_width,
+    input  band_width_t                   ring_first_step,
+    input  logic                          adaptive,
+    input  logic         [           4:0] rows_log2,
+    input  pass_t                         passes,
+    input  score_t                        column_pass_h,
+    input  logic         [   SCORE_W+1:0] column_pass_step,
+    output pass_t                         band_pass,
+    input  logic                          band_known,
+    input  band_off_t                     band_lo,
+    input  logic signed  [BAND_SHIFT_W:0] band_shift,
+    output score_t                        edge_h,
+    output pass_t                         edge_pass,
+    input  logic                          target_ready,
+    input  logic         [           9:0] target_words,
+    input  spill_count_t                  spill_commit,
+    output logic                          rd_req_valid,
+    input  logic                          rd_req_ready,
+    output sbuf_addr_t                    rd_req_addr,
+    input  logic                          rd_rsp_valid,
+    input  sbuf_data_t                    rd_rsp_data,
+    input  sbuf_lanes_t                   rd_rsp_poison,
+    input  logic                          ring_valid,
+    output logic                          ring_ready,
+    input  row_flit_t                     ring_row,
+    input  logic                          advance,
+    input  logic                          pop,
+    input  col_t                          pop_col,
+    output logic         [           4:0] level,
+    output logic                          arriving,
+    output score_t                        head_h,
+    output score_t                        head_f,
+    output wave_col_t                     head_col,
+    output logic                          poisoned
 );
 
   localparam int ELEMENT_DEPTH = 16;
@@ -50,15 +62,72 @@ module msw_row_source
     SOURCE_RING
   } source_e;
 
-  source_e                                  source;
-  logic                                     push_valid;
-  logic                                     push_ready;
-  wave_cell_t                               push_cell;
+  source_e source;
+
+  typedef enum logic [2:0] {
+    SEG_SETUP,
+    SEG_PLAN,
+    SEG_LEFT,
+    SEG_SKIP,
+    SEG_CELLS,
+    SEG_EDGE,
+    SEG_RIGHT,
+    SEG_DONE
+  } segment_e;
+
+  typedef enum logic [1:0] {
+    FETCH_LEFT,
+    FETCH_SPILL,
+    FETCH_RIGHT,
+    FETCH_DONE
+  } fetch_e;
+
+  segment_e                                  segment;
+  fetch_e                                    fetch;
+  logic signed [             BAND_SHIFT_W:0] pass_shift;
+  col_t                                      pass_col;
+  band_width_t                               left_count;
+  band_width_t                               right_count;
+  logic        [                       21:0] row_length;
+  band_width_t                               segment_left;
+  col_t                                      generate_col;
+  col_t                                      generate_last;
+  col_t                                      right_first;
+  col_t                                      right_last;
+  logic        [                        8:0] fetch_word;
+  logic        [                        8:0] fetch_word_last;
+  logic        [                        8:0] right_word_first;
+  logic        [                        8:0] right_word_last;
+  logic                                      right_has_words;
+  logic                                      fetch_target;
+  logic                                      fetch_landed;
+  score_t                                    boundary_band_h;
+  wave_cell_t                                band_cell;
+  logic                                      band_push;
+  logic                                      band_response_pop;
+  logic                                      cell_taken;
+  logic                                      generate_needs_word;
+  logic                                      generating;
+  logic                                      unused_band_lo_bit;
+  logic                                      fetch_any;
+  logic        [                        5:0] last_base_nibble;
+  logic                                      last_base_any;
+  logic                                      last_base_wait;
+  sbuf_data_t                                last_base_word;
+  pass_t                                     band_pass_count;
+  col_t                                      left_first_valid;
+  col_t                                      left_last_valid;
+  col_t                                      right_first_valid;
+  col_t                                      right_last_valid;
+
+  logic                                      push_valid;
+  logic                                      push_ready;
+  wave_cell_t                                push_cell;
 
   // element queue in front of PE 0
-  wave_cell_t                               element_head;
-  logic                                     unused_element_valid;
-  logic       [$clog2(ELEMENT_DEPTH+1)-1:0] element_level;
+  wave_cell_t                                element_head;
+  logic                                      unused_element_valid;
+  logic        [$clog2(ELEMENT_DEPTH+1)-1:0] element_level;
 
   msw_fifo #(
       .WIDTH($bits(wave_cell_t)),
@@ -144,9 +213,16 @@ module msw_row_source
           (target_ready || {1'b0, target_word} < target_words)) begin
         rd_req_valid = 1'b1;
         rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(target_word);
-      end else if (source == SOURCE_SPILL && (spill_request < spill_total) && spill_committed) begin
+      end else if (source == SOURCE_SPILL && !adaptive && (spill_request < spill_total) &&
+                   spill_committed) begin
         rd_req_valid = 1'b1;
         rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_request[10:3]);
+      end else if (source == SOURCE_SPILL && adaptive && fetch == FETCH_SPILL && spill_committed) begin
+        rd_req_valid = 1'b1;
+        rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_SPILL) + SBUF_ADDR_W'(spill_request[10:3]);
+      end else if (source == SOURCE_SPILL && adaptive && fetch_target && fetch_landed) begin
+        rd_req_valid = 1'b1;
+        rd_req_addr  = region_base + SBUF_ADDR_W'(REGION_TARGET) + SBUF_ADDR_W'(fetch_word);
       end
     end
   end
@@ -207,15 +283,21 @@ module msw_row_source
              (base_j == $signed({1'b0, target_len}) - 1));
       end
       SOURCE_SPILL: begin
-        push_cell.h = spill_cell.h;
-        push_cell.base = spill_cell.base;
-        if ((spill_cell.diff == SPILL_DIFF_NO_F) || (spill_cell.h == SCORE_NEG_INF)) begin
-          push_cell.f = SCORE_NEG_INF;
+        if (adaptive) begin
+          push_cell    = band_cell;
+          push_valid   = band_push;
+          response_pop = band_response_pop;
         end else begin
-          push_cell.f = spill_cell.h - score_t'(spill_cell.diff);
+          push_cell.h = spill_cell.h;
+          push_cell.base = spill_cell.base;
+          if ((spill_cell.diff == SPILL_DIFF_NO_F) || (spill_cell.h == SCORE_NEG_INF)) begin
+            push_cell.f = SCORE_NEG_INF;
+          end else begin
+            push_cell.f = spill_cell.h - score_t'(spill_cell.diff);
+          end
+          push_valid   = response_valid && (spill_consume < spill_total);
+          response_pop = push_valid && push_ready && spill_last_in_word;
         end
-        push_valid   = response_valid && (spill_consume < spill_total);
-        response_pop = push_valid && push_ready && spill_last_in_word;
       end
       SOURCE_RING: begin
         push_cell  = ring_current_second ? ring_current.second : ring_current.first;
@@ -256,8 +338,10 @@ module msw_row_source
       if (source == SOURCE_BOUNDARY && boundary_count == 0) source <= SOURCE_SPILL;
 
       // spill cells
-      if (source == SOURCE_SPILL && request_fire) spill_request <= spill_request_high + 1'b1;
-      if (source == SOURCE_SPILL && push_fire) spill_consume <= spill_consume + 1'b1;
+      if (source == SOURCE_SPILL && request_fire && (!adaptive || fetch == FETCH_SPILL))
+        spill_request <= spill_request_high + 1'b1;
+      if (source == SOURCE_SPILL && !adaptive && push_fire) spill_consume <= spill_consume + 1'b1;
+      if (source == SOURCE_SPILL && adaptive && cell_taken) spill_consume <= spill_consume + 1'b1;
 
       // ring flits
       if (ring_valid && ring_ready) begin
@@ -271,7 +355,12 @@ module msw_row_source
       // poison of every cell taken
       if (push_fire && ((source == SOURCE_BOUNDARY && boundary_needs_word &&
                          response_poison[boundary_nibble[5:3]]) ||
-                        (source == SOURCE_SPILL && response_poison[spill_lane]))) begin
+                        (source == SOURCE_SPILL && !adaptive && response_poison[spill_lane]))) begin
+        poisoned <= 1'b1;
+      end
+      if (source == SOURCE_SPILL && adaptive && ((cell_taken && response_poison[spill_lane]) ||
+          (generating && push_fire && generate_needs_word &&
+           response_poison[generate_col[5:3]]))) begin
         poisoned <= 1'b1;
       end
     end
@@ -298,6 +387,11 @@ module msw_row_source
     if (source == SOURCE_IDLE) begin
       spill_request_row_end <= 22'(band_width) - 1'b1;
       spill_consume_row_end <= 22'(band_width) - 1'b1;
+    end else if (adaptive) begin
+      if (segment == SEG_PLAN) begin
+        spill_request_row_end <= spill_request + row_length - 1'b1;
+        spill_consume_row_end <= spill_consume + row_length - 1'b1;
+      end
     end else begin
       if (source == SOURCE_SPILL && request_fire && spill_request_high == spill_request_row_end) begin
         spill_request_row_end <= spill_request_row_end + 22'(band_width);
@@ -306,6 +400,241 @@ module msw_row_source
         spill_consume_row_end <= spill_consume_row_end + 22'(band_width);
       end
     end
+  end
+
+  // adaptive passes: the row above at its own offset. Element e of pass q is band step e + shift
+  // of the spill row, so a right shift skips the row's first cells and a left shift reads one
+  // cell past the band into PE 0's edge. Elements outside the row above's band are generated,
+  // with their target bases read from the window.
+  assign band_pass = pass_t'(band_pass_count);
+  assign unused_band_lo_bit = band_lo[BAND_OFF_W-1];
+
+  // valid columns of a generated run and the target words that hold them
+  function automatic col_t first_valid(input col_t first);
+    return (first < 0) ? '0 : first;
+  endfunction
+
+  function automatic col_t last_valid(input col_t last, input tlen_t length);
+    return (last >= $signed({1'b0, length})) ? $signed({1'b0, length}) - 1 : last;
+  endfunction
+
+  function automatic score_t column_step(input score_t value, input logic [SCORE_W+1:0] amount);
+    logic signed [SCORE_W+2:0] wide;
+    wide = $signed({{3{value[SCORE_W-1]}}, value}) - $signed({1'b0, amount});
+    if (wide < $signed({{3{1'b1}}, SCORE_FLOOR})) return SCORE_FLOOR;
+    return wide[SCORE_W-1:0];
+  endfunction
+
+  assign fetch_target = (fetch == FETCH_LEFT || fetch == FETCH_RIGHT) && fetch_any &&
+      (segment != SEG_SETUP) && (segment != SEG_PLAN);
+  assign row_length = (pass_shift < 0) ? 22'(band_width) - 22'(-pass_shift) + 1'b1 :
+      22'(band_width);
+  assign left_first_valid = first_valid(pass_col);
+
+  // the spill row's last cell holds no base for the column after it, so after a right shift the
+  // element it feeds takes that base from the window, read ahead of the row
+  col_t last_base_plan;
+  logic last_base_valid;
+  assign last_base_plan = pass_col + col_t'(band_width) - 1 - col_t'(pass_shift);
+  assign last_base_valid = (pass_shift > 0) && (last_base_plan >= 0) && (last_base_plan < $signed(
+      {1'b0, target_len}
+  ));
+  assign left_last_valid = last_valid(pass_col - col_t'(pass_shift) - 1, target_len);
+  assign right_first_valid = first_valid(pass_col + col_t'(band_width) - col_t'(pass_shift));
+  assign right_last_valid = last_valid(pass_col + col_t'(band_width) - 1, target_len);
+  assign fetch_landed = target_ready || ({1'b0, fetch_word} < target_words);
+  assign generating = (segment == SEG_LEFT) || (segment == SEG_RIGHT);
+  assign generate_needs_word = (generate_col >= 0) && (generate_col <= generate_last);
+
+  always_comb begin
+    band_cell         = '0;
+    band_push         = 1'b0;
+    band_response_pop = 1'b0;
+    cell_taken        = 1'b0;
+    band_cell.f       = SCORE_NEG_INF;
+    band_cell.h       = SCORE_NEG_INF;
+    band_cell.base    = BASE_N;
+    if (generating && segment_left != '0) begin
+      if (generate_col == 0) band_cell.h = boundary_band_h;
+      if (generate_needs_word) band_cell.base = wave_nibble(response_data, generate_col[5:0]);
+      band_push = !generate_needs_word || response_valid;
+      band_response_pop = band_push && push_ready && generate_needs_word &&
+          ((generate_col[5:0] == 6'd63) || (generate_col == generate_last));
+    end else if (segment == SEG_LEFT && last_base_wait) begin
+      band_response_pop = response_valid;
+    end else if (segment == SEG_CELLS && segment_left != '0) begin
+      band_cell.h = spill_cell.h;
+      band_cell.base = spill_cell.base;
+      if (pass_shift > 0 && segment_left == band_width_t'(1)) begin
+        band_cell.base = last_base_any ? wave_nibble(last_base_word, last_base_nibble) : BASE_N;
+      end
+      if ((spill_cell.diff != SPILL_DIFF_NO_F) && (spill_cell.h != SCORE_NEG_INF))
+        band_cell.f = spill_cell.h - score_t'(spill_cell.diff);
+      band_push = response_valid;
+      cell_taken = band_push && push_ready;
+      band_response_pop = cell_taken && spill_last_in_word;
+    end else if ((segment == SEG_SKIP && segment_left != '0) || segment == SEG_EDGE) begin
+      cell_taken = response_valid;
+      band_response_pop = cell_taken && spill_last_in_word;
+    end
+  end
+
+  // PE 0 forms F of its last step from H alone, so the edge carries the H whose gap open gives
+  // the larger of the cell's open and extend values. The pointer's extend bit stays clear.
+  logic edge_stage;
+  score_t edge_open;
+  score_t edge_extend;
+  score_t edge_best;
+  score_t edge_lift;
+  score_t spill_f;
+  logic signed [SCORE_W:0] edge_sum;
+  assign spill_f = ((spill_cell.diff == SPILL_DIFF_NO_F) || (spill_cell.h == SCORE_NEG_INF)) ?
+      SCORE_NEG_INF : spill_cell.h - score_t'(spill_cell.diff);
+  assign edge_best = ($signed(edge_open) >= $signed(edge_extend)) ? edge_open : edge_extend;
+  assign edge_sum = $signed(
+      {edge_best[SCORE_W-1], edge_best}
+  ) + $signed(
+      {1'b0, {(SCORE_W - PENALTY_W - 1) {1'b0}}, gap_open_extend}
+  );
+  always_comb begin
+    edge_lift = edge_sum[SCORE_W-1:0];
+    if (edge_best == SCORE_NEG_INF) edge_lift = SCORE_NEG_INF;
+    else if (edge_sum[SCORE_W] != edge_sum[SCORE_W-1]) edge_lift = SCORE_CEIL;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) edge_stage <= 1'b0;
+    else edge_stage <= adaptive && source == SOURCE_SPILL && segment == SEG_EDGE && cell_taken;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      segment         <= SEG_SETUP;
+      fetch           <= FETCH_DONE;
+      band_pass_count <= pass_t'(1);
+      edge_pass       <= '0;
+    end else if (adaptive && source == SOURCE_SPILL) begin
+      case (segment)
+        SEG_SETUP: begin
+          if (band_pass_count >= passes) segment <= SEG_DONE;
+          else if (band_known) segment <= SEG_PLAN;
+        end
+        SEG_PLAN: begin
+          segment <= SEG_LEFT;
+          fetch   <= FETCH_LEFT;
+        end
+        SEG_LEFT: begin
+          if (segment_left == '0 && (!last_base_wait || response_valid)) segment <= SEG_SKIP;
+        end
+        SEG_SKIP: begin
+          if (segment_left == '0) segment <= SEG_CELLS;
+        end
+        SEG_CELLS: begin
+          if (segment_left == '0) begin
+            if (left_count != '0) begin
+              segment <= SEG_EDGE;
+            end else begin
+              segment   <= SEG_RIGHT;
+              edge_pass <= band_pass_count;
+            end
+          end
+        end
+        SEG_EDGE: begin
+          if (cell_taken) segment <= SEG_RIGHT;
+        end
+        SEG_RIGHT: begin
+          if (segment_left == '0) begin
+            segment         <= SEG_SETUP;
+            band_pass_count <= band_pass_count + 1'b1;
+          end
+        end
+        default: ;
+      endcase
+
+      if (edge_stage) edge_pass <= band_pass_count;
+
+      // requests in the order the elements take them
+      case (fetch)
+        FETCH_LEFT: begin
+          if (!fetch_any) fetch <= FETCH_SPILL;
+          else if (request_fire && fetch_word == fetch_word_last) fetch <= FETCH_SPILL;
+        end
+        FETCH_SPILL: begin
+          if (request_fire && spill_request_high == spill_request_row_end) fetch <= FETCH_RIGHT;
+        end
+        FETCH_RIGHT: begin
+          if (!fetch_any) fetch <= FETCH_DONE;
+          else if (request_fire && fetch_word == fetch_word_last) fetch <= FETCH_DONE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (segment == SEG_SETUP) begin
+      pass_shift <= band_shift;
+      pass_col   <= (col_t'(band_pass_count) <<< rows_log2) + col_t'(band_lo);
+    end
+
+    // counts and target words of the pass
+    if (segment == SEG_PLAN) begin
+      left_count <= (pass_shift < 0) ? -band_width_t'(pass_shift) : '0;
+      right_count <= (pass_shift > 0) ? band_width_t'(pass_shift) : '0;
+      generate_col <= pass_col;
+      generate_last <= left_last_valid;
+      right_first <= pass_col + col_t'(band_width) - col_t'(pass_shift);
+      right_last <= pass_col + col_t'(band_width) - 1;
+      segment_left <= (pass_shift < 0) ? -band_width_t'(pass_shift) : '0;
+      fetch_word <= (pass_shift > 0) ? last_base_plan[14:6] : left_first_valid[14:6];
+      fetch_word_last <= (pass_shift > 0) ? last_base_plan[14:6] : left_last_valid[14:6];
+      fetch_any <= (pass_shift < 0) ? (left_first_valid <= left_last_valid) : last_base_valid;
+      last_base_nibble <= last_base_plan[5:0];
+      last_base_any <= last_base_valid;
+      right_word_first <= right_first_valid[14:6];
+      right_word_last <= right_last_valid[14:6];
+      right_has_words <= (pass_shift > 0) && (right_first_valid <= right_last_valid);
+    end else begin
+      if (band_push && push_ready && generating) begin
+        segment_left <= segment_left - 1'b1;
+        generate_col <= generate_col + 1'b1;
+      end
+      if (cell_taken && segment != SEG_EDGE) segment_left <= segment_left - 1'b1;
+      if (segment == SEG_LEFT && segment_left == '0 && (!last_base_wait || response_valid))
+        segment_left <= right_count;
+      if (segment == SEG_SKIP && segment_left == '0) begin
+        segment_left <= band_width - left_count - right_count;
+      end
+      if ((segment == SEG_CELLS && segment_left == '0 && left_count == '0) ||
+          (segment == SEG_EDGE && cell_taken)) begin
+        segment_left  <= right_count;
+        generate_col  <= right_first;
+        generate_last <= last_valid(right_last, target_len);
+      end
+      if (request_fire && (fetch == FETCH_LEFT || fetch == FETCH_RIGHT)) begin
+        fetch_word <= fetch_word + 1'b1;
+      end
+      if (fetch == FETCH_SPILL && request_fire && spill_request_high == spill_request_row_end) begin
+        fetch_word      <= right_word_first;
+        fetch_word_last <= right_word_last;
+        fetch_any       <= right_has_words;
+      end
+    end
+
+    if (segment == SEG_PLAN) last_base_wait <= last_base_valid;
+    else if (segment == SEG_LEFT && last_base_wait && response_valid) last_base_wait <= 1'b0;
+    if (segment == SEG_LEFT && last_base_wait && response_valid) last_base_word <= response_data;
+
+    if (segment == SEG_CELLS && segment_left == '0 && left_count == '0) edge_h <= SCORE_NEG_INF;
+    if (segment == SEG_EDGE && cell_taken) begin
+      edge_open   <= wave_sub(spill_cell.h, gap_open_extend);
+      edge_extend <= wave_sub(spill_f, {1'b0, gap_extend});
+    end
+    if (edge_stage) edge_h <= edge_lift;
+
+    if (source == SOURCE_IDLE) boundary_band_h <= column_pass_h;
+    else if (segment == SEG_RIGHT && segment_left == '0)
+      boundary_band_h <= column_step(boundary_band_h, column_pass_step);
   end
 
   // head of the array, the outputs of a PE -1 in effect

@@ -3,12 +3,15 @@ rtl/if/msw_sbuf_rd_if.sv
 rtl/if/msw_sbuf_wr_if.sv
 rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_ptr_if.sv
+rtl/if/msw_band_if.sv
 rtl/common/msw_fifo.sv
+rtl/common/msw_ram_sp.sv
 rtl/pe/msw_wave_pkg.sv
 rtl/pe/msw_pe.sv
 rtl/pe/msw_lane_array.sv
 rtl/pe/msw_row_source.sv
 rtl/pe/msw_row_sink.sv
 rtl/pe/msw_pass_load.sv
+rtl/pe/msw_band_ctrl.sv
 rtl/pe/msw_best_reduce.sv
 rtl/pe/msw_pass_ctrl.sv
