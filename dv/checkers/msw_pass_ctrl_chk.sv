@@ -27,7 +27,17 @@ module msw_pass_ctrl_chk
     input logic                             pop,
     input logic        [               4:0] element_level,
     input logic signed [          STEP_W:0] executing_step,
-    input logic signed [          STEP_W:0] step_end
+    input logic signed [          STEP_W:0] step_end,
+    input logic                             evt_band,
+    input logic                             adaptive,
+    input logic                             last_core,
+    input logic                             announce,
+    input pass_t                            announce_pass,
+    input logic                             offset_in,
+    input pass_t                            known,
+    input pass_t                            issue_pass,
+    input pass_t                            load_pass,
+    input logic                             table_read
 );
 
   // requests are checked from the second edge of a reset, the first one having cleared them
@@ -106,5 +116,30 @@ module msw_pass_ctrl_chk
   steps_rise :
   assert property (@(posedge clk) disable iff (!rst_n) (ptr_valid && word_seen) |-> (ptr_step > last_step))
   else $error("%m: pointer word out of step order");
+
+  // adaptive band
+  band_event_from_decider :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_band |-> (adaptive && last_core))
+  else $error("%m: band decision outside the last core of an adaptive job");
+
+  pass_t next_announce;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) next_announce <= '0;
+    else if (announce) next_announce <= announce_pass + 1'b1;
+  end
+
+  announced_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) announce |-> (announce_pass == next_announce))
+  else $error("%m: pass %0d announced, %0d expected", announce_pass, next_announce);
+
+  // the offset ring holds four passes, so an arriving offset never lands on one still in use
+  offset_ring_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (offset_in && adaptive && busy) |-> ((known < issue_pass + pass_t'(4)) && (known < load_pass + pass_t'(4))))
+  else $error("%m: offset of pass %0d overwrites one still read", known);
+
+  table_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) table_read |-> !announce)
+  else $error("%m: band table read during a write");
 
 endmodule

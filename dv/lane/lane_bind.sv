@@ -40,5 +40,15 @@ bind msw_pass_ctrl msw_pass_ctrl_chk #(
     .pop           (pop),
     .element_level (element_level),
     .executing_step(executing_step),
-    .step_end      (step_end)
+    .step_end      (step_end),
+    .evt_band      (evt_valid && evt.kind == CORE_EVT_BAND),
+    .adaptive      (adaptive),
+    .last_core     (last_core),
+    .announce      (band.valid),
+    .announce_pass (band.pass),
+    .offset_in     (band_valid),
+    .known         (u_band.known),
+    .issue_pass    (read_pass[READ_ISSUE]),
+    .load_pass     (read_pass[READ_LOAD]),
+    .table_read    (u_band.table_read)
 );
