@@ -232,6 +232,94 @@ outgoing row has space and the next pass's profile is loaded before any PE
 turns over. The traceback store takes one pointer word each cycle and does
 not stall the core.
 
+Adaptive band
+~~~~~~~~~~~~~
+
+A job whose context has a band step D above 0 moves its band between passes
+by the rule of the interface specification (Adaptive band). Within a pass the
+band is the static band at that pass's offset, so the PEs, the lane array and
+the row flits between the cores of a pass work as for a static job. The band
+logic is kept in ``msw_band_ctrl``, one instance in each pass controller.
+
+The decision is made at the group's last core. As the last PE's cells leave
+the array, the controller keeps the computed cell of highest H in each row,
+ties going to the first band step. At the end of row r of pass p, for p up to
+P-3, a pipeline of four registered stages forms the move toward the centring
+offset, caps it at D, adds it to the offset of pass p+1 and clamps the result
+to the reach interval of pass p+2 in global and semi-global mode. The reach
+interval starts at ``ctx.clip_lo`` and ``ctx.clip_hi`` and moves inward by D
+after every decision, so no multiply is needed. The last core keeps its own
+chain of decisions and does not wait for its own events to come back.
+
+Each decision leaves the core as one ``CORE_EVT_BAND`` event with the run's
+slot and epoch and ``band_lo`` set to the new offset. A decision waits in one
+register while a poison or result event takes the event port, which is
+enough because decisions are at least a period apart. The scheduler returns
+each decision to every core of the group on ``band_valid`` and ``band_lo``,
+in order, and the k-th pulse after a start is the offset of pass k+2.
+
+.. list-table:: Offsets inside a core
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Store
+     - Content
+   * - Offset ring
+     - Offset and shift of the four passes most recently known, indexed by
+       pass number modulo 4. Passes 0 and 1 are known at the start, and every
+       pulse adds the next pass. The load, the step sequence, the first
+       core's row source and the last core's spill writer each read their
+       own pass.
+   * - Band table
+     - The offset of every pass, ``ceil(16384 / PES_PER_CORE)`` entries of
+       18 bits in ``msw_ram_sp``, written as each pass is announced and read
+       once at the end of the job for the column of the best cell.
+   * - ``msw_band_if``
+     - One pulse per pass, in pass order from pass 0 after every start, with
+       the pass and its offset. A static job announces every pass at once,
+       one a cycle. An adaptive job announces a pass in the cycle after its
+       offset is known, which is before the first step of that pass enters
+       the array.
+
+A core does not wait for an offset that it has. When the next pass's offset
+is missing, the core stalls in two places. The step sequence holds its last
+step before the wrap to the pass, because the column of PE 0's first element
+of the pass is formed at the wrap, and the load does not start the pass,
+whose edge bases depend on its offset, until the offset is known. The pass
+before it counts as loaded while the load waits, so the turn to that pass is
+not delayed.
+
+The last core writes only the spill cells that the next pass reads, band
+steps 0 to min(W-1, W+Δ) of its bottom row, where Δ = lo_(p+1) - lo_p. Its
+spill writer waits for Δ before it takes the first cell of a row, and cells
+past the range are dropped. The spill row therefore holds W cells per row
+after a right shift or no shift and W+Δ+1 after a left shift.
+
+The first core feeds PE 0 of pass q from the spill row of pass q-1 with
+element e taken from band step e+Δ. After a right shift it reads and drops
+the first Δ cells, takes W-Δ cells and generates the last Δ elements. After
+a left shift it generates the first -Δ elements, takes W+Δ cells and reads
+one more cell, band step W+Δ, which PE 0 needs as the cell above its last
+step. A generated element lies outside the band of the row above and holds
+H = F = NEG_INF, except the diagonal source of column 0, which is the column
+-1 boundary cell of the row above and holds the mode's boundary H of row
+qN-1. The row source never waits for a spill cell outside the written range.
+
+Target bases come from the spill cells where a cell is taken. A generated
+element, and the element taken from the row's last cell after a right shift,
+whose base field describes a column outside the band above, take their bases
+from the target window instead. The source requests the window words of a
+pass in the order its elements use them (the words of the left run, the spill
+words of the row, then the words of the right run), so all of them share the
+source's response queue.
+
+PE 0 takes F of its last band step only from its edge input, which holds the
+gap-open source. After a left shift the row source puts there the H whose
+open value equals the larger of the cell's open and extend values, so H, E and
+F of that cell are exact. The cell's F-extend pointer bit is left clear, and
+the step sequence holds PE 0's last step of a pass until that value is
+present.
+
 Traceback
 ---------
 
