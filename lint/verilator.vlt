@@ -21,6 +21,3 @@ split_var -module "msw_tb_deposit" -var "sums"
 
 // the RAM wrapper's shape search names a variable like the pass controller's best cell, which holds the band table
 lint_off -rule VARHIDDEN -file "*rtl/common/msw_ram_sp.sv" -match "*'best'*"
-
-// the adaptive band's context fields and offset broadcast have no reader until its band controller is in
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_job_if.sv" -match "*'band_*"

@@ -705,6 +705,7 @@ module msw_pass_ctrl
       .range_pass    (range_pass),
       .range_known   (range_known),
       .range_last    (range_last),
+      .range_free    (job.band_width - band_width_t'(job.band_step)),
       .space         (sink_space),
       .filled        (sink_filled),
       .idle          (sink_idle),

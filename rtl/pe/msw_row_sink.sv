@@ -22,6 +22,7 @@ module msw_row_sink
     input  pass_t                    range_pass,
     input  logic                     range_known,
     input  band_width_t              range_last,
+    input  band_width_t              range_free,
     output logic        [       3:0] space,
     output logic                     filled,
     output logic                     idle,
@@ -108,15 +109,19 @@ module msw_row_sink
   assign space = 4'(CELL_DEPTH) - 4'(cell_level);
 
   // the last core of an adaptive job writes only the steps that the next pass reads
+  // steps below W - D are written whatever the shift, so only the row's tail waits for it
   logic row_end;
   logic ranged;
+  logic range_match;
   logic range_ready;
   logic range_drop;
   assign head_pass = cell_head.pass;
   assign ranged = adaptive && last_core;
-  assign range_ready = !ranged || (range_known && (range_pass == cell_head.pass));
-  assign range_drop = ranged && (cell_head.step > range_last);
-  assign row_end = ranged ? (cell_head.step == range_last) : (cell_head.step == band_width - 1'b1);
+  assign range_match = range_known && (range_pass == cell_head.pass);
+  assign range_ready = !ranged || range_match || (cell_head.step < range_free);
+  assign range_drop = ranged && range_match && (cell_head.step > range_last);
+  assign row_end = ranged ? (range_match && cell_head.step == range_last) :
+      (cell_head.step == band_width - 1'b1);
 
   // clockwise rows, two cells a flit
   logic        pair_hold;
