@@ -704,12 +704,14 @@ module tb_lane_core
         if (gen_core[c].u_pass.advance_next) run_steps[c]++;
         else if ($test$plusargs("verbose"))
           $display(
-              "%0t core %0d stall: element %0b turn %0b sink %0b step %0d ph2 %0d pass2 %0d",
+              "%0t core %0d stall: element %0b turn %0b sink %0b offset %0b edge %0b step %0d ph2 %0d pass2 %0d",
               $time,
               c,
               gen_core[c].u_pass.element_ready,
               gen_core[c].u_pass.turn_ready,
               gen_core[c].u_pass.sink_ready,
+              gen_core[c].u_pass.offset_ready,
+              gen_core[c].u_pass.edge_ready,
               gen_core[c].u_pass.step,
               gen_core[c].u_pass.phase2,
               gen_core[c].u_pass.pass2
@@ -762,7 +764,7 @@ module tb_lane_core
     end
   end
 
-  task automatic rate_jobs();
+  task automatic rate_jobs(input int band_shift = 0);
     ref_job_t new_job;
     int rows;
     // the ring stop delivers a flit 5 cycles after its injection
@@ -774,6 +776,11 @@ module tb_lane_core
       rows = PES << group_log2;
       for (int n = 0; n < 2; n++) begin
         new_job = make_job(n, 4 * rows, 4 * rows, -16, 32 + 96 * n);
+        if (band_shift != 0) begin
+          new_job.band_lo = -new_job.band_width / 2;
+          ref_drifting_pair(4 * rows, 4 * rows + rows / 2, 50, 100, new_job.query, new_job.target);
+          ref_set_band(new_job, band_shift, group_log2, PES);
+        end
         for (int c = 0; c < NUM_CORES; c++) begin
           run_cycles[c] = 0;
           run_steps[c]  = 0;
@@ -1124,6 +1131,18 @@ module tb_lane_core
       "core_band_column": begin
         band_column_jobs(0);
         band_column_jobs(1);
+      end
+      "core_band_rate": begin
+        relay_min = 8;
+        relay_max = 8;
+        rate_jobs(32);
+      end
+      "core_band_long": begin
+        ref_job_t new_job;
+        new_job = make_job(0, 300 * PES, 300 * PES + 100, -8, 16);
+        ref_drifting_pair(300 * PES, 300 * PES + 100, 50, 20, new_job.query, new_job.target);
+        ref_set_band(new_job, 8, 0, PES);
+        run_job(new_job, 0, "300 passes on one core");
       end
       "core_band_hold": begin
         band_hold_jobs(0);
