@@ -290,9 +290,9 @@ before it counts as loaded while the load waits, so the turn to that pass is
 not delayed.
 
 The last core writes only the spill cells that the next pass reads, band
-steps 0 to min(W-1, W+Δ) of its bottom row, where Δ = lo_(p+1) - lo_p. Its
-spill writer waits for Δ before it takes the first cell of a row, and cells
-past the range are dropped. The spill row therefore holds W cells per row
+steps 0 to min(W-1, W+Δ) of its bottom row, where Δ = lo_(p+1) - lo_p.
+Steps below W-D are written whatever the shift, so the spill writer waits for
+Δ only at step W-D of a row, and cells past the range are dropped. The spill row therefore holds W cells per row
 after a right shift or no shift and W+Δ+1 after a left shift.
 
 The first core feeds PE 0 of pass q from the spill row of pass q-1 with
