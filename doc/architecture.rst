@@ -311,7 +311,10 @@ whose base field describes a column outside the band above, take their bases
 from the target window instead. The source requests the window words of a
 pass in the order its elements use them (the words of the left run, the spill
 words of the row, then the words of the right run), so all of them share the
-source's response queue.
+source's response queue. The requests follow a plan of their own, which moves
+to the next pass as soon as the last request of a pass is sent, so the reads
+of a pass start while PE 0 still takes the elements of the one before. A
+right shift skips the cells of a spill word in one cycle.
 
 PE 0 takes F of its last band step only from its edge input, which holds the
 gap-open source. After a left shift the row source puts there the H whose

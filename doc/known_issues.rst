@@ -27,14 +27,6 @@ Failing tests
        pass's first row). A walk through such a cell in an F gap would leave
        the gap early. The fix is an F input on the PE's edge, which is
        outside this change.
-   * - ``lane_core_band_rate``
-     - A one-core adaptive job at 16 PEs with W = 128 and S = 32, whose
-       period equals the band width, stalls 25 cycles in 482 steps against
-       the bench's allowance of 2% and 8 cycles. The first core's row source
-       starts the spill and window reads of a pass only once the previous
-       pass's elements are in the queue in front of PE 0, so PE 0 waits at
-       each pass start for about one read latency. Groups of 2 and 4 cores
-       and the 32-column band stall at most one cycle.
    * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
      - The walker stays below one move a cycle on long insertion and deletion
        runs with the 128 KiB store: 0.962 and 0.989 at 64 PEs, 0.917 and

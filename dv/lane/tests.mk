@@ -34,9 +34,7 @@ $(call msw_test,lane_core_band_wide_32,dv/lane/lane_core_32.f,tb_lane_core_32,+t
 # band above, so that cell's F-extend pointer bit stays clear where extension wins
 $(call msw_test,lane_core_band_column,dv/lane/lane_core.f,tb_lane_core,+test=core_band_column,1)
 $(call msw_test,lane_core_band_hold,dv/lane/lane_core.f,tb_lane_core,+test=core_band_hold,1)
-# a one-core group whose period equals the band width starts each pass's spill reads only once
-# the previous pass's elements are in, and PE 0 waits for them at the wrap
 $(call msw_test,lane_core_band_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_band_rate,1)
 $(call msw_test,lane_core_band_long,dv/lane/lane_core.f,tb_lane_core,+test=core_band_long,1)
 
-KNOWN_ISSUES += lane_core_band_column lane_core_band_rate lane_core_band_long
+KNOWN_ISSUES += lane_core_band_column lane_core_band_long

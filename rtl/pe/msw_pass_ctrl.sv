@@ -187,11 +187,12 @@ module msw_pass_ctrl
   assign width_phase = $signed({1'b0, job.band_width});
 
   // pass offsets of the adaptive band, and the stall before a pass whose offset is missing
-  localparam int BAND_READERS = 4;
+  localparam int BAND_READERS = 5;
   localparam int READ_ISSUE = 0;
   localparam int READ_LOAD = 1;
   localparam int READ_SOURCE = 2;
   localparam int READ_SINK = 3;
+  localparam int READ_FETCH = 4;
 
   logic                         adaptive;
   pass_t                        read_pass         [BAND_READERS];
@@ -564,6 +565,7 @@ module msw_pass_ctrl
   logic  load_poisoned;
   pass_t load_pass;
   pass_t source_pass;
+  pass_t fetch_pass;
   pass_t sink_head_pass;
 
   msw_row_source u_source (
@@ -589,6 +591,10 @@ module msw_pass_ctrl
       .column_pass_h   (column_pass_h),
       .column_pass_step(column_pass_step),
       .band_pass       (source_pass),
+      .fetch_pass      (fetch_pass),
+      .fetch_known     (read_known[READ_FETCH]),
+      .fetch_lo        (read_lo[READ_FETCH]),
+      .fetch_shift     (read_shift[READ_FETCH]),
       .band_known      (read_known[READ_SOURCE]),
       .band_lo         (read_lo[READ_SOURCE]),
       .band_shift      (read_shift[READ_SOURCE]),
@@ -663,6 +669,7 @@ module msw_pass_ctrl
 
   assign read_pass[READ_LOAD]   = load_pass + 1'b1;
   assign read_pass[READ_SOURCE] = source_pass;
+  assign read_pass[READ_FETCH]  = fetch_pass;
   assign read_pass[READ_SINK]   = sink_head_pass + 1'b1;
 
   // spill steps written for the row at the sink's head, from the next pass's shift

@@ -24,6 +24,10 @@ module msw_row_source
     input  score_t                        column_pass_h,
     input  logic         [   SCORE_W+1:0] column_pass_step,
     output pass_t                         band_pass,
+    output pass_t                         fetch_pass,
+    input  logic                          fetch_known,
+    input  band_off_t                     fetch_lo,
+    input  logic signed  [BAND_SHIFT_W:0] fetch_shift,
     input  logic                          band_known,
     input  band_off_t                     band_lo,
     input  logic signed  [BAND_SHIFT_W:0] band_shift,
@@ -75,7 +79,9 @@ module msw_row_source
     SEG_DONE
   } segment_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
+    FETCH_SETUP,
+    FETCH_PLAN,
     FETCH_LEFT,
     FETCH_SPILL,
     FETCH_RIGHT,
@@ -110,15 +116,25 @@ module msw_row_source
   logic                                      generating;
   logic                                      unused_band_lo_bit;
   logic                                      fetch_any;
+  pass_t                                     fetch_pass_count;
+  logic signed [             BAND_SHIFT_W:0] plan_shift;
+  col_t                                      plan_col;
+  col_t                                      plan_left_first;
+  col_t                                      plan_left_last;
+  col_t                                      plan_last_base;
+  col_t                                      plan_right_first;
+  col_t                                      plan_right_last;
+  logic        [                       21:0] plan_length;
+  logic                                      skip_fire;
+  logic        [                        3:0] skip_take;
+  logic        [                        3:0] skip_room;
+  logic                                      skip_word_end;
   logic        [                        5:0] last_base_nibble;
   logic                                      last_base_any;
   logic                                      last_base_wait;
   sbuf_data_t                                last_base_word;
   pass_t                                     band_pass_count;
-  col_t                                      left_first_valid;
   col_t                                      left_last_valid;
-  col_t                                      right_first_valid;
-  col_t                                      right_last_valid;
 
   logic                                      push_valid;
   logic                                      push_ready;
@@ -342,6 +358,8 @@ module msw_row_source
         spill_request <= spill_request_high + 1'b1;
       if (source == SOURCE_SPILL && !adaptive && push_fire) spill_consume <= spill_consume + 1'b1;
       if (source == SOURCE_SPILL && adaptive && cell_taken) spill_consume <= spill_consume + 1'b1;
+      if (source == SOURCE_SPILL && adaptive && skip_fire)
+        spill_consume <= spill_consume + 22'(skip_take);
 
       // ring flits
       if (ring_valid && ring_ready) begin
@@ -388,8 +406,8 @@ module msw_row_source
       spill_request_row_end <= 22'(band_width) - 1'b1;
       spill_consume_row_end <= 22'(band_width) - 1'b1;
     end else if (adaptive) begin
+      if (fetch == FETCH_PLAN) spill_request_row_end <= spill_request + plan_length - 1'b1;
       if (segment == SEG_PLAN) begin
-        spill_request_row_end <= spill_request + row_length - 1'b1;
         spill_consume_row_end <= spill_consume + row_length - 1'b1;
       end
     end else begin
@@ -407,7 +425,7 @@ module msw_row_source
   // cell past the band into PE 0's edge. Elements outside the row above's band are generated,
   // with their target bases read from the window.
   assign band_pass = pass_t'(band_pass_count);
-  assign unused_band_lo_bit = band_lo[BAND_OFF_W-1];
+  assign unused_band_lo_bit = band_lo[BAND_OFF_W-1] ^ fetch_lo[BAND_OFF_W-1];
 
   // valid columns of a generated run and the target words that hold them
   function automatic col_t first_valid(input col_t first);
@@ -425,11 +443,19 @@ module msw_row_source
     return wide[SCORE_W-1:0];
   endfunction
 
-  assign fetch_target = (fetch == FETCH_LEFT || fetch == FETCH_RIGHT) && fetch_any &&
-      (segment != SEG_SETUP) && (segment != SEG_PLAN);
+  assign fetch_target = (fetch == FETCH_LEFT || fetch == FETCH_RIGHT) && fetch_any;
+  assign fetch_pass = fetch_pass_count;
+
+  // the reads of a pass run ahead of its elements, from a plan of their own
+  assign plan_length = (plan_shift < 0) ? 22'(band_width) - 22'(-plan_shift) + 1'b1 :
+      22'(band_width);
+  assign plan_left_first = first_valid(plan_col);
+  assign plan_left_last = last_valid(plan_col - col_t'(plan_shift) - 1, target_len);
+  assign plan_last_base = plan_col + col_t'(band_width) - 1 - col_t'(plan_shift);
+  assign plan_right_first = first_valid(plan_col + col_t'(band_width) - col_t'(plan_shift));
+  assign plan_right_last = last_valid(plan_col + col_t'(band_width) - 1, target_len);
   assign row_length = (pass_shift < 0) ? 22'(band_width) - 22'(-pass_shift) + 1'b1 :
       22'(band_width);
-  assign left_first_valid = first_valid(pass_col);
 
   // the spill row's last cell holds no base for the column after it, so after a right shift the
   // element it feeds takes that base from the window, read ahead of the row
@@ -440,8 +466,6 @@ module msw_row_source
       {1'b0, target_len}
   ));
   assign left_last_valid = last_valid(pass_col - col_t'(pass_shift) - 1, target_len);
-  assign right_first_valid = first_valid(pass_col + col_t'(band_width) - col_t'(pass_shift));
-  assign right_last_valid = last_valid(pass_col + col_t'(band_width) - 1, target_len);
   assign fetch_landed = target_ready || ({1'b0, fetch_word} < target_words);
   assign generating = (segment == SEG_LEFT) || (segment == SEG_RIGHT);
   assign generate_needs_word = (generate_col >= 0) && (generate_col <= generate_last);
@@ -473,11 +497,20 @@ module msw_row_source
       band_push = response_valid;
       cell_taken = band_push && push_ready;
       band_response_pop = cell_taken && spill_last_in_word;
-    end else if ((segment == SEG_SKIP && segment_left != '0) || segment == SEG_EDGE) begin
+    end else if (segment == SEG_SKIP && segment_left != '0) begin
+      band_response_pop = response_valid && skip_word_end;
+    end else if (segment == SEG_EDGE) begin
       cell_taken = response_valid;
       band_response_pop = cell_taken && spill_last_in_word;
     end
   end
+
+  // skipped cells go a word at a time, so a right shift does not drain the element queue
+  assign skip_room = 4'd8 - {1'b0, spill_lane};
+  assign skip_take = (segment_left < band_width_t'(skip_room)) ? 4'(segment_left) : skip_room;
+  assign skip_word_end = ({1'b0, spill_lane} + skip_take == 4'd8) ||
+      (spill_consume + 22'(skip_take) - 1'b1 == spill_consume_row_end);
+  assign skip_fire = (segment == SEG_SKIP) && (segment_left != '0) && response_valid;
 
   // PE 0 forms F of its last step from H alone, so the edge carries the H whose gap open gives
   // the larger of the cell's open and extend values. The pointer's extend bit stays clear.
@@ -509,10 +542,11 @@ module msw_row_source
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      segment         <= SEG_SETUP;
-      fetch           <= FETCH_DONE;
-      band_pass_count <= pass_t'(1);
-      edge_pass       <= '0;
+      segment          <= SEG_SETUP;
+      fetch            <= FETCH_SETUP;
+      fetch_pass_count <= pass_t'(1);
+      band_pass_count  <= pass_t'(1);
+      edge_pass        <= '0;
     end else if (adaptive && source == SOURCE_SPILL) begin
       case (segment)
         SEG_SETUP: begin
@@ -521,7 +555,6 @@ module msw_row_source
         end
         SEG_PLAN: begin
           segment <= SEG_LEFT;
-          fetch   <= FETCH_LEFT;
         end
         SEG_LEFT: begin
           if (segment_left == '0 && (!last_base_wait || response_valid)) segment <= SEG_SKIP;
@@ -555,6 +588,11 @@ module msw_row_source
 
       // requests in the order the elements take them
       case (fetch)
+        FETCH_SETUP: begin
+          if (fetch_pass_count >= passes) fetch <= FETCH_DONE;
+          else if (fetch_known) fetch <= FETCH_PLAN;
+        end
+        FETCH_PLAN: fetch <= FETCH_LEFT;
         FETCH_LEFT: begin
           if (!fetch_any) fetch <= FETCH_SPILL;
           else if (request_fire && fetch_word == fetch_word_last) fetch <= FETCH_SPILL;
@@ -563,15 +601,42 @@ module msw_row_source
           if (request_fire && spill_request_high == spill_request_row_end) fetch <= FETCH_RIGHT;
         end
         FETCH_RIGHT: begin
-          if (!fetch_any) fetch <= FETCH_DONE;
-          else if (request_fire && fetch_word == fetch_word_last) fetch <= FETCH_DONE;
+          if (!fetch_any || (request_fire && fetch_word == fetch_word_last)) begin
+            fetch            <= FETCH_SETUP;
+            fetch_pass_count <= fetch_pass_count + 1'b1;
+          end
         end
-        default: ;
+        default:    ;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
+    if (fetch == FETCH_SETUP) begin
+      plan_shift <= fetch_shift;
+      plan_col   <= (col_t'(fetch_pass_count) <<< rows_log2) + col_t'(fetch_lo);
+    end
+    if (fetch == FETCH_PLAN) begin
+      fetch_word <= (plan_shift > 0) ? plan_last_base[14:6] : plan_left_first[14:6];
+      fetch_word_last <= (plan_shift > 0) ? plan_last_base[14:6] : plan_left_last[14:6];
+      fetch_any <= (plan_shift < 0) ? (plan_left_first <= plan_left_last) :
+          ((plan_shift > 0) && (plan_last_base >= 0) &&
+           (plan_last_base < $signed(
+          {1'b0, target_len}
+      )));
+      right_word_first <= plan_right_first[14:6];
+      right_word_last <= plan_right_last[14:6];
+      right_has_words <= (plan_shift > 0) && (plan_right_first <= plan_right_last);
+    end
+    if (request_fire && (fetch == FETCH_LEFT || fetch == FETCH_RIGHT)) begin
+      fetch_word <= fetch_word + 1'b1;
+    end
+    if (fetch == FETCH_SPILL && request_fire && spill_request_high == spill_request_row_end) begin
+      fetch_word      <= right_word_first;
+      fetch_word_last <= right_word_last;
+      fetch_any       <= right_has_words;
+    end
+
     if (segment == SEG_SETUP) begin
       pass_shift <= band_shift;
       pass_col   <= (col_t'(band_pass_count) <<< rows_log2) + col_t'(band_lo);
@@ -586,20 +651,15 @@ module msw_row_source
       right_first <= pass_col + col_t'(band_width) - col_t'(pass_shift);
       right_last <= pass_col + col_t'(band_width) - 1;
       segment_left <= (pass_shift < 0) ? -band_width_t'(pass_shift) : '0;
-      fetch_word <= (pass_shift > 0) ? last_base_plan[14:6] : left_first_valid[14:6];
-      fetch_word_last <= (pass_shift > 0) ? last_base_plan[14:6] : left_last_valid[14:6];
-      fetch_any <= (pass_shift < 0) ? (left_first_valid <= left_last_valid) : last_base_valid;
       last_base_nibble <= last_base_plan[5:0];
       last_base_any <= last_base_valid;
-      right_word_first <= right_first_valid[14:6];
-      right_word_last <= right_last_valid[14:6];
-      right_has_words <= (pass_shift > 0) && (right_first_valid <= right_last_valid);
     end else begin
       if (band_push && push_ready && generating) begin
         segment_left <= segment_left - 1'b1;
         generate_col <= generate_col + 1'b1;
       end
       if (cell_taken && segment != SEG_EDGE) segment_left <= segment_left - 1'b1;
+      if (skip_fire) segment_left <= segment_left - band_width_t'(skip_take);
       if (segment == SEG_LEFT && segment_left == '0 && (!last_base_wait || response_valid))
         segment_left <= right_count;
       if (segment == SEG_SKIP && segment_left == '0) begin
@@ -610,14 +670,6 @@ module msw_row_source
         segment_left  <= right_count;
         generate_col  <= right_first;
         generate_last <= last_valid(right_last, target_len);
-      end
-      if (request_fire && (fetch == FETCH_LEFT || fetch == FETCH_RIGHT)) begin
-        fetch_word <= fetch_word + 1'b1;
-      end
-      if (fetch == FETCH_SPILL && request_fire && spill_request_high == spill_request_row_end) begin
-        fetch_word      <= right_word_first;
-        fetch_word_last <= right_word_last;
-        fetch_any       <= right_has_words;
       end
     end
 
