@@ -54,13 +54,6 @@ Missed targets
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
-   * - 64-PE pass controller at 360 MHz with the adaptive band
-     - -36 ps, by the synthesis estimate, on a path inside a PE from the
-       lane array's copy of the gap extend penalty to ``h_left``. The same
-       run before the band controller was added met with +1 ps on the same
-       kind of path. At 16 PEs the unit meets with +50 ps, and the band
-       controller alone with +523 ps.
-     - ``make synth-unit UNIT=msw_pass_ctrl UNIT_PARAMS="PES=64 NUM_CORES=16"``
    * - 64-PE lane array on its own at 360 MHz
      - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
        0.3-period input budget; inside the pass controller the same logic
