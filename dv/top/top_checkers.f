@@ -7,6 +7,7 @@ dv/checkers/msw_pass_ctrl_chk.sv
 dv/lane/lane_bind.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_tb_walk_chk.sv
+dv/checkers/msw_tb_band_chk.sv
 dv/checkers/msw_ring_tx_chk.sv
 dv/checkers/msw_ring_rx_chk.sv
 dv/checkers/msw_ring_stop_chk.sv

@@ -120,6 +120,7 @@ module msw_core
       .clk(clk),
       .rst_n(rst_n),
       .ptr(ptr),
+      .band(band),
       .start(job.start),
       .abort(job.abort),
       .ctx(job.ctx),
@@ -152,6 +153,7 @@ module msw_core
   ) u_tb_walk (
       .clk(clk),
       .rst_n(rst_n),
+      .band(band),
       .start(job.start),
       .abort(job.abort),
       .ctx(job.ctx),
