@@ -19,5 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msw_axil_if.sv" -match "*'araddr'[1:0
 // the walker's prefix sum reads lower levels of its own array, which without dataflow optimization reads as a loop
 split_var -module "msw_tb_deposit" -var "sums"
 
+// the band decision chain down a group reads the next core's element of the same array
+split_var -module "msw_sched" -var "band_lo_down"
+
 // the RAM wrapper's shape search names a variable like the pass controller's best cell, which holds the band table
 lint_off -rule VARHIDDEN -file "*rtl/common/msw_ram_sp.sv" -match "*'best'*"
