@@ -1616,7 +1616,7 @@ task automatic test_step_count();
   end
 endtask
 
-task automatic score16_job(input int query_len, output tb_job_t t);
+task automatic score16_job(input int query_len, input int band_shift, output tb_job_t t);
   byte unsigned q[$];
   byte unsigned s[$];
   byte unsigned part[$];
@@ -1624,6 +1624,7 @@ task automatic score16_job(input int query_len, output tb_job_t t);
   random_bases(1024, s);
   s = {s, part};
   t = new_job(0, 4, 1, q, s, 0, 2048);
+  ref_set_band(t.job, band_shift, 4, PES_PER_CORE);
   t.query_addr = allocate((query_len + 1) / 2, 1, 63);
   t.target_addr = allocate((s.size() + 1) / 2, 1, 63);
   store_sequence(t.query_addr, q, 0);
@@ -1644,7 +1645,15 @@ task automatic run_score16(input tb_job_t t, output longint unsigned cycles,
   read_perf(cycles, cells, active);
 endtask
 
-task automatic test_perf_score16();
+// model offsets of an adaptive job
+task automatic show_offsets(input tb_job_t t);
+  int offsets[$];
+  if (t.job.band_shift == 0) return;
+  ref_pass_offsets(t.job, offsets);
+  $display("%s: offsets %s", describe(t), offsets_text(offsets));
+endtask
+
+task automatic test_perf_score16(input int band_shift);
   tb_job_t t;
   longint unsigned cycles;
   longint unsigned cells;
@@ -1653,18 +1662,19 @@ task automatic test_perf_score16();
   real job_ratio;
   start(4, 4);
   u_mem.set_fixed_latency(200);
-  score16_job(plusarg_int("query_len", 8192), t);
+  score16_job(plusarg_int("query_len", 8192), band_shift, t);
+  show_offsets(t);
   run_score16(t, cycles, cells, active);
   if (cells != ref_computed_cells(t.job))
     fail($sformatf("PERF_CELLS %0d, expected %0d", cells, ref_computed_cells(t.job)));
   active_ratio = 100.0 * cells / active;
   job_ratio = 100.0 * cells / (cycles * 1024.0);
-  $display("16-core score-only job, %0d-base query, 2,048-column band: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
-           t.job.query.size(), active_ratio, job_ratio, cells, active, cycles);
+  $display("16-core score-only job, %0d-base query, 2,048-column band, S %0d: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
+           t.job.query.size(), band_shift, active_ratio, job_ratio, cells, active, cycles);
   if (active_ratio < 90.0) fail($sformatf("active-PE ratio %.2f%% misses the 90%% target", active_ratio));
 endtask
 
-task automatic test_perf_onecore16();
+task automatic test_perf_onecore16(input int band_shift);
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
@@ -1679,7 +1689,9 @@ task automatic test_perf_onecore16();
   for (int n = 0; n < 16; n++) begin
     ref_random_pair(300, 1024, 50, 10, q, s);
     t = new_job(0, 0, 0, q, s, -150, 1024);
+    ref_set_band(t.job, band_shift, 0, PES_PER_CORE);
     place_job(t, 64);
+    show_offsets(t);
     cells += ref_computed_cells(t.job);
     queue_job(t);
   end
@@ -1689,8 +1701,8 @@ task automatic test_perf_onecore16();
   wait_all(2000000);
   span = u_mem.last_b_cycle - u_mem.first_read_cycle;
   utilization = 100.0 * cells / (span * 1024.0);
-  $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency: lane utilization %.2f%% (%0d cells in %0d cycles)",
-           utilization, cells, span);
+  $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency, S %0d: lane utilization %.2f%% (%0d cells in %0d cycles)",
+           band_shift, utilization, cells, span);
   $display("first descriptor read at cycle %0d, first write %0d cycles later, last B response %0d cycles later",
            u_mem.first_read_cycle, u_mem.first_write_cycle - u_mem.first_read_cycle, span);
   if (utilization < 65.0) fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
@@ -1711,7 +1723,7 @@ task automatic test_crc_cost();
   submit(t);
   wait_all(100000);
   u_mem.set_fixed_latency(200);
-  score16_job(plusarg_int("query_len", 8192), t);
+  score16_job(plusarg_int("query_len", 8192), 0, t);
   run_score16(t, clean_cycles, cells, active);
   crc_period = 10000;
   crc_on = 1;
@@ -1779,8 +1791,10 @@ bit run_done = 0;
 `MSW_TOP_TEST("store_neighbour", test_store_neighbour())
 `endif
 `MSW_TOP_TEST("store_behind", test_store_behind())
-`MSW_TOP_TEST("perf_score16", test_perf_score16())
-`MSW_TOP_TEST("perf_onecore16", test_perf_onecore16())
+`MSW_TOP_TEST("perf_score16", test_perf_score16(0))
+`MSW_TOP_TEST("perf_onecore16", test_perf_onecore16(0))
+`MSW_TOP_TEST("perf_score16_band", test_perf_score16(32))
+`MSW_TOP_TEST("perf_onecore16_band", test_perf_onecore16(32))
 `MSW_TOP_TEST("crc_cost", test_crc_cost())
 
 task automatic run_test(input string name);

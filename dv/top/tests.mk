@@ -3,8 +3,8 @@ TOP_TESTS := regs smoke two_core one_core groups modes random corner spill_stall
   crc sram_single sram_double store_double err_desc_beat cigar_poison watchdog_hold corr_once \
   abort_restart gap_wrap wdog_handoff2 wdog_handoff16 step_count
 
-# the three measured targets run longer
-TOP_TARGETS := perf_score16 perf_onecore16 crc_cost
+# the measured targets run longer
+TOP_TARGETS := perf_score16 perf_onecore16 crc_cost perf_score16_band perf_onecore16_band
 
 $(foreach t,$(TOP_TESTS) $(TOP_TARGETS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top))
