@@ -426,6 +426,16 @@ memories held at reset.
        latency 200 cycles. Lane utilization is the computed cells over
        1024 times the cycles from the first descriptor read to the last
        completion's B response, and must reach 65%.
+   * - ``top_perf_score16_band``
+     - Target: the job of ``top_perf_score16`` with S = 32, measured and
+       checked in the same way. The period grows to 2,248 steps by D = 32.
+       The path stays near the band's centre, so the model moves the band by
+       at most 8 columns over the eight passes.
+   * - ``top_perf_onecore16_band``
+     - Target: the jobs of ``top_perf_onecore16`` with S = 32, measured in
+       the same way. Each path lies near diagonal 0, so the model moves the
+       band left by the full step of 32 from pass 2 on (offsets -150, -150,
+       -182, -214, -246), and every result is checked against the model.
    * - ``top_crc_cost``
      - Target: the 16-core score-only job with and without one ring-link
        error per 10,000 flits on every link, after a small first job that
