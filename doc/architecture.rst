@@ -935,6 +935,15 @@ Budgets
      - Code chosen by measurement on pairs with 5% substitutions and 1%
        indels
      - ``make tbcode``
+   * - The 16-core job above with an adaptive band of S = 32, at least 90%
+     - T = 2N + R + D = 2,248 at G = 16 and D = 32, and a PE is busy 2,048
+       of each 2,248 steps (91.1%). A decision has R + D steps of slack
+       before the first core needs it, so a moving band adds no stall.
+     - top-level test
+   * - The 16 one-core jobs above with S = 32, at least 65%
+     - T = max(W, 2N + R + D) stays W = 1,024, so only the decision's
+       latency at the wrap can cost steps.
+     - top-level test
 
 The measured figures are in the results table of the README, each with the
 make target that measured it.
