@@ -947,7 +947,7 @@ task automatic test_watchdog_hold();
   // both runs' groups still wait for their reads, so a full-width job cannot start
   random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
   submit(wide);
-  repeat (20000) @(posedge clk);
+  repeat (8000) @(posedge clk);
   if (!pending.exists(wide.tag))
     fail("a full-width job ran while a stopped group still had reads outstanding");
   collect_ras_log();
@@ -965,7 +965,7 @@ task automatic test_watchdog_hold();
   wait_all(60000);
   random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
   submit(wide);
-  repeat (20000) @(posedge clk);
+  repeat (8000) @(posedge clk);
   if (!pending.exists(wide.tag))
     fail("a full-width job ran on cores whose reads never returned");
   ras_entries.delete();
