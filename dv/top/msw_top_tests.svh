@@ -1053,7 +1053,7 @@ task automatic test_abort_restart();
     queue_job(t[0]);
     pending[t[0].tag].allowed = 1 << STATUS_ABORTED;
     for (int n = 1; n < NUM_CORES; n++) begin
-      random_job(busy, n % 3, 0, 1, 24 * PES_PER_CORE, 24 * PES_PER_CORE + 100, 128);
+      random_job(busy, n % 3, 0, 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 100, 128);
       queue_job(busy);
     end
     for (int n = 1; n < 4; n++) begin
