@@ -239,7 +239,7 @@ task automatic link_transient(input int group_log2, input int pair, input bit ba
   int pairs[$];
   int slots[$];
 
-  pass_job(t, 0, group_log2, 0, 5);
+  pass_job(t, 0, group_log2, 0, 3);
   submit(t);
   pending[t.tag].retried = 1;
   wait_row_flit(pair, 100000, seen);
@@ -270,7 +270,7 @@ task automatic link_twice();
   int pairs[$];
   int slots[$];
 
-  pass_job(t, 1, 1, 0, 5);
+  pass_job(t, 1, 1, 0, 3);
   submit(t);
   pending[t.tag].allowed = 1 << STATUS_LINK_ERROR;
   pending[t.tag].retried = 1;
