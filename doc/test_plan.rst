@@ -380,7 +380,7 @@ memories held at reset.
        clockwise and are not recorded), and a second one, whose held query
        read is released 7 cycles later, must show each of them exactly 7
        cycles later. Trial 0 measures the expiry's offset from the limit,
-       read from the RAS log's cycle stamp. Five trials then each take the limit
+       read from the RAS log's cycle stamp. Four trials then each take the limit
        nearest another handoff and move the release of the held query read
        so that the handoff's first cycle on the ring comes 0 to 3 cycles
        before the expiry. Each must land within 4 cycles, and each retry

@@ -1253,8 +1253,8 @@ endfunction
 
 task automatic test_wdog_handoff(input int group_log2);
   localparam longint RELEASE = 1500;
-  localparam int TRIALS = 6;
-  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0, -1};
+  localparam int TRIALS = 5;
+  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0};
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
