@@ -517,6 +517,57 @@ of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,
 except ``top_band_drift`` (about 4 minutes for 14,000 simulated cycles) and
 ``top_band_drift16`` (about 2.5 minutes alone for 114,000 cycles).
 
+Run times
+~~~~~~~~~
+
+Several run lengths of the longest top-level tests follow from their
+checks. The busy jobs of ``top_abort_restart`` have 16 passes of a core's
+rows, which keeps every other core busy until at least 880 cycles after the
+fourth job of each trial has completed. Note that the test does not check this itself.
+``top_watchdog_hold`` waits 8,000 cycles for a full-width job that must not
+start, about three times the 2,600 cycles that the job takes once the reads
+are released. The test sees such a job only when it completes, so one that
+started late in the wait would be missed. The transient link faults use
+three-pass jobs, because the held wire stops the run in its first pass.
+
+The table gives the processor time (user and system) of one run of ``make
+build/test/<name>/result`` with the simulator set to one thread, and the
+cycle of the last completion. The load average of the 8-core machine was 30
+to 65 at the time, so the same run can take a quarter more or less processor
+time.
+
+.. list-table:: Run times of the longest top-level tests
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Make test
+     - Processor time
+     - Cycle of the last completion
+   * - ``top_wdog_handoff16``
+     - 229 s
+     - 158,678
+   * - ``top_wdog_handoff2``
+     - 97 s
+     - 33,094
+   * - ``top_abort_restart``
+     - 94 s
+     - 20,712
+   * - ``top_watchdog_hold``
+     - 106 s
+     - 18,284
+   * - ``top_link_fail``
+     - 76 s
+     - 7,929
+   * - ``top_link_fail_crc``
+     - 93 s
+     - 7,327
+   * - ``top_c4p16s32_link_fail``
+     - 31 s
+     - 8,501
+   * - ``top_c4p16s32_link_fail_crc``
+     - 21 s
+     - 5,956
+
 Unit benches
 ------------
 
