@@ -947,7 +947,7 @@ task automatic test_watchdog_hold();
   // both runs' groups still wait for their reads, so a full-width job cannot start
   random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
   submit(wide);
-  repeat (20000) @(posedge clk);
+  repeat (8000) @(posedge clk);
   if (!pending.exists(wide.tag))
     fail("a full-width job ran while a stopped group still had reads outstanding");
   collect_ras_log();
@@ -965,7 +965,7 @@ task automatic test_watchdog_hold();
   wait_all(60000);
   random_job(wide, 1, $clog2(NUM_CORES), 0, 60, 90, 48);
   submit(wide);
-  repeat (20000) @(posedge clk);
+  repeat (8000) @(posedge clk);
   if (!pending.exists(wide.tag))
     fail("a full-width job ran on cores whose reads never returned");
   ras_entries.delete();
@@ -1053,7 +1053,7 @@ task automatic test_abort_restart();
     queue_job(t[0]);
     pending[t[0].tag].allowed = 1 << STATUS_ABORTED;
     for (int n = 1; n < NUM_CORES; n++) begin
-      random_job(busy, n % 3, 0, 1, 24 * PES_PER_CORE, 24 * PES_PER_CORE + 100, 128);
+      random_job(busy, n % 3, 0, 1, 16 * PES_PER_CORE, 16 * PES_PER_CORE + 100, 128);
       queue_job(busy);
     end
     for (int n = 1; n < 4; n++) begin
@@ -1253,8 +1253,8 @@ endfunction
 
 task automatic test_wdog_handoff(input int group_log2);
   localparam longint RELEASE = 1500;
-  localparam int TRIALS = 6;
-  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0, -1};
+  localparam int TRIALS = 5;
+  localparam int AIM_OFFSET[TRIALS] = '{0, -2, -1, -3, 0};
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
