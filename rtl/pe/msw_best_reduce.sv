@@ -66,7 +66,9 @@ module msw_best_reduce
   end
 
   logic empty;
+  logic unreached;
   assign empty = !merged.found || ((mode == MODE_LOCAL) && (merged.score == '0));
+  assign unreached = merged.found && (mode != MODE_LOCAL) && (merged.score == SCORE_NEG_INF);
   assign reduce_taken = (state == REDUCE_WAIT) && reduce_valid;
   assign tx_payload = merged;
   assign done = (state == REDUCE_DONE);
@@ -124,7 +126,7 @@ module msw_best_reduce
         end
         REDUCE_RESULT: begin
           evt_valid <= 1'b1;
-          walk_start_valid <= !score_only && !merged.tb_overflow && !empty;
+          walk_start_valid <= !score_only && !merged.tb_overflow && !empty && !unreached;
           state <= REDUCE_DONE;
         end
         default: ;
