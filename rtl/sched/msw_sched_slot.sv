@@ -110,11 +110,13 @@ module msw_sched_slot
   // result shape
   logic result_final;
   logic result_empty;
+  logic result_unreached;
   logic cigar_overflow;
   logic traceback_lost;
 
-  assign result_empty   = (mode == MODE_LOCAL) && (result_evt.score == '0);
-  assign result_final   = score_only || result_evt.tb_overflow || result_empty;
+  assign result_empty = (mode == MODE_LOCAL) && (result_evt.score == '0);
+  assign result_unreached = (mode != MODE_LOCAL) && (result_evt.score == SCORE_NEG_INF);
+  assign result_final = score_only || result_evt.tb_overflow || result_empty || result_unreached;
   assign traceback_lost = result_evt.tb_overflow && !score_only && !result_empty;
   assign cigar_overflow = cigar_words > 28'(info.cigar_cap);
 
@@ -144,8 +146,9 @@ module msw_sched_slot
               SLOT_RUN: begin
                 if (result_valid) begin
                   if (result_final) begin
-                    status <= traceback_lost ? STATUS_TB_OVERFLOW : STATUS_OK;
-                    state  <= SLOT_COMPLETE;
+                    if (result_unreached) status <= STATUS_UNREACHED;
+                    else status <= traceback_lost ? STATUS_TB_OVERFLOW : STATUS_OK;
+                    state <= SLOT_COMPLETE;
                   end else if (walk_seen || walk_valid) begin
                     state <= SLOT_FLUSH;
                   end else begin
@@ -271,6 +274,7 @@ module msw_sched_slot
       cpl.target_end = target_end;
       cpl.cigar_first = cigar_first;
     end
+    if (status == STATUS_UNREACHED) cpl.score = 32'(signed'(score));
   end
 
 endmodule
