@@ -452,6 +452,11 @@ package msw_ref_pkg;
     end
   endfunction
 
+  // a global or semi-global adaptive band that left the window can end on a NEG_INF cell
+  function automatic bit ref_unreached(const ref ref_job_t job, const ref ref_result_t res);
+    return job.mode != REF_MODE_LOCAL && !res.empty && res.score == REF_NEG_INF;
+  endfunction
+
   function automatic void ref_fill(input ref_job_t job, output ref_dp_t dp);
     ref_row_t above;
     ref_row_t row;
@@ -591,7 +596,7 @@ package msw_ref_pkg;
     int rows;
 
     res.cigar.delete();
-    if (res.empty) return;
+    if (res.empty || ref_unreached(job, res)) return;
     rows = job.query.size();
     i = res.end_row;
     j = res.end_col;
