@@ -286,7 +286,8 @@ module tb_host
   int       band_left    [NUM_CORES];
 
   function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
-    return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0));
+    return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0))
+        && !((ctx.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF)));
   endfunction
 
   always @(posedge clk) begin
@@ -981,6 +982,11 @@ module tb_host
       retried = 1;
     end
     entry.retried = retried;
+    if ((desc.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF))) begin
+      entry.status = STATUS_UNREACHED;
+      entry.score  = 32'(plan.score);
+      return entry;
+    end
     if ((desc.mode == MODE_LOCAL) && (plan.score == 0)) begin
       entry.status = STATUS_OK;
       entry.cigar_first = desc.cigar_addr + 64'(4 * 32'(desc.cigar_cap));
@@ -1009,7 +1015,8 @@ module tb_host
   endfunction
 
   function automatic bit needs_walk_desc(input desc_t desc, input plan_t plan);
-    return !desc.score_only && !plan.tb_overflow && !((desc.mode == MODE_LOCAL) && (plan.score == 0));
+    return !desc.score_only && !plan.tb_overflow && !((desc.mode == MODE_LOCAL) && (plan.score == 0))
+        && !((desc.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF)));
   endfunction
 
   // submission and checks
@@ -1616,6 +1623,7 @@ module tb_host
   task automatic test_results();
     plan_t plan;
     plan_t base;
+    desc_t desc;
     int    count;
 
     enable_host();
@@ -1649,10 +1657,22 @@ module tb_host
     plan = base;
     plan.score = 0;
     submit(make_desc(40, MODE_GLOBAL), plan);
-    wait_completions(10);
+
+    // adaptive end cells at NEG_INF
+    plan = base;
+    plan.score = int'(SCORE_NEG_INF);
+    desc = band_desc(41, MODE_GLOBAL, 0, PES_PER_CORE, PES_PER_CORE + 5, -10, 40, 16);
+    desc.score_only = 0;
+    submit(desc, plan);
+    submit(band_desc(42, MODE_SEMI, 1, 2 * PES_PER_CORE, 50, 30 - 2 * PES_PER_CORE, 40, 16), plan);
+    plan.tb_overflow = 1;
+    desc = band_desc(43, MODE_GLOBAL, 0, PES_PER_CORE, PES_PER_CORE + 5, -10, 40, 16);
+    desc.score_only = 0;
+    submit(desc, plan);
+    wait_completions(13);
     wait_cycles(50);
     check_all();
-    reg_expect(REG_PERF_JOBS, 32'd10, "jobs completed");
+    reg_expect(REG_PERF_JOBS, 32'd13, "jobs completed");
   endtask
 
   // drain blocks first-time dispatch but not a pending retry

@@ -469,10 +469,14 @@ module tb_top;
     end
     if (t.score_only) begin
       ref_score(t.job, t.expected);
-      t.allowed = 1 << STATUS_OK;
+      t.allowed = 1 << (ref_unreached(t.job, t.expected) ? STATUS_UNREACHED : STATUS_OK);
       return;
     end
     ref_align(t.job, t.expected);
+    if (ref_unreached(t.job, t.expected)) begin
+      t.allowed = 1 << STATUS_UNREACHED;
+      return;
+    end
     if (t.expected.cigar.size() > t.cigar_cap) t.allowed = 1 << STATUS_CIGAR_OVERFLOW;
     else t.allowed = 1 << STATUS_OK;
     if (!t.expected.empty && overflow_possible(t)) t.allowed |= 1 << STATUS_TB_OVERFLOW;
@@ -654,6 +658,7 @@ module tb_top;
       8: return "DMA_SLVERR";
       9: return "DMA_DECERR";
       10: return "LINK_ERROR";
+      11: return "UNREACHED";
       default: return $sformatf("status %0d", status);
     endcase
   endfunction
@@ -799,6 +804,17 @@ module tb_top;
       return;
     end
     if (!t.check_result) return;
+
+    if (c.status == STATUS_UNREACHED) begin
+      check_field(t, "score", c.score, REF_NEG_INF);
+      check_field(t, "query_start", c.query_start, 0);
+      check_field(t, "query_end", c.query_end, 0);
+      check_field(t, "target_start", c.target_start, 0);
+      check_field(t, "target_end", c.target_end, 0);
+      check_field(t, "cigar_words", c.cigar_words, 0);
+      check_field(t, "cigar_first", c.cigar_first, 0);
+      return;
+    end
 
     good = c.status == STATUS_OK || c.status == STATUS_TB_OVERFLOW ||
         c.status == STATUS_CIGAR_OVERFLOW;
