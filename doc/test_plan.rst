@@ -441,8 +441,8 @@ score, end cell and CIGAR come from the reference model with the job's S and
 rows per pass, and the bench writes S into ``band_shift``. Each job is
 printed before it is submitted, as ``band case`` with its descriptor fields,
 the model's pass offsets and its expected result, so a failing completion
-can be replayed from the log. A job whose expected global or semi-global
-score is NEG_INF fails the test, because the specification gives it no walk.
+can be replayed from the log. Outside ``top_band_unreached``, a job whose
+expected global or semi-global score is NEG_INF fails the test.
 The cases are built so that the model shows the rule under test (a move of
 exactly D, a hold, a clip at the reach limit, a path placed across a wrap),
 and the test fails if it does not.
@@ -511,6 +511,14 @@ and the test fails if it does not.
      - Unrelated sequences, W = 1,024, S = 64 on one core, which the model of
        the traceback code overflows, complete TB_OVERFLOW with the exact
        score and end cell.
+   * - ``top_band_unreached``
+     - Global and semi-global jobs of three to five passes against windows
+       of up to 2N bases, drawn until the model's end cell holds NEG_INF:
+       one of each mode on one core, a semi-global one on two cores and a
+       global score-only one. Each completes UNREACHED with score NEG_INF
+       and the other result fields 0, and its CIGAR buffer, filled with a
+       pattern, is left unchanged. An adaptive and a static job on the same
+       two cores then complete bit-exact.
 
 The jobs of ``top_band_retry``, ``top_band_abort``, the capped decisions of
 ``top_band_rules`` and the drifting pairs need the adaptive band, because

@@ -560,6 +560,90 @@ task automatic test_band_abort();
   wait_idle(3000);
 endtask
 
+// A global or semi-global job whose end cell the model leaves at NEG_INF, drawn at the build's
+// rows per pass. The query is three to five passes long against a short window, so that the band
+// can leave the window for a whole pass.
+task automatic unreached_job(input int mode, input int group_log2, input bit score_only,
+                             output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  ref_result_t res;
+  int rows;
+  int lo_min;
+  int lo_max;
+  bit found;
+  rows  = PES_PER_CORE << group_log2;
+  found = 0;
+  for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+    random_bases(rows * $urandom_range(2, 4) + $urandom_range(1, rows), q);
+    random_bases($urandom_range(1, 2 * rows), s);
+    t = band_new_job(mode, group_log2, score_only, q, s, 0, $urandom_range(2, 160),
+                     $urandom_range(1, 64));
+    band_reach_of_pass(t.job, 1, lo_min, lo_max);
+    t.job.band_lo = lo_min + $urandom_range(0, lo_max - lo_min);
+    if (ref_job_invalid(t.job, group_log2)) continue;
+    ref_score(t.job, res);
+    found = ref_unreached(t.job, res);
+  end
+  if (!found) fail($sformatf("no unreached case found for mode %0d on %0d rows", mode, rows));
+  place_job(t, -1);
+  if (t.allowed != 1 << STATUS_UNREACHED)
+    fail($sformatf("%s: expected UNREACHED, allowed mask %04h", describe(t), t.allowed));
+endtask
+
+// The CIGAR buffer is filled with a pattern first, so that a walk that should not have run
+// shows up as a changed word.
+task automatic unreached_run(inout tb_job_t t);
+  int unsigned pattern;
+  for (int k = 0; k < t.cigar_cap; k++) u_mem.poke32(t.cigar_addr + 4 * k, 32'hC1A0_0000 + k);
+  band_submit(t);
+  wait_all(400000);
+  for (int k = 0; k < t.cigar_cap; k++) begin
+    pattern = 32'hC1A0_0000 + k;
+    if (u_mem.peek32(t.cigar_addr + 4 * k) != pattern) begin
+      fail($sformatf("%s: CIGAR word %0d written", describe(t), k));
+      break;
+    end
+  end
+endtask
+
+// unreached end cells in both modes, on one and two cores and score-only, then an adaptive and
+// a static job on the same cores
+
+task automatic test_band_unreached();
+  tb_job_t t;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int unreached_first;
+  start(5, 5);
+  unreached_first = status_count[STATUS_UNREACHED];
+
+  for (int mode = REF_MODE_GLOBAL; mode <= REF_MODE_SEMI; mode++) begin
+    unreached_job(mode, 0, 0, t);
+    unreached_run(t);
+  end
+  unreached_job(REF_MODE_SEMI, 1, 0, t);
+  unreached_run(t);
+  unreached_job(REF_MODE_GLOBAL, 0, 1, t);
+  unreached_run(t);
+  if (status_count[STATUS_UNREACHED] - unreached_first != 4)
+    fail($sformatf(
+         "%0d UNREACHED completions, expected 4", status_count[STATUS_UNREACHED] - unreached_first
+         ));
+
+  moving_job(REF_MODE_SEMI, 1, 0, 4 * (PES_PER_CORE << 1), 32, 16, 1, t);
+  band_check_case(t, "follow-up case");
+  band_submit(t);
+  wait_all(400000);
+  random_bases(3 * PES_PER_CORE, q);
+  s = q;
+  t = new_job(REF_MODE_GLOBAL, 1, 0, q, s, -16, 32);
+  place_job(t, -1);
+  submit(t);
+  wait_all(400000);
+  wait_idle(3000);
+endtask
+
 // the stores' fill comes from the reference model of the traceback code
 `ifdef MSW_TB_CODE_MODEL
 
@@ -662,6 +746,7 @@ endtask
 `MSW_TOP_TEST("band_walk", test_band_walk())
 `MSW_TOP_TEST("band_retry", test_band_retry())
 `MSW_TOP_TEST("band_abort", test_band_abort())
+`MSW_TOP_TEST("band_unreached", test_band_unreached())
 `ifdef MSW_TB_CODE_MODEL
 `MSW_TOP_TEST("band_passes", test_band_passes())
 `MSW_TOP_TEST("band_overflow", test_band_overflow())
