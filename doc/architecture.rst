@@ -215,7 +215,9 @@ tie-break. At the end of a job the lane array reduces its PEs in a pipelined
 tree. The group then reduces its cores over the clockwise ring, core by core,
 ending at the last core, and the reduction carries the OR of the cores'
 traceback overflow flags. The last core reports the result to the scheduler
-and starts the walk.
+and starts the walk. No walk is started for an empty local result, or in
+global and semi-global mode for a best score of NEG_INF, and the scheduler
+completes such a job from the result alone, as UNREACHED in the second case.
 
 Pass and band controller
 ------------------------
