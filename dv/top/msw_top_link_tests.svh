@@ -501,6 +501,8 @@ epoch_t retry_epoch;
 flit_hdr_t stale_hdr;
 logic [FLIT_PAYLOAD_W-1:0] stale_payload;
 
+// the watch names core 2 modulo the build, so that a build of two cores, which the test
+// refuses, still elaborates
 `ifndef MSW_GATE_LEVEL
 always @(posedge clk) begin
   if (stale_watch && rst_n) begin
@@ -518,9 +520,9 @@ always @(posedge clk) begin
         u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_router.push_hdr.slot == stale_slot &&
         u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_router.push_hdr.epoch == stale_epoch)
       stale_entered++;
-    if (stale_known && u_top.gen_core[2].u_core.cw_rx.valid && u_top.gen_core[2].u_core.cw_rx.ready &&
-        u_top.gen_core[2].u_core.cw_rx.hdr.slot == stale_slot &&
-        u_top.gen_core[2].u_core.cw_rx.hdr.epoch == stale_epoch)
+    if (stale_known && u_top.gen_core[2 % NUM_CORES].u_core.cw_rx.valid && u_top.gen_core[2 % NUM_CORES].u_core.cw_rx.ready &&
+        u_top.gen_core[2 % NUM_CORES].u_core.cw_rx.hdr.slot == stale_slot &&
+        u_top.gen_core[2 % NUM_CORES].u_core.cw_rx.hdr.epoch == stale_epoch)
       stale_delivered++;
   end
 end
@@ -563,6 +565,7 @@ task automatic test_link_queued();
   int slots[$];
 
   refuse_on_netlist();
+  if (NUM_CORES < 4) fail("the case needs at least four cores");
   expect_clean_ras = 0;
   start(5, 5);
   pass_job(t, 0, $clog2(NUM_CORES), 0, 2);
@@ -585,7 +588,7 @@ task automatic test_link_queued();
   @(negedge clk);
   force u_top.gen_core[1].u_core.cw_rx.ready = 1'b0;
   start_cycle = cycle;
-  while ((u_top.job[0].busy || u_top.job[1].busy || u_top.job[2].busy) &&
+  while ((u_top.job[0].busy || u_top.job[1].busy || u_top.job[2 % NUM_CORES].busy) &&
          cycle - start_cycle < 20000)
     @(posedge clk);
   for (int n = 0; n < 5; n++) begin
