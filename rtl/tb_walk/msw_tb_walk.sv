@@ -190,13 +190,15 @@ module msw_tb_walk
     end
   end
 
+  // a path wraps to the previous pass inside the walker only in a one-core group, so the
+  // walk's own pass count is the row over one core's rows
   always_ff @(posedge clk) begin
     if (start) begin
       pass_shift <= '0;
     end else if (adaptive && phase == WALK_BEGIN) begin
       lo_here <= col_t'(band_lo);
       lo_above <= band_prev;
-      walk_pass <= (ACTIVE_PASS_W + 1)'(row >>> (PE_W + 32'(group_log2)));
+      walk_pass <= (ACTIVE_PASS_W + 1)'(row >>> PE_W);
       pass_shift[0] <= rel_step_t'(band_lo - band_prev);
     end else if (fill_second) begin
       pass_shift[1] <= rel_step_t'(lo_above - band_lo);
