@@ -552,8 +552,9 @@ of its passes are not reported.
 
 The reach interval keeps the end cell (global) or a column of row Nq-1
 (semi-global) inside the last pass's band, but it cannot keep a path to it.
-A band that leaves the window for a whole pass and comes back without
-column 0 holds only NEG_INF cells from then on. When the end cell of a
+A band whose rows meet the window only where no computed cell of the row
+above and no boundary cell leads, for example after a pass that lay wholly
+outside the window, holds only NEG_INF cells from then on. When the end cell of a
 global or semi-global adaptive job holds NEG_INF, no walk runs and the job
 completes with status UNREACHED and score NEG_INF. Example: global, Nq = 26,
 Nt = 8, lo = 6, W = 15, S = 12 on 5 rows per pass is valid, because lo lies
