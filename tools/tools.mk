@@ -1,6 +1,7 @@
 # simulator
 SIM := poppy sim
-SIM_FLAGS :=
+# make runs one test a job slot, so each simulation keeps to one thread
+SIM_FLAGS := --threads 1
 SIM_TIMEOUT ?= 900
 
 # $(call sim_cmd,file list,top,seed,plusargs[,module started from a random state])
