@@ -13,7 +13,9 @@ module msw_pe_chk
     input logic   cell_computed,
     input logic   computed,
     input ptr_t   ptr,
-    input score_t h_out
+    input score_t h_out,
+    input score_t edge_h,
+    input score_t edge_f
 );
 
   // cell outputs are checked in the cycle after their step, while the job settings still hold
@@ -45,5 +47,15 @@ module msw_pe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (stepped && computed && mode == MODE_LOCAL) |-> !h_out[SCORE_W-1])
   else $error("%m: negative score in local mode");
+
+  // H of a cell is never below its F
+  logic edge_h_above;
+  logic edge_ordered;
+  assign edge_h_above = $signed(edge_h) >= $signed(edge_f);
+  assign edge_ordered = (edge_f == SCORE_NEG_INF) || ((edge_h != SCORE_NEG_INF) && edge_h_above);
+
+  edge_f_below_h :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> edge_ordered)
+  else $error("%m: edge F above edge H");
 
 endmodule

@@ -10,7 +10,9 @@ bind msw_pe msw_pe_chk u_pe_chk (
     .cell_computed(cell_computed),
     .computed     (computed),
     .ptr          (ptr),
-    .h_out        (h_out)
+    .h_out        (h_out),
+    .edge_h       (edge_h),
+    .edge_f       (edge_f)
 );
 
 bind msw_pass_ctrl msw_pass_ctrl_chk #(

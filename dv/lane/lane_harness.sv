@@ -23,6 +23,7 @@ module lane_harness
   score_t                             head_f;
   wave_col_t                          head_col;
   score_t                             head_edge_h;
+  score_t                             head_edge_f;
   logic                               load_valid;
   logic                               load_active;
   logic         [        INDEX_W-1:0] load_index;
@@ -56,6 +57,7 @@ module lane_harness
       .head_f         (head_f),
       .head_col       (head_col),
       .head_edge_h    (head_edge_h),
+      .head_edge_f    (head_edge_f),
       .load_valid     (load_valid),
       .load_active    (load_active),
       .load_index     (load_index),
@@ -86,6 +88,7 @@ module lane_harness
     head_f = SCORE_NEG_INF;
     head_col = '0;
     head_edge_h = SCORE_NEG_INF;
+    head_edge_f = SCORE_NEG_INF;
   end
 
   // job and schedule of the running job

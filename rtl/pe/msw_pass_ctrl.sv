@@ -201,6 +201,7 @@ module msw_pass_ctrl
   logic signed [BAND_SHIFT_W:0] read_shift        [BAND_READERS];
   logic                         edge_ready;
   score_t                       source_edge_h;
+  score_t                       source_edge_f;
   pass_t                        source_edge_pass;
   logic                         offset_ready;
   logic                         next_offset_known;
@@ -229,6 +230,7 @@ module msw_pass_ctrl
   col_t                     pop_col;
   token_t                   head_token;
   score_t                   head_edge_h;
+  score_t                   head_edge_f;
   logic signed [  STEP_W:0] executing_step;
   pass_t                    passes_loaded;
   logic        [       4:0] element_level;
@@ -325,9 +327,16 @@ module msw_pass_ctrl
     if (advance_next) begin
       pop_col    <= element_j;
       head_token <= token_next;
-      if (first_core && pass1 == '0) head_edge_h <= edge_h;
-      else if (first_core && adaptive && pass1 == source_edge_pass) head_edge_h <= source_edge_h;
-      else head_edge_h <= SCORE_NEG_INF;
+      if (first_core && pass1 == '0) begin
+        head_edge_h <= edge_h;
+        head_edge_f <= SCORE_NEG_INF;
+      end else if (first_core && adaptive && pass1 == source_edge_pass) begin
+        head_edge_h <= source_edge_h;
+        head_edge_f <= source_edge_f;
+      end else begin
+        head_edge_h <= SCORE_NEG_INF;
+        head_edge_f <= SCORE_NEG_INF;
+      end
       executing_step <= step;
     end
   end
@@ -370,6 +379,7 @@ module msw_pass_ctrl
       .head_f         (head_f),
       .head_col       (head_col),
       .head_edge_h    (head_edge_h),
+      .head_edge_f    (head_edge_f),
       .load_valid     (load_valid),
       .load_active    (load_active),
       .load_index     (load_index),
@@ -599,6 +609,7 @@ module msw_pass_ctrl
       .band_lo         (read_lo[READ_SOURCE]),
       .band_shift      (read_shift[READ_SOURCE]),
       .edge_h          (source_edge_h),
+      .edge_f          (source_edge_f),
       .edge_pass       (source_edge_pass),
       .target_ready    (target_ready),
       .target_words    (target_words),

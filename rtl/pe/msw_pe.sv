@@ -17,6 +17,7 @@ module msw_pe
     input  wave_col_t    up_col,
     input  token_t       up_token,
     input  score_t       edge_h,
+    input  score_t       edge_f,
     input  logic         load_shadow,
     input  logic         load_active,
     input  row_load_t    load_data,
@@ -54,6 +55,7 @@ module msw_pe
   score_t      h_left;
   score_t      e_left;
   score_t      f_open_edge;
+  score_t      f_extend_edge;
   wave_col_t   col_current;
   logic        cell_computed;
   band_width_t step_count;
@@ -98,7 +100,7 @@ module msw_pe
   assign h_open   = wave_sub(h_left, gap_open_extend);
   assign e_extend = wave_sub(e_left, {1'b0, gap_extend});
   assign f_open   = token_current.last ? f_open_edge : wave_sub(up_h, gap_open_extend);
-  assign f_extend = token_current.last ? SCORE_NEG_INF : wave_sub(up_f, {1'b0, gap_extend});
+  assign f_extend = token_current.last ? f_extend_edge : wave_sub(up_f, {1'b0, gap_extend});
 
   // comparisons, all in parallel
   logic d_ge_ho;
@@ -232,23 +234,25 @@ module msw_pe
   // datapath
   always_ff @(posedge clk) begin
     if (init) begin
-      h_out       <= SCORE_NEG_INF;
-      f_out       <= SCORE_NEG_INF;
-      h_left      <= SCORE_NEG_INF;
-      e_left      <= SCORE_NEG_INF;
-      diag_sum    <= SCORE_NEG_INF;
-      f_open_edge <= SCORE_NEG_INF;
-      col_current <= '0;
-      step_count  <= init_step;
+      h_out         <= SCORE_NEG_INF;
+      f_out         <= SCORE_NEG_INF;
+      h_left        <= SCORE_NEG_INF;
+      e_left        <= SCORE_NEG_INF;
+      diag_sum      <= SCORE_NEG_INF;
+      f_open_edge   <= SCORE_NEG_INF;
+      f_extend_edge <= SCORE_NEG_INF;
+      col_current   <= '0;
+      step_count    <= init_step;
     end else if (advance) begin
-      h_out       <= h_new;
-      f_out       <= f_new;
-      h_left      <= token_next.first ? h_first : h_new;
-      e_left      <= token_next.first ? SCORE_NEG_INF : e_new;
-      diag_sum    <= diag_next;
-      f_open_edge <= wave_sub(edge_h, gap_open_extend);
-      col_current <= col_next;
-      step_count  <= token_next.first ? '0 : step_count + 1'b1;
+      h_out         <= h_new;
+      f_out         <= f_new;
+      h_left        <= token_next.first ? h_first : h_new;
+      e_left        <= token_next.first ? SCORE_NEG_INF : e_new;
+      diag_sum      <= diag_next;
+      f_open_edge   <= wave_sub(edge_h, gap_open_extend);
+      f_extend_edge <= wave_sub(edge_f, {1'b0, gap_extend});
+      col_current   <= col_next;
+      step_count    <= token_next.first ? '0 : step_count + 1'b1;
     end
   end
 

@@ -32,6 +32,7 @@ module msw_row_source
     input  band_off_t                     band_lo,
     input  logic signed  [BAND_SHIFT_W:0] band_shift,
     output score_t                        edge_h,
+    output score_t                        edge_f,
     output pass_t                         edge_pass,
     input  logic                          target_ready,
     input  logic         [           9:0] target_words,
@@ -512,28 +513,13 @@ module msw_row_source
       (spill_consume + 22'(skip_take) - 1'b1 == spill_consume_row_end);
   assign skip_fire = (segment == SEG_SKIP) && (segment_left != '0) && response_valid;
 
-  // PE 0 forms F of its last step from H alone, so the edge carries the H whose gap open gives
-  // the larger of the cell's open and extend values. The pointer's extend bit stays clear.
-  logic edge_stage;
-  score_t edge_open;
-  score_t edge_extend;
-  score_t edge_best;
-  score_t edge_lift;
+  // cell past the row above's band, with its pass number
+  logic   edge_stage;
+  score_t edge_stage_h;
+  score_t edge_stage_f;
   score_t spill_f;
-  logic signed [SCORE_W:0] edge_sum;
   assign spill_f = ((spill_cell.diff == SPILL_DIFF_NO_F) || (spill_cell.h == SCORE_NEG_INF)) ?
       SCORE_NEG_INF : spill_cell.h - score_t'(spill_cell.diff);
-  assign edge_best = ($signed(edge_open) >= $signed(edge_extend)) ? edge_open : edge_extend;
-  assign edge_sum = $signed(
-      {edge_best[SCORE_W-1], edge_best}
-  ) + $signed(
-      {1'b0, {(SCORE_W - PENALTY_W - 1) {1'b0}}, gap_open_extend}
-  );
-  always_comb begin
-    edge_lift = edge_sum[SCORE_W-1:0];
-    if (edge_best == SCORE_NEG_INF) edge_lift = SCORE_NEG_INF;
-    else if (edge_sum[SCORE_W] != edge_sum[SCORE_W-1]) edge_lift = SCORE_CEIL;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) edge_stage <= 1'b0;
@@ -677,12 +663,18 @@ module msw_row_source
     else if (segment == SEG_LEFT && last_base_wait && response_valid) last_base_wait <= 1'b0;
     if (segment == SEG_LEFT && last_base_wait && response_valid) last_base_word <= response_data;
 
-    if (segment == SEG_CELLS && segment_left == '0 && left_count == '0) edge_h <= SCORE_NEG_INF;
-    if (segment == SEG_EDGE && cell_taken) begin
-      edge_open   <= wave_sub(spill_cell.h, gap_open_extend);
-      edge_extend <= wave_sub(spill_f, {1'b0, gap_extend});
+    if (segment == SEG_CELLS && segment_left == '0 && left_count == '0) begin
+      edge_h <= SCORE_NEG_INF;
+      edge_f <= SCORE_NEG_INF;
     end
-    if (edge_stage) edge_h <= edge_lift;
+    if (segment == SEG_EDGE && cell_taken) begin
+      edge_stage_h <= spill_cell.h;
+      edge_stage_f <= spill_f;
+    end
+    if (edge_stage) begin
+      edge_h <= edge_stage_h;
+      edge_f <= edge_stage_f;
+    end
 
     if (source == SOURCE_IDLE) boundary_band_h <= column_pass_h;
     else if (segment == SEG_RIGHT && segment_left == '0)
