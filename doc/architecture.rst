@@ -210,6 +210,15 @@ feed a one-hot select, so the loop holds one subtract, one compare and one
 select level. At the slow corner a 20-bit add takes about 0.8 ns of the
 2.78 ns cycle.
 
+At its last band step the cell above a PE lies outside the row that PE k-1
+computes, so the PE takes H and F of that cell from its edge inputs
+(``edge_h`` and ``edge_f``) instead. Both are reduced by the gap penalties
+into registers one step ahead, which keeps them off the H-to-E loop. The
+edge inputs of PEs 1 and up are tied to NEG_INF. PE 0 of the first core
+receives the boundary H of row -1 with F = NEG_INF in pass 0, and the cell
+of the spill row after a left shift of the adaptive band. In every other
+case both inputs hold NEG_INF.
+
 Each PE emits its 4-bit pointer and keeps its best cell with the mode's
 tie-break. At the end of a job the lane array reduces its PEs in a pipelined
 tree. The group then reduces its cores over the clockwise ring, core by core,
@@ -316,12 +325,9 @@ to the next pass as soon as the last request of a pass is sent, so the reads
 of a pass start while PE 0 still takes the elements of the one before. A
 right shift skips the cells of a spill word in one cycle.
 
-PE 0 takes F of its last band step only from its edge input, which holds the
-gap-open source. After a left shift the row source puts there the H whose
-open value equals the larger of the cell's open and extend values, so H, E and
-F of that cell are exact. The cell's F-extend pointer bit is left clear, and
-the step sequence holds PE 0's last step of a pass until that value is
-present.
+After a left shift the row source puts H and F of band step W+Δ of the
+spill row on PE 0's edge inputs, and the step sequence holds PE 0's last step
+of a pass until they are present.
 
 Traceback
 ---------

@@ -15,18 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``lane_core_band_column``, ``lane_core_band_long``
-     - After a left shift of the adaptive band, the cell above PE 0's last
-       band step of the first core lies inside the band above. The PE takes
-       F of its last step from its edge input alone, which carries the gap
-       open source, so the row source puts there the H whose open value is
-       the larger of that cell's open and extend values. H, E and F are
-       exact, but where extension wins the cell's F-extend pointer bit stays
-       clear (8 pointers in 18 jobs of ``lane_core_band_column`` and 2 in the
-       300-pass job of ``lane_core_band_long``, each at band step W-1 of a
-       pass's first row). A walk through such a cell in an F gap would leave
-       the gap early. The fix is an F input on the PE's edge, which is
-       outside this change.
    * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
      - The walker stays below one move a cycle on long insertion and deletion
        runs with the 128 KiB store: 0.962 and 0.989 at 64 PEs, 0.917 and

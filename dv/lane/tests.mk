@@ -30,11 +30,7 @@ $(call msw_test,lane_core_band,dv/lane/lane_core.f,tb_lane_core,+test=core_band,
 $(call msw_test,lane_core_band4,dv/lane/lane_core.f,tb_lane_core,+test=core_band4,2)
 $(call msw_test,lane_core_band_wide,dv/lane/lane_core.f,tb_lane_core,+test=core_band_wide,1)
 $(call msw_test,lane_core_band_wide_32,dv/lane/lane_core_32.f,tb_lane_core_32,+test=core_band_wide,1)
-# PE 0 has no F input for the cell above its last band step, which a left shift moves into the
-# band above, so that cell's F-extend pointer bit stays clear where extension wins
 $(call msw_test,lane_core_band_column,dv/lane/lane_core.f,tb_lane_core,+test=core_band_column,1)
 $(call msw_test,lane_core_band_hold,dv/lane/lane_core.f,tb_lane_core,+test=core_band_hold,1)
 $(call msw_test,lane_core_band_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_band_rate,1)
 $(call msw_test,lane_core_band_long,dv/lane/lane_core.f,tb_lane_core,+test=core_band_long,1)
-
-KNOWN_ISSUES += lane_core_band_column lane_core_band_long
