@@ -586,7 +586,6 @@ module msw_pass_ctrl
       .first_core      (first_core),
       .mode            (job.mode),
       .gap_extend      (job.gap_extend),
-      .gap_open_extend (job.gap_open_extend),
       .target_len      (job.target_len),
       .region_base     (region_base),
       .boundary_col    (boundary_col),

@@ -9,7 +9,6 @@ module msw_row_source
     input  logic                          first_core,
     input  mode_e                         mode,
     input  penalty_t                      gap_extend,
-    input  penalty_sum_t                  gap_open_extend,
     input  tlen_t                         target_len,
     input  sbuf_addr_t                    region_base,
     input  col_t                          boundary_col,
