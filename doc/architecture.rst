@@ -984,10 +984,18 @@ lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
+sizes but two. The 64-PE lane array on its own misses by 6 ps on a path from
 its ``head_f`` input port into PE 0 after the 0.3-period input budget, since
 its job settings are copied into a register per group of eight PEs. Inside
-the pass controller the same path starts at a register and meets.
+the pass controller the same path starts at a register and meets. The 64-PE
+walker misses by 41 ps in the parse loop of a segment decoder (``mask_at``
+back to itself, 50 logic levels), and meets with +54 ps at 16 PEs.
+
+The walker and traceback store columns of the default build were taken
+again after the adaptive band with ``make synth-unit`` at the default size.
+Their 4-core columns, and every other row, are from before it. The walker
+now holds four pass shift tables behind the RAM wrapper, which are macros at
+both sizes.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
@@ -1022,16 +1030,16 @@ the pass controller the same path starts at a register and meets.
      - 11,773
      - 0
    * - Traceback store
-     - 106,043
-     - 21,172
+     - 107,673
+     - 21,388
      - 17
      - 25,928
      - 5,783
      - 5
    * - Walker
-     - 165,053
-     - 20,061
-     - 12
+     - 168,659
+     - 20,516
+     - 16
      - 110,786
      - 21,762
      - 0

@@ -70,6 +70,13 @@ Missed targets
        0.3-period input budget; inside the pass controller the same logic
        starts at registers and meets
      - ``make synth-unit UNIT=msw_lane_array UNIT_PARAMS="PES=64"``
+   * - 64-PE walker at 360 MHz
+     - -41 ps by the synthesis estimate, in the parse loop of segment
+       decoder 0 (``u_fetch.gen_decoder[0].u_dec``) from ``mask_at[9]`` to
+       ``mask_at[8]``. The router's timing engine, with ideal wires, times
+       the same path at +299 ps through 50 logic levels. The unit met with
+       +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
+     - ``make synth-unit UNIT=msw_tb_walk``
 
 Limitations and weaknesses
 --------------------------
