@@ -1115,23 +1115,27 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +289 ps
-     - +53 ps
-     - 479,311
-     - 29
+     - +267 ps
+     - -49 ps
+     - 493,295
+     - 34
    * - Top with the 16 core models
-     - +249 ps
-     - +9 ps
-     - 316,405
+     - +242 ps
+     - +1 ps
+     - 321,755
      - 81
    * - Default build
-     - +249 ps
-     - +9 ps
-     - 7,985,381
-     - 545
+     - +242 ps
+     - -49 ps
+     - 8,214,475
+     - 625
 
-The worst path through a core pin meets with +415 ps by the timing engine,
-from a slot register of the DMA to a core's ``fill.query_ready``.
+The worst path through a core pin meets with +463 ps by the timing engine,
+from a slot register of the DMA to a core's ``fill.query_ready``. The core's
+synthesis estimate misses on the combinational path from its ``job.start``
+input to its ``job.busy`` output against the 0.3-period port budgets, which
+the timing engine times at +546 ps through 16 logic levels. In the default
+build that path is timed in the top through the model.
 
 Layout
 ------

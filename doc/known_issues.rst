@@ -77,6 +77,13 @@ Missed targets
        the same path at +299 ps through 50 logic levels. The unit met with
        +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
      - ``make synth-unit UNIT=msw_tb_walk``
+   * - Default build at 360 MHz by the synthesis estimates
+     - -49 ps in the core, on the combinational path from its ``job.start``
+       input to its ``job.busy`` output between the 0.3-period port budgets
+       (+546 ps through 16 logic levels by the timing engine, with ideal
+       wires). The top meets with +1 ps, and the timing engine times every
+       path of the build at +242 ps.
+     - ``make synth-split``
 
 Limitations and weaknesses
 --------------------------
@@ -102,10 +109,9 @@ Limitations and weaknesses
   about 240 ps above the synthesis estimates of the core and the top, which
   include wires. No path of the full build is timed with wires by one
   engine. The target also fails if either synthesis estimate is negative.
-* The core's timing model is optimistic against the timing engine's own
-  timing of the core's netlist at two port bits, the worse of them
-  ``fill.cigar_drained[13]``, and pessimistic at about a fifth of the others
-  (Synthesis, Model fit).
+* The core's timing model is optimistic by no more than 0.01 ps against
+  the timing engine's own timing of the core's netlist, and pessimistic by
+  0.1 ps or more at 279 of the 1,905 port bits timed (Synthesis, Model fit).
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
