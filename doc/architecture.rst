@@ -1177,11 +1177,11 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +390 ps
      - +9 ps
    * - Walker (``make pnr-tb_walk``)
-     - 122,125
-     - 16,136
-     - 0
-     - +228 ps
-     - +11 ps
+     - 129,337
+     - 16,609
+     - 4
+     - +213 ps
+     - +10 ps
    * - Ring stop (``make pnr-ring_stop``)
      - 42,992
      - 6,290
