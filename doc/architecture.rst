@@ -1171,11 +1171,11 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +176 ps
      - +11 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 35,850
-     - 4,058
+     - 35,811
+     - 4,194
      - 5
-     - +390 ps
-     - +9 ps
+     - +418 ps
+     - +10 ps
    * - Walker (``make pnr-tb_walk``)
      - 129,337
      - 16,609
