@@ -1001,10 +1001,18 @@ lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes but one. The 64-PE lane array on its own misses by 6 ps on a path from
+sizes but two. The 64-PE lane array on its own misses by 6 ps on a path from
 its ``head_f`` input port into PE 0 after the 0.3-period input budget, since
 its job settings are copied into a register per group of eight PEs. Inside
-the pass controller the same path starts at a register and meets.
+the pass controller the same path starts at a register and meets. The 64-PE
+walker misses by 41 ps in the parse loop of a segment decoder (``mask_at``
+back to itself, 50 logic levels), and meets with +54 ps at 16 PEs.
+
+The walker and traceback store columns of the default build were taken
+again after the adaptive band with ``make synth-unit`` at the default size.
+Their 4-core columns, and every other row, are from before it. The walker
+now holds four pass shift tables behind the RAM wrapper, which are macros at
+both sizes.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
@@ -1039,16 +1047,16 @@ the pass controller the same path starts at a register and meets.
      - 11,773
      - 0
    * - Traceback store
-     - 106,043
-     - 21,172
+     - 107,673
+     - 21,388
      - 17
      - 25,928
      - 5,783
      - 5
    * - Walker
-     - 165,053
-     - 20,061
-     - 12
+     - 168,659
+     - 20,516
+     - 16
      - 110,786
      - 21,762
      - 0
@@ -1124,23 +1132,27 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +289 ps
-     - +53 ps
-     - 479,311
-     - 29
+     - +267 ps
+     - -49 ps
+     - 493,295
+     - 34
    * - Top with the 16 core models
-     - +249 ps
-     - +9 ps
-     - 316,405
+     - +242 ps
+     - +1 ps
+     - 321,755
      - 81
    * - Default build
-     - +249 ps
-     - +9 ps
-     - 7,985,381
-     - 545
+     - +242 ps
+     - -49 ps
+     - 8,214,475
+     - 625
 
-The worst path through a core pin meets with +415 ps by the timing engine,
-from a slot register of the DMA to a core's ``fill.query_ready``.
+The worst path through a core pin meets with +463 ps by the timing engine,
+from a slot register of the DMA to a core's ``fill.query_ready``. The core's
+synthesis estimate misses on the combinational path from its ``job.start``
+input to its ``job.busy`` output against the 0.3-period port budgets, which
+the timing engine times at +546 ps through 16 logic levels. In the default
+build that path is timed in the top through the model.
 
 Layout
 ------
@@ -1176,17 +1188,17 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +176 ps
      - +11 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 35,850
-     - 4,058
+     - 35,811
+     - 4,194
      - 5
-     - +390 ps
-     - +9 ps
+     - +418 ps
+     - +10 ps
    * - Walker (``make pnr-tb_walk``)
-     - 122,125
-     - 16,136
-     - 0
-     - +228 ps
-     - +11 ps
+     - 129,337
+     - 16,609
+     - 4
+     - +213 ps
+     - +10 ps
    * - Ring stop (``make pnr-ring_stop``)
      - 42,992
      - 6,290
