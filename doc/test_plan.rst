@@ -535,10 +535,11 @@ The jobs of ``top_band_retry``, ``top_band_abort``, the capped decisions of
 the static band at the same width scores lower. The static band gives the
 expected result for ``top_band_spill``, ``top_band_overflow``, the held
 decisions of ``top_band_rules`` and, at 16 PEs, the walks of
-``top_band_walk``. These pass on a design without the adaptive band (run on
-this release, whose RTL ignores ``band_shift``), and they check the spill
-range, the overflow, the holds and the walker's offsets only on a design
-that has it. Every other adaptive band test fails on this release.
+``top_band_walk``. These also passed on the RTL before the adaptive band was
+built, which ignored ``band_shift``, so alone they would not show that the
+spill range, the overflow, the holds and the walker's offsets work; they do
+so together with the tests that need the band. Every adaptive band test
+passes in ``make test`` on this release.
 
 Measured two at a time on the shared 8-core machine, each test at 4 cores
 of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,

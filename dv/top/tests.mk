@@ -59,12 +59,3 @@ $(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill 
 # adaptive jobs that end UNREACHED, then jobs on the same cores
 $(call msw_test,top_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached,1,msw_top)
 $(call msw_test,top_c4p16s32_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached +name=c4p16s32_band_unreached $(TOP_BUILD_c4p16s32),1,msw_top)
-
-# The band tests below need the adaptive band in the design and fail on RTL that ignores
-# band_shift. The others pass there because the static band gives their expected result.
-KNOWN_ISSUES += top_band_drift top_band_drift16 top_band_detach top_band_reach top_band_column0 \
-  top_band_window top_band_rules top_band_invalid top_band_walk top_band_retry top_band_abort \
-  top_band_passes top_c4p16s32_band_drift top_c4p16s32_band_detach top_c4p16s32_band_reach \
-  top_c4p16s32_band_column0 top_c4p16s32_band_window top_c4p16s32_band_rules \
-  top_c4p16s32_band_invalid top_c4p16s32_band_retry top_c4p16s32_band_abort \
-  top_c4p16s32_band_passes
