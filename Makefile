@@ -12,6 +12,11 @@ BUILD_DIR := build
 TEST_DIR := $(BUILD_DIR)/test
 LINT_DIR := $(BUILD_DIR)/lint
 
+# Each simulation runs on a processor that no other job holds (scripts/one_cpu.sh). Make copies in
+# other folders, such as the mutants', share the locks through the environment.
+export CPU_LOCKS ?= $(CURDIR)/$(BUILD_DIR)/cpu_locks
+ONE_CPU = $(CURDIR)/scripts/one_cpu.sh $(CPU_LOCKS)
+
 # shipped builds as NUM_CORES PES_PER_CORE TB_STORE_KIB
 BUILD_DEFAULT := NUM_CORES=16 PES_PER_CORE=64 TB_STORE_KIB=128
 BUILD_SMALL := NUM_CORES=2 PES_PER_CORE=16 TB_STORE_KIB=32
