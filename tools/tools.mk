@@ -4,8 +4,12 @@ SIM := poppy sim
 SIM_FLAGS := --threads 1
 SIM_TIMEOUT ?= 900
 
+# With --threads 1 poppy still keeps a second thread busy whenever a second processor is free,
+# which doubled a test's processor time and did not shorten it (top_smoke on two processors:
+# 17.7 s of wall time and 32 s of processor time; held to one: 15.7 s and 15.6 s), so each
+# simulation is held to one processor of its own ($(ONE_CPU) from the Makefile)
 # $(call sim_cmd,file list,top,seed,plusargs[,module started from a random state])
-sim_cmd = timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
+sim_cmd = $(ONE_CPU) timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
   $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(4)
 
 # elaboration checks by the synthesis front end
