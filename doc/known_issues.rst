@@ -65,13 +65,6 @@ Missed targets
        the same path at +299 ps through 50 logic levels. The unit met with
        +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
      - ``make synth-unit UNIT=msw_tb_walk``
-   * - Default build at 360 MHz by the synthesis estimates
-     - -49 ps in the core, on the combinational path from its ``job.start``
-       input to its ``job.busy`` output between the 0.3-period port budgets
-       (+546 ps through 16 logic levels by the timing engine, with ideal
-       wires). The top meets with +1 ps, and the timing engine times every
-       path of the build at +242 ps.
-     - ``make synth-split``
 
 Limitations and weaknesses
 --------------------------
@@ -94,12 +87,18 @@ Limitations and weaknesses
   core 0, which stands for all 16 cores.
 * The timing engine of ``make synth-split`` times every path of the default
   build with ideal wires and an ideal clock, so its slack of the build is
-  about 240 ps above the synthesis estimates of the core and the top, which
+  about 270 ps above the synthesis estimates of the core and the top, which
   include wires. No path of the full build is timed with wires by one
   engine. The target also fails if either synthesis estimate is negative.
-* The core's timing model is optimistic by no more than 0.01 ps against
-  the timing engine's own timing of the core's netlist, and pessimistic by
-  0.1 ps or more at 279 of the 1,905 port bits timed (Synthesis, Model fit).
+* The core's timing model is optimistic by 5.2 ps at one port bit
+  (``fill.cigar_drained[13]``), by 0.37 ps at another and by no more than
+  0.01 ps elsewhere, against the timing engine's own timing of the core's
+  netlist, and pessimistic by 0.1 ps or more at 278 of the 1,905 port bits
+  timed (Synthesis, Model fit).
+* The core's latest path by the synthesis estimate is combinational from
+  its ``job.start`` input to its ``job.busy`` output, between the two port
+  budgets, and meets with +7 ps. An earlier synthesis of the core missed by
+  49 ps on it. The path was not cut by a register.
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
