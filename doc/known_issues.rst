@@ -129,7 +129,11 @@ Limitations and weaknesses
 * One mutant of the walker (m40) is proved equivalent with a SymbiYosys
   k-induction proof under the walk's reachable states, not with eqy or mcy,
   because eqy compares the two copies with free inputs. m02 and m22 stay
-  waived with their arguments.
+  waived with their arguments. m22's waiver cites a k-induction proof whose
+  files are not in the repository, so it cannot be run again from here.
+* Mutant m98 of the walker survived its three tests and left the table
+  when its line changed (the walker's pass count dropped a term that only
+  groups of two or more cores used). No proof of its equivalence was run.
 * ``make formal`` closes ten of its eighteen proofs unbounded. The shared
   buffer proof is bounded at depth 14 with its fill flag cut, the ring link
   at depth 12, link progress at depths 30 and 28 with at most one corrupted
@@ -154,6 +158,17 @@ Limitations and weaknesses
   slot's two-bit epoch came round, which takes at least two more failed
   runs of that slot, would enter the pair. This follows from reading the
   RTL, and no test makes the case.
+* The first core of an adaptive job takes the target base of PE 0's
+  element from the spill cell it reads, and from the target window only for
+  a generated element and for the row's last cell after a right shift
+  (Architecture, Adaptive band). The plan had the first core stream every
+  pass's bases from the window. The tests compare every result with the
+  model, and none differs.
+* Each core keeps the offset of every pass of an adaptive job five times:
+  once in the pass controller's band table and in four shift tables of the
+  walker (one for each segment decoder and one for the walker), each
+  ceil(16,384 / ``PES_PER_CORE``) entries behind the RAM wrapper, five
+  macros a core at 16 and at 64 PEs.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
