@@ -131,6 +131,12 @@ Limitations and weaknesses
   because eqy compares the two copies with free inputs. m02 and m22 stay
   waived with their arguments. m22's waiver cites a k-induction proof whose
   files are not in the repository, so it cannot be run again from here.
+* The segment decoder bench draws one job a test. When the band interface
+  was added to it, the processes it added moved the random draws, and
+  ``segdec_mixed_16_128`` drew a 28-column band that no longer kills
+  mutants m77, m78 and m82, which it killed before. They now name
+  ``segdec_mixed_16_64``, which kills all three. Other tests of that bench
+  may have lost cases in the same way; this was not measured.
 * Mutant m98 of the walker survived its three tests and left the table
   when its line changed (the walker's pass count dropped a term that only
   groups of two or more cores used). No proof of its equivalence was run.
