@@ -53,17 +53,14 @@ Missed targets
      - Not yet run on two cores with ``make coverage-ci``. Its steps take
        7,271 processor seconds, at least 61 minutes on two cores.
      - ``.ci/run``
-   * - 64-PE lane array on its own at 360 MHz
-     - -6 ps, on a path from the ``head_f`` input port into PE 0 after the
-       0.3-period input budget; inside the pass controller the same logic
-       starts at registers and meets
-     - ``make synth-unit UNIT=msw_lane_array UNIT_PARAMS="PES=64"``
    * - 64-PE walker at 360 MHz
-     - -41 ps by the synthesis estimate, in the parse loop of segment
-       decoder 0 (``u_fetch.gen_decoder[0].u_dec``) from ``mask_at[9]`` to
-       ``mask_at[8]``. The router's timing engine, with ideal wires, times
-       the same path at +299 ps through 50 logic levels. The unit met with
-       +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
+     - -19 ps by the synthesis estimate, in the parse loop of segment
+       decoder 2 (``u_fetch.gen_decoder[2].u_dec``) from ``mask_at[8]`` to
+       ``cells_at[8]``. An earlier run after the adaptive band missed by
+       41 ps on the same loop of decoder 0, where the router's timing engine,
+       with ideal wires, gave +299 ps through 50 logic levels. The unit met
+       with +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
+       The loop was not changed in either attempt.
      - ``make synth-unit UNIT=msw_tb_walk``
 
 Limitations and weaknesses
