@@ -60,7 +60,7 @@ Missed targets
        41 ps on the same loop of decoder 0, where the router's timing engine,
        with ideal wires, gave +299 ps through 50 logic levels. The unit met
        with +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
-       The loop was not changed in either attempt.
+       No change of the loop was tried for it.
      - ``make synth-unit UNIT=msw_tb_walk``
 
 Limitations and weaknesses
