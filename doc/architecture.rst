@@ -1001,16 +1001,18 @@ lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes but two. The 64-PE lane array on its own misses by 6 ps on a path from
-its ``head_f`` input port into PE 0 after the 0.3-period input budget, since
-its job settings are copied into a register per group of eight PEs. Inside
-the pass controller the same path starts at a register and meets. The 64-PE
-walker misses by 41 ps in the parse loop of a segment decoder (``mask_at``
-back to itself, 50 logic levels), and meets with +54 ps at 16 PEs.
+sizes but one. The 64-PE walker misses by 19 ps in the parse loop of a
+segment decoder (``mask_at`` to ``cells_at``), and meets with +54 ps at
+16 PEs. An earlier run missed by 41 ps on the same loop. The 64-PE lane
+array on its own, which missed by 6 ps from its ``head_f`` input port
+before PE 0 took the edge F input, meets with +30 ps.
 
 The walker and traceback store columns of the default build were taken
 again after the adaptive band with ``make synth-unit`` at the default size.
-Their 4-core columns, and every other row, are from before it. The walker
+Their 4-core columns, and every other row, are from before it, and
+``make synth-table`` was not run again. The README gives the later
+``make synth-unit`` figures of the pass controller, the lane array, the PE,
+the scheduler and the ring stop. The walker
 now holds four pass shift tables behind the RAM wrapper, which are macros at
 both sizes.
 
