@@ -756,7 +756,7 @@
     i = query_len - 1;
     j = i + diagonal - gap_len;
     stop_row = $urandom_range(1, 4);
-    expected = '{default: 0, cigar: {}};
+    expected = blank_result;
     expected.score = 77;
     expected.end_row = i;
     expected.end_col = j;
