@@ -821,6 +821,19 @@ reason. Each point names the test meant to hit it.
    * - Register access in the first cycle after reset
      - ``cov_register_after_reset``
      - ``top_regs``, ``top_reset``
+   * - Adaptive band decision moving the band left, right, capped at D and
+       held
+     - ``cov_band_left``, ``cov_band_right``, ``cov_band_capped``,
+       ``cov_band_held`` (band controller)
+     - ``lane_core_band``, ``lane_core_band_hold``, ``top_band_rules``
+   * - Adaptive band decision clipped at the low and the high reach limit
+     - ``cov_band_clip_low``, ``cov_band_clip_high`` (band controller)
+     - ``lane_core_band``, ``top_band_reach``, ``top_band_window``
+   * - Step sequence waiting for the next pass's offset, the load waiting
+       for it, and PE 0 waiting for its edge cell
+     - ``cov_band_stall``, ``cov_band_load_wait``, ``cov_band_edge_wait``
+       (pass controller)
+     - ``lane_core_band_late``, ``lane_core_band_wide``
 
 The cover points added for a global path with a leading insertion or
 deletion (``cov_global_lead_insert``, ``cov_global_lead_delete``, walker),

@@ -1137,6 +1137,14 @@ module tb_lane_core
         relay_max = 8;
         rate_jobs(32);
       end
+      "core_band_late": begin
+        // the relay holds each decision long enough that the next pass waits for its offset
+        relay_min = 150;
+        relay_max = 400;
+        band_jobs(4, 0);
+        band_jobs(4, 1);
+        band_jobs(3, 2);
+      end
       "core_band_long": begin
         ref_job_t new_job;
         new_job = make_job(0, 300 * PES, 300 * PES + 100, -8, 16);

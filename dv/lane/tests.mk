@@ -34,3 +34,5 @@ $(call msw_test,lane_core_band_column,dv/lane/lane_core.f,tb_lane_core,+test=cor
 $(call msw_test,lane_core_band_hold,dv/lane/lane_core.f,tb_lane_core,+test=core_band_hold,1)
 $(call msw_test,lane_core_band_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_band_rate,1)
 $(call msw_test,lane_core_band_long,dv/lane/lane_core.f,tb_lane_core,+test=core_band_long,1)
+# decisions relayed 150 to 400 cycles late, so the step sequence and the load wait for offsets
+$(call msw_test,lane_core_band_late,dv/lane/lane_core.f,tb_lane_core,+test=core_band_late,3)
