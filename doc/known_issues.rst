@@ -167,6 +167,9 @@ Limitations and weaknesses
   (Architecture, Adaptive band). The plan had the first core stream every
   pass's bases from the window. The tests compare every result with the
   model, and none differs.
+* ``PERF_ACTIVE`` is checked cycle for cycle against the schedule only for
+  static jobs (``top_step_count``). The active-PE ratios of the two adaptive
+  band throughput targets are read from it without such a check.
 * Each core keeps the offset of every pass of an adaptive job five times:
   once in the pass controller's band table and in four shift tables of the
   walker (one for each segment decoder and one for the walker), each
