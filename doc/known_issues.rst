@@ -167,6 +167,11 @@ Limitations and weaknesses
   (Architecture, Adaptive band). The plan had the first core stream every
   pass's bases from the window. The tests compare every result with the
   model, and none differs.
+* ``top_watchdog_hold`` sees a job that must not start only when it
+  completes, so a job that started late in its 8,000-cycle wait would be
+  missed, and ``top_abort_restart`` does not check itself that the other
+  cores stay busy until the fourth job of each trial has completed (Test
+  plan, Run times).
 * ``PERF_ACTIVE`` is checked cycle for cycle against the schedule only for
   static jobs (``top_step_count``). The active-PE ratios of the two adaptive
   band throughput targets are read from it without such a check.
