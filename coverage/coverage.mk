@@ -79,9 +79,11 @@ COV_SKIPS := $(foreach t,$(COV_TESTS),$(if $(filter $(COV_LISTED),$(t) $(COV_BEN
 COV_RUNTIME := $(COV_DIR)/runtime/built
 
 # CI runs the unit benches that hit a cover point no other unit bench hits, with every test of
-# each. The top-level tests, which run in make test, and every other bench are measured by
-# make coverage alone, and the CI run takes the cover points that only they hit from its own list.
-COV_CI_BENCHES := tb_host tb_ring tb_lane_core tb_lane_core_16 tb_dma tb_walk tb_common_ram \
+# each, but for tb_lane_core_16, whose build alone took about 1,000 processor seconds and 9 GB:
+# its two tests only repeat tb_lane_core's at 16 cores, for the groups of 8 and 16 cores. The
+# top-level tests, which run in make test, and every other bench are measured by make coverage
+# alone, and the CI run takes the cover points that only they hit from its own list.
+COV_CI_BENCHES := tb_host tb_ring tb_lane_core tb_dma tb_walk tb_common_ram \
   tb_common_store_read tb_sbuf tb_tbcode_64_store64
 COV_CI_COVER_WAIVERS := coverage/cover_points_ci.txt
 

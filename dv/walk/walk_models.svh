@@ -3,8 +3,8 @@
   ref_job_t    blank_job;
   ref_dp_t     dp;
   ref_result_t expected;
-  // a result with every field 0 and no CIGAR, assigned in place of an empty pattern, which
-  // Verilator refuses for the CIGAR queue
+  // a result with every field 0 and no CIGAR, assigned in place of an empty pattern, because
+  // the coverage build refuses an empty pattern for the CIGAR queue
   ref_result_t blank_result;
   int          group_cores = 1;
   int          period;
