@@ -833,9 +833,13 @@
       "band_gap": begin
         for (int n = 0; n < count; n++) begin
           int group_log2;
+          int gap_pass;
           group_log2 = n % 2;
-          // the gap starts 1 to 3 rows below the top row of pass 2, so it crosses into pass 1
-          band_job(group_log2, 64, 16 << (n % 3), 5, (2 * PES << group_log2) + $urandom_range(1, 3) - 5, 5);
+          // The gap starts 1 to 3 rows below the top row of pass 2 or 3, so it crosses into the
+          // pass above, with the band shifted right (pass 2) or left (pass 3) across the jump.
+          gap_pass = 2 + (n / 2) % 2;
+          band_job(group_log2, 64, 16 << (n % 3), 5,
+                   (gap_pass * PES << group_log2) + $urandom_range(1, 3) - 5, 5);
         end
       end
       "one_core": random_jobs(0, count);
