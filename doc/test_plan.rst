@@ -834,6 +834,11 @@ reason. Each point names the test meant to hit it.
      - ``cov_band_stall``, ``cov_band_load_wait``, ``cov_band_edge_wait``
        (pass controller)
      - ``lane_core_band_late``, ``lane_core_band_wide``
+   * - Walker pass jump into a band shifted right and left, on a diagonal and
+       in an insertion
+     - ``cov_jump_diag_right``, ``cov_jump_diag_left``, ``cov_jump_up_right``,
+       ``cov_jump_up_left`` (walker)
+     - ``walk_band_diag``, ``walk_band_gap``, ``top_band_walk``
 
 The cover points added for a global path with a leading insertion or
 deletion (``cov_global_lead_insert``, ``cov_global_lead_delete``, walker),
