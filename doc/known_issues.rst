@@ -172,6 +172,9 @@ Limitations and weaknesses
   missed, and ``top_abort_restart`` does not check itself that the other
   cores stay busy until the fourth job of each trial has completed (Test
   plan, Run times).
+* The completion covergroup has no bin for the UNREACHED status.
+  ``top_band_unreached`` and its twin at 4 cores check that status field by
+  field, but no cover point counts it.
 * ``PERF_ACTIVE`` is checked cycle for cycle against the schedule only for
   static jobs (``top_step_count``). The active-PE ratios of the two adaptive
   band throughput targets are read from it without such a check.
