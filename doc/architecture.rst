@@ -1002,7 +1002,7 @@ decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
 sizes but one. The 64-PE walker misses by 19 ps in the parse loop of a
-segment decoder (``mask_at`` to ``cells_at``), and meets with +54 ps at
+segment decoder (``mask_at`` to ``cells_at``), and meets with +74 ps at
 16 PEs. An earlier run missed by 41 ps on the same loop. The 64-PE lane
 array on its own, which missed by 6 ps from its ``head_f`` input port
 before PE 0 took the edge F input, meets with +30 ps.

@@ -59,7 +59,7 @@ Missed targets
        ``cells_at[8]``. An earlier run after the adaptive band missed by
        41 ps on the same loop of decoder 0, where the router's timing engine,
        with ideal wires, gave +299 ps through 50 logic levels. The unit met
-       with +37 ps before the adaptive band, and meets with +54 ps at 16 PEs.
+       with +37 ps before the adaptive band, and meets with +74 ps at 16 PEs.
        No change of the loop was tried for it.
      - ``make synth-unit UNIT=msw_tb_walk``
 
