@@ -199,9 +199,18 @@ Limitations and weaknesses
   process makes to a variable in one time step, and shares the arguments of a
   task with a ``fork`` between processes that call it at once. The segment
   decoder and DMA benches avoid both, as ``coverage/README.rst`` says.
-* One of the test plan's 66 cover points is missed in ``make coverage`` and
+* One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
-  E across a pass wrap, which cannot occur. The units of ``rtl/common`` are
+  E across a pass wrap, which cannot occur.
+* Four benches or tests are left out of ``make coverage`` for failures there
+  that the simulator does not show, each listed in ``coverage/benches.txt``:
+  ``lane_band_decision`` fails in Verilator with thousands of decision
+  mismatches while it passes in the simulator, and its cause was not found;
+  Verilator 5.052 stops the build of ``tb_active`` and ``tb_active_16`` with
+  an internal error; and ``tbcode_band_32_128_four`` and
+  ``tbcode_band_32_256_two`` store more than half the raw pointer bits on
+  the pairs that Verilator's generator draws. The top-level adaptive band
+  tests pass in the coverage build. The units of ``rtl/common`` are
   counted at 45% of their lines, because the two RAM wrappers' macro shape
   tables are functions evaluated only at elaboration, whose lines Verilator
   counts as never run.

@@ -563,6 +563,9 @@ module tb_ref_selftest;
 
   // adaptive band
 
+  // no positions, passed in place of an empty pattern, which the coverage build refuses
+  int no_positions[$];
+
   function automatic string sequence_of(input int length, input byte fill, input int positions[$],
                                         input string letters);
     string text;
@@ -670,7 +673,8 @@ module tb_ref_selftest;
     expect_offsets("tie to the smallest column", band_job(
                    0, query, sequence_of(16, "N", '{2, 7}, "AA"), 0, 8, 3, 2), '{0, 0, -3, -3});
     expect_offsets("local row of zeros holds", band_job(
-                   0, sequence_of(8, "N", {}, ""), sequence_of(16, "A", {}, ""), 0, 8, 3, 2),
+                   0, sequence_of(8, "N", no_positions, ""), sequence_of(16, "A", no_positions, ""), 0,
+                   8, 3, 2),
                    '{0, 0, 0, 0});
 
     // semi-global rows left of the window, then the reach interval
