@@ -202,7 +202,7 @@ Limitations and weaknesses
 * One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
-* Four benches or tests are left out of ``make coverage`` for failures there
+* Five tests are left out of ``make coverage`` for failures there
   that the simulator does not show, each listed in ``coverage/benches.txt``:
   ``lane_band_decision`` fails in Verilator with thousands of decision
   mismatches while it passes in the simulator, and its cause was not found;
