@@ -49,10 +49,14 @@ Missed targets
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
-   * - Clean-clone CI run within 60 minutes on two cores
-     - Not yet run on two cores with ``make coverage-ci``. Its steps take
-       7,271 processor seconds, at least 61 minutes on two cores.
-     - ``.ci/run``
+   * - Clean-clone CI run within 60 minutes on two cores, at most half of
+       the 247 processor minutes measured before
+     - 4,776 s (80 minutes) of wall time and 9,203 processor seconds (153
+       minutes) on two cores, the second attempt; the first, before the
+       CI coverage subset, took 7,548 s and 247 minutes. The test step
+       alone took 2,794 s and 5,550 processor seconds
+     - ``.ci/run`` under ``taskset -c 0,1`` (README, Continuous
+       integration)
    * - 64-PE walker at 360 MHz
      - -19 ps by the synthesis estimate, in the parse loop of segment
        decoder 2 (``u_fetch.gen_decoder[2].u_dec``) from ``mask_at[8]`` to
@@ -222,10 +226,10 @@ Limitations and weaknesses
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
 * CI checks coverage with ``make coverage-ci``, which runs the unit benches
-  of ``COV_CI_BENCHES`` and leaves out the top-level bench, because the full
-  ``make coverage`` took 9,880 of the 14,818 processor seconds of a two-core
-  clean-clone CI run (4,961 s of wall time). ``make coverage-ci`` took 2,333
-  processor seconds on a loaded machine. The nineteen cover points that only
-  the top-level tests hit are listed for the CI run in
-  ``coverage/cover_points_ci.txt``, and the full ``make coverage`` must pass
-  before each release.
+  of ``COV_CI_BENCHES`` and leaves out the top-level bench and
+  ``tb_lane_core_16``, because the full ``make coverage`` took 9,880 of the
+  14,818 processor seconds of a two-core clean-clone CI run before. In the
+  two-core run of this release ``make coverage-ci`` took 2,546 processor
+  seconds. The cover points that only the benches outside it hit are listed
+  for the CI run in ``coverage/cover_points_ci.txt``, and the full ``make
+  coverage`` must pass before each release.
