@@ -1134,27 +1134,28 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +267 ps
-     - -49 ps
-     - 493,295
+     - +303 ps
+     - +7 ps
+     - 491,717
      - 34
    * - Top with the 16 core models
-     - +242 ps
-     - +1 ps
-     - 321,755
+     - +278 ps
+     - +5 ps
+     - 321,523
      - 81
    * - Default build
-     - +242 ps
-     - -49 ps
-     - 8,214,475
+     - +278 ps
+     - +5 ps
+     - 8,188,995
      - 625
 
-The worst path through a core pin meets with +463 ps by the timing engine,
+The worst path through a core pin meets with +560 ps by the timing engine,
 from a slot register of the DMA to a core's ``fill.query_ready``. The core's
-synthesis estimate misses on the combinational path from its ``job.start``
-input to its ``job.busy`` output against the 0.3-period port budgets, which
-the timing engine times at +546 ps through 16 logic levels. In the default
-build that path is timed in the top through the model.
+latest path by its synthesis estimate is the combinational path from its
+``job.start`` input to its ``job.busy`` output between the 0.3-period port
+budgets, which meets with +7 ps; an earlier synthesis, before PE 0 took the
+edge F input, missed on it by 49 ps. In the default build that path is
+timed in the top through the model.
 
 Layout
 ------
@@ -1178,17 +1179,17 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - Setup slack, WC
      - Hold slack, BC
    * - Lane array (``make pnr-lane_array``)
-     - 38,191
-     - 4,901
+     - 38,434
+     - 4,927
      - 0
-     - +225 ps
-     - +14 ps
+     - +162 ps
+     - +8 ps
    * - Pass controller with the lane array (``make pnr-pass_ctrl``)
-     - 68,429
-     - 8,848
-     - 0
-     - +176 ps
-     - +11 ps
+     - 77,419
+     - 9,783
+     - 1
+     - +151 ps
+     - +12 ps
    * - Traceback store (``make pnr-tb_store``)
      - 35,811
      - 4,194
@@ -1196,17 +1197,17 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +418 ps
      - +10 ps
    * - Walker (``make pnr-tb_walk``)
-     - 129,337
-     - 16,609
+     - 127,127
+     - 16,473
      - 4
-     - +213 ps
-     - +10 ps
+     - +258 ps
+     - +9 ps
    * - Ring stop (``make pnr-ring_stop``)
-     - 42,992
-     - 6,290
+     - 43,948
+     - 6,429
      - 0
-     - +195 ps
-     - +11 ps
+     - +155 ps
+     - +12 ps
    * - Shared buffer (``make pnr-sbuf``)
      - 214,734
      - 15,251
@@ -1220,11 +1221,11 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +442 ps
      - +12 ps
    * - Scheduler (``make pnr-sched``)
-     - 33,766
-     - 4,807
+     - 38,757
+     - 5,363
      - 0
-     - +378 ps
-     - +9 ps
+     - +334 ps
+     - +10 ps
    * - Host interface (``make pnr-host_if``)
      - 4,418
      - 538
