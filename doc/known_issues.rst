@@ -2,7 +2,8 @@ Known issues
 ============
 
 This release has every feature of the specification built, the ring's link
-failure path included, and no known data corruption or hang. The targets it misses are listed below with their best
+failure path and the adaptive band included, and no known data corruption or
+hang. The targets it misses are listed below with their best
 figures, and each failing test stays in the suite and is listed here with its
 reason.
 
@@ -57,6 +58,11 @@ Missed targets
        alone took 2,794 s and 5,550 processor seconds
      - ``.ci/run`` under ``taskset -c 0,1`` (README, Continuous
        integration)
+   * - Traceback store at most 50% of the raw pointer bits with an adaptive
+       band
+     - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
+       to 63.0% (semi-global, 1,024 columns, one core of 16 PEs)
+     - ``make tbcode`` (``tbcode_band_*``)
    * - 64-PE walker at 360 MHz
      - -19 ps by the synthesis estimate, in the parse loop of segment
        decoder 2 (``u_fetch.gen_decoder[2].u_dec``) from ``mask_at[8]`` to
