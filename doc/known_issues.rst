@@ -226,9 +226,10 @@ Limitations and weaknesses
   counts as never run.
 * The coverage build runs every top-level test at 4 cores of 16 PEs, so it
   leaves out the tests whose only change is another build (the twins at 2, 4
-  and 8 cores) the five that measure a target of the default build and the
-  16-core drifting pairs; ``coverage/benches.txt`` lists each with its reason. Every other
-  test runs in both simulators. The gap rate tests draw their sequences from
+  and 8 cores), the five that measure a target of the default build and the
+  16-core drifting pairs; ``coverage/benches.txt`` lists each with its
+  reason. Every other test runs in both simulators, except the five named
+  above. The gap rate tests draw their sequences from
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
 * CI checks coverage with ``make coverage-ci``, which runs the unit benches
