@@ -285,9 +285,14 @@ module tb_host
   int       band_timer   [NUM_CORES];
   int       band_left    [NUM_CORES];
 
+  // a global or semi-global end cell of NEG_INF, which completes UNREACHED without a walk
+  function automatic bit plan_unreached(input mode_e mode, input plan_t plan);
+    return (mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF));
+  endfunction
+
   function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
     return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0))
-        && !((ctx.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF)));
+        && !plan_unreached(ctx.mode, plan);
   endfunction
 
   always @(posedge clk) begin
@@ -982,7 +987,7 @@ module tb_host
       retried = 1;
     end
     entry.retried = retried;
-    if ((desc.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF))) begin
+    if (plan_unreached(desc.mode, plan)) begin
       entry.status = STATUS_UNREACHED;
       entry.score  = 32'(plan.score);
       return entry;
@@ -1016,7 +1021,7 @@ module tb_host
 
   function automatic bit needs_walk_desc(input desc_t desc, input plan_t plan);
     return !desc.score_only && !plan.tb_overflow && !((desc.mode == MODE_LOCAL) && (plan.score == 0))
-        && !((desc.mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF)));
+        && !plan_unreached(desc.mode, plan);
   endfunction
 
   // submission and checks

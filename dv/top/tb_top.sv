@@ -805,21 +805,11 @@ module tb_top;
     end
     if (!t.check_result) return;
 
-    if (c.status == STATUS_UNREACHED) begin
-      check_field(t, "score", c.score, REF_NEG_INF);
-      check_field(t, "query_start", c.query_start, 0);
-      check_field(t, "query_end", c.query_end, 0);
-      check_field(t, "target_start", c.target_start, 0);
-      check_field(t, "target_end", c.target_end, 0);
-      check_field(t, "cigar_words", c.cigar_words, 0);
-      check_field(t, "cigar_first", c.cigar_first, 0);
-      return;
-    end
-
+    // a result without a path has every field 0, but for the NEG_INF score of UNREACHED
     good = c.status == STATUS_OK || c.status == STATUS_TB_OVERFLOW ||
         c.status == STATUS_CIGAR_OVERFLOW;
     if (!good) begin
-      check_field(t, "score", c.score, 0);
+      check_field(t, "score", c.score, (c.status == STATUS_UNREACHED) ? REF_NEG_INF : 0);
       check_field(t, "query_start", c.query_start, 0);
       check_field(t, "query_end", c.query_end, 0);
       check_field(t, "target_start", c.target_start, 0);
