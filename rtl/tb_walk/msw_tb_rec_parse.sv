@@ -109,8 +109,8 @@ module msw_tb_rec_parse
     else length = short_base + LEN_W'(selected_size);
   end
 
-  // next offsets: the kind picks among sums formed before the masks are counted, and
-  // the masks' size is the one add after the counts
+  // next record's origin: the kind picks among sums formed before the masks are counted,
+  // and the masks' size is the one add after the counts
   function automatic logic [MASK_W-1:0] next_position(
       input logic [MASK_W-1:0] position, input logic no_cells, input record_kind_e record_kind,
       input logic [LEN_W-1:0] raw, input logic [LEN_W-1:0] short_length,
@@ -129,10 +129,59 @@ module msw_tb_rec_parse
   always_comb begin
     origin_next = ORIGIN_W'(next_position(MASK_W'(origin), count == '0, kind, raw_length,
                                           short_base, full_base, selected_size));
-    cells_next = next_position(cells_origin, count == '0, kind, raw_length, short_base, full_base,
-                               selected_size);
-    mask_next = next_position(mask_origin, count == '0, kind, raw_length, short_base, full_base,
-                              selected_size);
   end
+
+  // The next miss field and literal mask offsets close the decoder's parse loop, so each
+  // miss count has its offset formed before the counts arrive: the base after the record's
+  // head, plus the count, is ready early, the literal prefix count is its one late add, and
+  // the miss count then only selects.
+  logic [1:0][MASK_W-1:0] field_origin;
+  logic [1:0][MASK_W-1:0] field_next;
+
+  assign field_origin[0] = cells_origin;
+  assign field_origin[1] = mask_origin;
+
+  for (genvar f = 0; f < 2; f++) begin : gen_field
+    logic [      MASK_W-1:0] after_raw;
+    logic [      MASK_W-1:0] after_head;
+    logic [PES:0][MASK_W-1:0] counted;
+    logic [PES:0][MASK_W-1:0] sized;
+
+    assign after_raw = field_origin[f] + MASK_W'(raw_length);
+    assign after_head = (kind == KIND_FULL) ? field_origin[f] + MASK_W'(full_base) :
+        field_origin[f] + MASK_W'(short_base);
+
+    for (genvar u = 0; u <= PES; u++) begin : gen_count
+      assign counted[u] = after_head + MASK_W'(u);
+      assign sized[u] = counted[u] + (MASK_W'(prefix[u]) << 2);
+    end
+
+    // The miss count picks by a tree of two-way choices, its lowest bit first: the count's
+    // low bits come out of its adder tree first and its top bit last.
+    localparam int PICK_LEVELS = COUNT_W;
+    logic [PICK_LEVELS:0][(1<<PICK_LEVELS)-1:0][MASK_W-1:0] pick;
+
+    for (genvar u = 0; u < (1 << PICK_LEVELS); u++) begin : gen_pick_leaf
+      assign pick[0][u] = sized[(u <= PES) ? u : PES];
+    end
+
+    for (genvar level = 0; level < PICK_LEVELS; level++) begin : gen_pick
+      for (genvar u = 0; u < (1 << (PICK_LEVELS - level - 1)); u++) begin : gen_pair
+        assign pick[level+1][u] = miss_count[level] ? pick[level][2*u+1] : pick[level][2*u];
+      end
+      for (genvar u = (1 << (PICK_LEVELS - level - 1)); u < (1 << PICK_LEVELS); u++) begin : gen_unused
+        assign pick[level+1][u] = '0;
+      end
+    end
+
+    always_comb begin
+      if (count == '0) field_next[f] = field_origin[f];
+      else if (kind == KIND_RAW) field_next[f] = after_raw;
+      else field_next[f] = pick[PICK_LEVELS][0];
+    end
+  end
+
+  assign cells_next = field_next[0];
+  assign mask_next = field_next[1];
 
 endmodule
