@@ -1001,14 +1001,17 @@ lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes but one. The 64-PE walker misses by 19 ps in the parse loop of a
-segment decoder (``mask_at`` to ``cells_at``), and meets with +74 ps at
-16 PEs. An earlier run missed by 41 ps on the same loop. The 64-PE lane
+sizes. The 64-PE walker meets with +53 ps and the 16-PE walker with +98 ps.
+It missed by 19 ps at 64 PEs in the parse loop of a segment decoder
+(``mask_at`` to ``cells_at``) until the record parser formed the next miss
+field and literal mask offsets of every miss count before the count picks
+one (Traceback code, Walker decode). The 64-PE lane
 array on its own, which missed by 6 ps from its ``head_f`` input port
 before PE 0 took the edge F input, meets with +30 ps.
 
 The walker and traceback store columns of the default build were taken
-again after the adaptive band with ``make synth-unit`` at the default size.
+again after the adaptive band with ``make synth-unit`` at the default size,
+the walker's after its parse loop change.
 Their 4-core columns, and every other row, are from before it, and
 ``make synth-table`` was not run again. The README gives the later
 ``make synth-unit`` figures of the pass controller, the lane array, the PE,
@@ -1056,7 +1059,7 @@ both sizes.
      - 5,783
      - 5
    * - Walker
-     - 168,659
+     - 168,954
      - 20,516
      - 16
      - 110,786

@@ -63,15 +63,6 @@ Missed targets
      - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
        to 63.0% (semi-global, 1,024 columns, one core of 16 PEs)
      - ``make tbcode`` (``tbcode_band_*``)
-   * - 64-PE walker at 360 MHz
-     - -19 ps by the synthesis estimate, in the parse loop of segment
-       decoder 2 (``u_fetch.gen_decoder[2].u_dec``) from ``mask_at[8]`` to
-       ``cells_at[8]``. An earlier run after the adaptive band missed by
-       41 ps on the same loop of decoder 0, where the router's timing engine,
-       with ideal wires, gave +299 ps through 50 logic levels. The unit met
-       with +37 ps before the adaptive band, and meets with +74 ps at 16 PEs.
-       No change of the loop was tried for it.
-     - ``make synth-unit UNIT=msw_tb_walk``
 
 Limitations and weaknesses
 --------------------------

@@ -577,6 +577,15 @@ short at a record that the index does not give. The decoder is given the
 segment's record count (11, 11 or 10) besides the records to decode, because
 only the last record of a segment has no group flags.
 
+A decoder parses one record a cycle, and the offsets of the next record's miss
+field and literal mask depend on the record's length, which depends on the
+number of misses in its miss field and on the literal bits that its mask
+covers. This loop is the decoder's latest path. The record parser
+(msw_tb_rec_parse) forms, for every miss count from 0 to PES_PER_CORE, the
+two next offsets with that count's literal count added, and the miss count
+then picks one by a tree of two-way choices that takes its lowest bit first,
+which its adder tree gives first, so that no add follows the counts.
+
 A segment's lanes come from its block's index entry, and the last segment of a
 block ends at the next block's entry (or the store's end lane for the last
 block). Index entries are read into a cache ahead of use, for the next two
