@@ -1137,28 +1137,31 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +303 ps
-     - +7 ps
-     - 491,717
+     - +311 ps
+     - -36 ps
+     - 490,746
      - 34
    * - Top with the 16 core models
-     - +278 ps
-     - +5 ps
-     - 321,523
+     - +171 ps
+     - +11 ps
+     - 321,214
      - 81
    * - Default build
-     - +278 ps
-     - +5 ps
-     - 8,188,995
+     - +171 ps
+     - -36 ps
+     - 8,173,150
      - 625
 
-The worst path through a core pin meets with +560 ps by the timing engine,
+The worst path through a core pin meets with +450 ps by the timing engine,
 from a slot register of the DMA to a core's ``fill.query_ready``. The core's
 latest path by its synthesis estimate is the combinational path from its
 ``job.start`` input to its ``job.busy`` output between the 0.3-period port
-budgets, which meets with +7 ps; an earlier synthesis, before PE 0 took the
-edge F input, missed on it by 49 ps. In the default build that path is
-timed in the top through the model.
+budgets, which misses by 36 ps, so the target fails (Known issues). The
+synthesis before the walker's parse loop change, with the same RTL on that
+path, met on it with +7 ps, and an earlier one, before PE 0 took the edge F
+input, missed on it by 49 ps. In the default build that path is timed in the
+top through the model, and the engine gives the core's ``job.busy`` port
++488 ps.
 
 Layout
 ------
@@ -1200,11 +1203,11 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +418 ps
      - +10 ps
    * - Walker (``make pnr-tb_walk``)
-     - 127,127
-     - 16,473
+     - 128,208
+     - 16,654
      - 4
-     - +258 ps
-     - +9 ps
+     - +235 ps
+     - +12 ps
    * - Ring stop (``make pnr-ring_stop``)
      - 43,948
      - 6,429
