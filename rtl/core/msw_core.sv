@@ -264,7 +264,18 @@ module msw_core
       .out_evt(job.evt)
   );
 
-  // a core is free only once the walker's staging writes are in and its flits are sent as well
-  assign job.busy = wave_busy || writes_in_flight || walk_busy;
+  // A core is free only once the walker's staging writes are in and its flits are sent as well.
+  // busy leaves the core from a register, since the wavefront's busy depends on the flits that
+  // it offers in the cycle, which a start clears, and no path may cross the core from job.start
+  // to the scheduler. busy therefore falls a cycle later than the units go idle; the start
+  // term keeps its rise in the cycle after a start.
+  logic busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy_q <= 1'b0;
+    else busy_q <= job.start || wave_busy || writes_in_flight || walk_busy;
+  end
+
+  assign job.busy = busy_q;
 
 endmodule
