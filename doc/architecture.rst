@@ -605,6 +605,11 @@ of a core is therefore complete only in its ``start`` cycle. Outside that cycle
 only ``ctx.group_log2``, ``ctx.group_pos``, ``ctx.first_core``, ``ctx.slot``
 and ``ctx.epoch`` hold the values of the core's current job.
 
+A core's ``busy`` leaves it from a register. It is high from the cycle after
+``start`` until the cycle after the pass controller, the walker and the
+core's shared-buffer writes are all idle, so no path crosses the core from
+``start`` or ``abort`` to the scheduler, which registers ``busy`` again.
+
 The adaptive band adds three fields, which the descriptor checks compute
 once per job. ``band_step`` is D, ``clip_lo`` and ``clip_hi`` are the clamp
 interval of pass 2, and ``period`` includes D. A core steps the clamp
@@ -1137,31 +1142,30 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +311 ps
-     - -36 ps
-     - 490,746
+     - +258 ps
+     - +18 ps
+     - 490,607
      - 34
    * - Top with the 16 core models
-     - +171 ps
-     - +11 ps
-     - 321,214
+     - +280 ps
+     - +25 ps
+     - 321,518
      - 81
    * - Default build
-     - +171 ps
-     - -36 ps
-     - 8,173,150
+     - +258 ps
+     - +18 ps
+     - 8,171,230
      - 625
 
-The worst path through a core pin meets with +450 ps by the timing engine,
+The worst path through a core pin meets with +446 ps by the timing engine,
 from a slot register of the DMA to a core's ``fill.query_ready``. The core's
-latest path by its synthesis estimate is the combinational path from its
-``job.start`` input to its ``job.busy`` output between the 0.3-period port
-budgets, which misses by 36 ps, so the target fails (Known issues). The
-synthesis before the walker's parse loop change, with the same RTL on that
-path, met on it with +7 ps, and an earlier one, before PE 0 took the edge F
-input, missed on it by 49 ps. In the default build that path is timed in the
-top through the model, and the engine gives the core's ``job.busy`` port
-+488 ps.
+latest path by its synthesis estimate is the parse loop of a walker's
+segment decoder, which meets with +18 ps. Until the core's ``job.busy``
+output took a register, the core's latest path by that estimate was the
+combinational path from ``job.start`` to ``job.busy`` between the
+0.3-period port budgets: a start clears the flits that the row sink offers
+in its cycle, and the pass controller's busy counted them. That path met
+with +7 ps in one run and missed by 49 ps and by 36 ps in two others.
 
 Layout
 ------

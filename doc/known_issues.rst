@@ -63,17 +63,6 @@ Missed targets
      - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
        to 63.0% (semi-global, 1,024 columns, one core of 16 PEs)
      - ``make tbcode`` (``tbcode_band_*``)
-   * - Full default build at 360 MHz by the synthesis estimates
-     - The core misses by 36 ps on its combinational path from
-       ``job.start`` to ``job.busy``, between the two port budgets, and the
-       top meets with +11 ps. The run before the walker's parse loop change,
-       whose RTL of that path is the same, met with +7 ps and +5 ps, and an
-       earlier one, before PE 0 took the edge F input, missed by 49 ps on
-       the same path. The timing engine gives the build +171 ps and the
-       ``job.busy`` port +488 ps with ideal wires. No change of the path
-       was tried; cutting it with a register would move the scheduler's
-       view of a core's busy by one cycle
-     - ``make synth-split``
 
 Limitations and weaknesses
 --------------------------
@@ -96,15 +85,19 @@ Limitations and weaknesses
   core 0, which stands for all 16 cores.
 * The timing engine of ``make synth-split`` times every path of the default
   build with ideal wires and an ideal clock, so its slack of the build
-  (+171 ps) is far above the synthesis estimates of the core (-36 ps) and
-  the top (+11 ps), which include wires. No path of the full build is timed
-  with wires by one engine. The target also fails if either synthesis
-  estimate is negative, as it does now for the core.
-* The core's timing model is optimistic by 12.0 ps at one port bit
-  (``fill.cigar_drained[13]``), by 1.75 ps and 0.35 ps at two others and by
-  no more than 0.02 ps elsewhere, against the timing engine's own timing of
-  the core's netlist, and pessimistic by 0.1 ps or more at 274 of the 1,905
-  port bits timed (Synthesis, Model fit).
+  (+258 ps) is about 240 ps above the synthesis estimates of the core
+  (+18 ps) and the top (+25 ps), which include wires. No path of the full
+  build is timed with wires by one engine. The target also fails if either
+  synthesis estimate is negative.
+* The core's timing model is optimistic by 1.85 ps at one port bit
+  (``job.start``), by 0.23 ps at another and by less than 0.01 ps
+  elsewhere, against the timing engine's own timing of the core's netlist,
+  and pessimistic by 0.1 ps or more at 284 of the 1,905 port bits timed
+  (Synthesis, Model fit).
+* Synthesis results move between runs whose RTL differs elsewhere: the
+  core's estimate on its path from ``job.start`` to ``job.busy``, which no
+  change touched, went from +7 ps to -36 ps with the walker's parse loop
+  change, and that path was then cut by a register on ``job.busy``.
 * ``make ram-audit`` fails on one entry: the shared buffer's write data
   entries (``wr_entries``), 8,704 bits in all. The audit counts together the
   copies of one declaration that a generate loop makes in one module, and
