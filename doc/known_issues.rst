@@ -50,14 +50,6 @@ Missed targets
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
      - ``walk_rate_32k`` (printed, no threshold)
-   * - Clean-clone CI run within 60 minutes on two cores, at most half of
-       the 247 processor minutes measured before
-     - 4,776 s (80 minutes) of wall time and 9,203 processor seconds (153
-       minutes) on two cores, the second attempt; the first, before the
-       CI coverage subset, took 7,548 s and 247 minutes. The test step
-       alone took 2,794 s and 5,550 processor seconds
-     - ``.ci/run`` under ``taskset -c 0,1`` (README, Continuous
-       integration)
    * - Traceback store at most 50% of the raw pointer bits with an adaptive
        band
      - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
@@ -228,7 +220,7 @@ Limitations and weaknesses
   of ``COV_CI_BENCHES`` and leaves out the top-level bench and
   ``tb_lane_core_16``, because the full ``make coverage`` took 9,880 of the
   14,818 processor seconds of a two-core clean-clone CI run before. In the
-  two-core run of this release ``make coverage-ci`` took 2,546 processor
+  two-core run of this release ``make coverage-ci`` took 1,509 processor
   seconds. The cover points that only the benches outside it hit are listed
   for the CI run in ``coverage/cover_points_ci.txt``, and the full ``make
   coverage`` must pass before each release.
