@@ -216,6 +216,11 @@ Limitations and weaknesses
   above. The gap rate tests draw their sequences from
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
+* ``scripts/one_cpu.sh`` keeps its processor locks in the checkout's build
+  folder (``CPU_LOCKS``), so makes in two checkouts on one machine may hold
+  the same processor and each runs slower. A make started with ``CPU_LOCKS``
+  set to a shared folder, or held by ``taskset`` to other processors, avoids
+  it.
 * CI checks coverage with ``make coverage-ci``, which runs the unit benches
   of ``COV_CI_BENCHES`` and leaves out the top-level bench and
   ``tb_lane_core_16``, because the full ``make coverage`` took 9,880 of the
