@@ -55,6 +55,18 @@ Missed targets
      - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
        to 63.0% (semi-global, 1,024 columns, one core of 16 PEs)
      - ``make tbcode`` (``tbcode_band_*``)
+   * - ``msw_top`` at 4 cores of 16 PEs with 32 KiB stores at 360 MHz
+     - -21 ps by the synthesis estimate, from the job constant register
+       ``wrap_band[0]`` through the first stage of the restoring division in
+       the active set of core 3's walker decoder 1 to that stage's remainder
+       (``div_q[1]``). That bit of 1 - period equals the low bit of period - 1,
+       which the division's compares may use, so synthesis may have merged
+       the two registers; this was not checked. The stage holds three 13-bit
+       compare and subtract steps. The walker alone at 16 PEs with 128 KiB
+       meets with +98 ps, and the top met with +23 ps before the adaptive
+       band. No change of the stage was tried
+     - ``make synth-unit UNIT=msw_top UNIT_PARAMS="NUM_CORES=4
+       PES_PER_CORE=16 TB_STORE_KIB=32"``
 
 Limitations and weaknesses
 --------------------------
