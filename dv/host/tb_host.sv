@@ -290,9 +290,14 @@ module tb_host
     return (mode != MODE_LOCAL) && (plan.score == int'(SCORE_NEG_INF));
   endfunction
 
+  // a traceback job walks unless its store overflowed or its result has no path
+  function automatic bit plan_walks(input bit score_only, input mode_e mode, input plan_t plan);
+    return !score_only && !plan.tb_overflow && !((mode == MODE_LOCAL) && (plan.score == 0))
+        && !plan_unreached(mode, plan);
+  endfunction
+
   function automatic bit needs_walk(input job_ctx_t ctx, input plan_t plan);
-    return !ctx.score_only && !plan.tb_overflow && !((ctx.mode == MODE_LOCAL) && (plan.score == 0))
-        && !plan_unreached(ctx.mode, plan);
+    return plan_walks(ctx.score_only, ctx.mode, plan);
   endfunction
 
   always @(posedge clk) begin
@@ -1020,8 +1025,7 @@ module tb_host
   endfunction
 
   function automatic bit needs_walk_desc(input desc_t desc, input plan_t plan);
-    return !desc.score_only && !plan.tb_overflow && !((desc.mode == MODE_LOCAL) && (plan.score == 0))
-        && !plan_unreached(desc.mode, plan);
+    return plan_walks(desc.score_only, desc.mode, plan);
   endfunction
 
   // submission and checks
