@@ -125,7 +125,13 @@ step before.
        step. Zero after a load and when either step has no active PE
 
 A load divides the step by the period, which takes most of the latency. The
-following steps are tracked with adds and compares only. The columns are kept
+division is a restoring one in ACTIVE_DIV_STAGES (4) register stages of three
+quotient bits. A stage takes two bits from three compares against T, 2T and 3T
+side by side and the third from one compare against T, so its path holds two
+compares. ACTIVE_LATENCY is ACTIVE_DIV_STAGES plus four cycles, for the step
+register, the step state, the PE ranges and the outputs, and the store's delay
+lines and the walker's decoders take their lengths from it. The following
+steps are tracked with adds and compares only. The columns are kept
 without the band offset, and the stage that forms the PE ranges adds lo_p for
 the current pass and lo_(p-1) for the previous one. The offsets are looked up
 when a load leaves the divider and when PE 0 wraps into the next pass, so they
@@ -397,15 +403,15 @@ store, and with 32 PEs and a 32 KiB store. Such a store keeps a queue of 64
 records ahead of the packer in register-file macros and holds the lane array
 back with ptr_space. While the steps come one a cycle, a step enabled by the
 pass controller reaches the queue 29 cycles later (two cycles to the pointer
-interface, 8 for the active set, 14 for the two steps after it, the stored
-pointers and the record choice, and 5 for the assembly). When the steps pause,
-up to three records wait in the encoder and the assembly for the steps after
-them. ptr_space leaves a flop and is high only while the queue can take the
-records of every step that was granted space in the last 29 cycles, the three
-that may wait, one more step and the record arriving in the current cycle, so a
-step that was enabled is never dropped. Records that the packer takes in the
-meantime are not credited. A store whose word holds a raw record with its
-padding has no queue, and its ptr_space is always high.
+interface, ACTIVE_LATENCY (8) for the active set, 14 for the two steps after
+it, the stored pointers and the record choice, and 5 for the assembly). When
+the steps pause, up to three records wait in the encoder and the assembly for
+the steps after them. ptr_space leaves a flop and is high only while the queue
+can take the records of every step that was granted space in the last 29
+cycles, the three that may wait, one more step and the record arriving in the
+current cycle, so a step that was enabled is never dropped. Records that the
+packer takes in the meantime are not credited. A store whose word holds a raw
+record with its padding has no queue, and its ptr_space is always high.
 
 .. list-table:: Pointer side of msw_tb_store
    :header-rows: 1

@@ -29,8 +29,10 @@ module msw_tb_active
 );
 
   localparam int QUOT_W = ACTIVE_PASS_W;
-  localparam int DIV_STAGES = 4;
-  localparam int DIV_BITS = QUOT_W / DIV_STAGES;
+  localparam int DIV_STAGES = ACTIVE_DIV_STAGES;
+  localparam int DIV_BITS = (QUOT_W + DIV_STAGES - 1) / DIV_STAGES;
+  localparam int WINDOW_W = PERIOD_W + 1;
+  localparam int DIGIT_W = PERIOD_W + 2;
   localparam int VALUE_W = 26;
   localparam int BOUND_W = PE_W + 2;
   localparam int ROW_W = QUOT_W + PE_W;
@@ -64,6 +66,7 @@ module msw_tb_active
   end
 
   logic   [PERIOD_W-1:0] period;
+  logic   [ DIGIT_W-1:0] three_period;
   logic   [PERIOD_W-1:0] period_last;
   value_t                k_col_old;
   value_t                k_target;
@@ -78,6 +81,7 @@ module msw_tb_active
 
   always_ff @(posedge clk) begin
     period       <= PERIOD_W'(period_v);
+    three_period <= DIGIT_W'(period_v + (period_v <<< 1));
     period_last  <= PERIOD_W'(period_v - 1);
     k_col_old    <= period_v - pass_rows;
     k_target     <= 1 - target_v;
@@ -105,7 +109,9 @@ module msw_tb_active
     end
   end
 
-  // pass of PE 0 by restoring division, DIV_BITS quotient bits a stage
+  // Pass of PE 0 by restoring division, DIV_BITS quotient bits a stage. Bits go two at a time
+  // from compares against one, two and three periods side by side, and an odd bit last, so a
+  // stage of three bits has two compare levels in place of three.
   typedef struct packed {
     logic              valid;
     logic              load;
@@ -127,20 +133,45 @@ module msw_tb_active
   end
 
   for (genvar stage = 0; stage < DIV_STAGES; stage++) begin : gen_div
+    localparam int HIGH = QUOT_W - 1 - stage * DIV_BITS;
+    localparam int LOW = (HIGH >= DIV_BITS) ? HIGH - DIV_BITS + 1 : 0;
+    localparam int BITS = (HIGH >= LOW) ? HIGH - LOW + 1 : 0;
+    localparam int PAIRS = BITS / 2;
+
     div_t next;
 
     always_comb begin
       next = div_q[stage];
-      for (
-          int bit_n = QUOT_W - 1 - stage * DIV_BITS;
-          bit_n >= QUOT_W - (stage + 1) * DIV_BITS;
-          bit_n--
-      ) begin
-        logic [PERIOD_W:0] window;
-        window = next.remainder[bit_n+:PERIOD_W+1];
+
+      // two bits, the largest of three periods that fits
+      for (int bit_n = HIGH - 1; bit_n > HIGH - 1 - 2 * PAIRS; bit_n -= 2) begin
+        logic [DIGIT_W-1:0] window;
+        logic [  DIGIT_W:0] less_one;
+        logic [  DIGIT_W:0] less_two;
+        logic [  DIGIT_W:0] less_three;
+        window = next.remainder[bit_n+:DIGIT_W];
+        less_one = {1'b0, window} - {3'b0, period};
+        less_two = {1'b0, window} - {2'b0, period, 1'b0};
+        less_three = {1'b0, window} - {1'b0, three_period};
+        if (!less_three[DIGIT_W]) begin
+          next.remainder[bit_n+:DIGIT_W] = less_three[DIGIT_W-1:0];
+          next.quotient[bit_n+:2] = 2'd3;
+        end else if (!less_two[DIGIT_W]) begin
+          next.remainder[bit_n+:DIGIT_W] = less_two[DIGIT_W-1:0];
+          next.quotient[bit_n+:2] = 2'd2;
+        end else if (!less_one[DIGIT_W]) begin
+          next.remainder[bit_n+:DIGIT_W] = less_one[DIGIT_W-1:0];
+          next.quotient[bit_n+:2] = 2'd1;
+        end
+      end
+
+      // odd bit
+      if (BITS % 2 == 1) begin
+        logic [WINDOW_W-1:0] window;
+        window = next.remainder[LOW+:WINDOW_W];
         if (window >= {1'b0, period}) begin
-          next.remainder[bit_n+:PERIOD_W+1] = window - {1'b0, period};
-          next.quotient[bit_n] = 1'b1;
+          next.remainder[LOW+:WINDOW_W] = window - {1'b0, period};
+          next.quotient[LOW] = 1'b1;
         end
       end
     end

@@ -67,8 +67,11 @@ package msw_trace_pkg;
     return KIND_W + flags_width(pes) + PTR_W * pes;
   endfunction
 
-  // active set of a step, and the width of the pass that it looks offsets up for
-  localparam int ACTIVE_LATENCY = 8;
+  // Active set of a step, and the width of the pass that it looks offsets up for. The latency
+  // counts the step register, the division stages, the step state, the PE ranges and the outputs,
+  // and every delay line around msw_tb_active follows it.
+  localparam int ACTIVE_DIV_STAGES = 4;
+  localparam int ACTIVE_LATENCY = ACTIVE_DIV_STAGES + 4;
   localparam int ACTIVE_PASS_W = PASS_W + 1;
   // cycles that msw_tb_active needs a new ctx before its first step, not read by the RTL itself
   /* verilator lint_off UNUSEDPARAM */
