@@ -551,6 +551,45 @@ package msw_ref_pkg;
     ref_score_band(job, res, offsets);
   endfunction
 
+  // wavefront schedule
+
+  // Steps from each PE's first cell of the job to its last, summed over the group's PEs, with
+  // band step m of pass p at step p * period + 2r + m on PE r. The offsets are those of
+  // ref_pass_offsets and go unused for a static job.
+  function automatic longint ref_active_steps(const ref ref_job_t job, input int period,
+                                              const ref int offsets[$]);
+    longint first[];
+    longint last[];
+    longint start;
+    longint total;
+    int lo;
+    int m_first;
+    int m_last;
+    int row;
+
+    if (job.pass_rows <= 0) $fatal(1, "msw_ref_pkg: ref_active_steps without pass_rows");
+    if (ref_step(job) > 0 && offsets.size() != ref_passes(job))
+      $fatal(1, "msw_ref_pkg: %0d offsets for %0d passes", offsets.size(), ref_passes(job));
+    first = new[job.pass_rows];
+    last  = new[job.pass_rows];
+    foreach (first[r]) first[r] = -1;
+
+    for (int i = 0; i < job.query.size(); i++) begin
+      lo = ref_row_lo(job, offsets, i);
+      m_first = ref_max(0, -(i + lo));
+      m_last = ref_min(job.band_width - 1, job.target.size() - 1 - i - lo);
+      if (m_first > m_last) continue;
+      row = i % job.pass_rows;
+      start = longint'(i / job.pass_rows) * period + 2 * row;
+      if (first[row] < 0) first[row] = start + m_first;
+      last[row] = start + m_last;
+    end
+
+    total = 0;
+    foreach (first[r]) if (first[r] >= 0) total += last[r] - first[r] + 1;
+    return total;
+  endfunction
+
   function automatic byte unsigned ref_ptr_at(const ref ref_job_t job, const ref ref_dp_t dp,
                                               input int i, input int j);
     int m;

@@ -815,11 +815,68 @@ module tb_ref_selftest;
     end
   endtask
 
+  // schedule spans against every cell's own step
+  function automatic longint brute_active_steps(input ref_job_t job, input int period,
+                                                input int offsets[$]);
+    longint first[];
+    longint last[];
+    longint step;
+    longint total;
+    int lo;
+    first = new[job.pass_rows];
+    last  = new[job.pass_rows];
+    foreach (first[r]) first[r] = -1;
+    for (int i = 0; i < job.query.size(); i++) begin
+      lo = (job.band_shift > 0) ? offsets[i/job.pass_rows] : job.band_lo;
+      for (int j = 0; j < job.target.size(); j++) begin
+        if (!ref_computed_at(job, lo, i, j)) continue;
+        step = longint'(i / job.pass_rows) * period + 2 * (i % job.pass_rows) + j - i - lo;
+        if (first[i%job.pass_rows] < 0 || step < first[i%job.pass_rows])
+          first[i%job.pass_rows] = step;
+        if (step > last[i%job.pass_rows]) last[i%job.pass_rows] = step;
+      end
+    end
+    total = 0;
+    foreach (first[r]) if (first[r] >= 0) total += last[r] - first[r] + 1;
+    return total;
+  endfunction
+
+  task automatic active_steps_cases(input int count);
+    ref_job_t job;
+    int offsets[$];
+    int period;
+    longint seen;
+    longint expected;
+
+    // PE 0 runs steps 0 to 6 over two passes and PE 1 steps 2 and 3
+    job = band_job(REF_MODE_LOCAL, "ACG", "ACGT", 0, 2, 0, 2);
+    checks++;
+    seen = ref_active_steps(job, 5, offsets);
+    if (seen != 9) fail($sformatf("two-pass static job: %0d active steps, expected 9", seen));
+
+    for (int n = 0; n < count; n++) begin
+      random_band_job(40, 50, job);
+      if (n % 4 == 0) job.band_shift = 0;
+      offsets.delete();
+      if (ref_step(job) > 0) ref_pass_offsets(job, offsets);
+      period = ref_max(job.band_width, 2 * job.pass_rows + $urandom_range(0, 20));
+      checks++;
+      seen = ref_active_steps(job, period, offsets);
+      expected = brute_active_steps(job, period, offsets);
+      if (seen != expected)
+        fail($sformatf(
+             "active steps %0d: mode %0d lo %0d w %0d s %0d rows %0d T %0d offsets %s: %0d, cells %0d",
+             n, job.mode, job.band_lo, job.band_width, job.band_shift, job.pass_rows, period,
+             offsets_string(offsets), seen, expected));
+    end
+  endtask
+
   initial begin
     band_cases();
     band_validity_cases();
     random_band_cross_check(600);
     drifting_pairs(16);
+    active_steps_cases(400);
     directed_cases();
     validity_cases();
     boundary_cases();
