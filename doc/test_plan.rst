@@ -400,8 +400,8 @@ memories held at reset.
        256-column band over six passes, in every mode, on a memory of 2
        cycles. ``PERF_ACTIVE`` must equal the sum over the group's PEs of
        the steps from their first to their last cell by the wavefront
-       schedule (s = p·T + 2r + m), and ``PERF_CELLS`` the model's
-       computed-cell count.
+       schedule (s = p·T + 2r + m), which the reference model gives, and
+       ``PERF_CELLS`` the model's computed-cell count.
    * - ``top_c2p16s32_*``, ``top_c4p32s64_*``, ``top_c8p64s32_*``
      - ``smoke``, ``groups``, ``modes``, ``random``, ``corner``, ``err_seq``
        and ``reset`` at 2 cores of 16 PEs with 32 KiB stores, 4 cores of 32
@@ -419,23 +419,32 @@ memories held at reset.
        Prints the active-PE ratio (``PERF_CELLS`` / ``PERF_ACTIVE``), which
        must reach 90%, and the whole-job ratio (``PERF_CELLS`` /
        (``PERF_CYCLES`` x 1024)). ``PERF_CELLS`` must equal the model's
-       computed-cell count.
+       computed-cell count, and ``PERF_ACTIVE`` the PE spans of the
+       schedule as in ``top_step_count``.
    * - ``top_perf_onecore16``
      - Target: 16 one-core local traceback jobs, 300-base queries,
        1,024-column windows with a 1,024-column band (lo = -150), memory
        latency 200 cycles. Lane utilization is the computed cells over
        1024 times the cycles from the first descriptor read to the last
-       completion's B response, and must reach 65%.
+       completion's B response, and must reach 65%. ``PERF_ACTIVE``, read
+       after the last completion, must reach the sum of the 16 jobs' PE
+       spans of the schedule. It is not checked for equality, because the
+       cores stall on the memory and a stalled PE counts in every cycle.
+       The excess is printed as PE cycles of stalls.
    * - ``top_perf_score16_band``
      - Target: the job of ``top_perf_score16`` with S = 32, measured and
-       checked in the same way. The period grows to 2,248 steps by D = 32.
-       The path stays near the band's centre, so the model moves the band by
-       at most 8 columns over the eight passes.
+       checked in the same way, the schedule taken at the model's offsets.
+       The period grows to 2,248 steps by D = 32. The path stays near the
+       band's centre, so the model moves the band by at most 8 columns over
+       the eight passes.
    * - ``top_perf_onecore16_band``
-     - Target: the jobs of ``top_perf_onecore16`` with S = 32, measured in
-       the same way. Each path lies near diagonal 0, so the model moves the
-       band left by the full step of 32 from pass 2 on (offsets -150, -150,
-       -182, -214, -246), and every result is checked against the model.
+     - Target: the jobs of ``top_perf_onecore16`` with S = 32, measured and
+       checked in the same way, the schedule taken at the model's offsets.
+       The lane utilization comes from the model's cell count and the
+       memory's cycle stamps, not from ``PERF_ACTIVE``.
+       Each path lies near diagonal 0, so the model moves the band left by
+       the full step of 32 from pass 2 on (offsets -150, -150, -182, -214,
+       -246), and every result is checked against the model.
    * - ``top_crc_cost``
      - Target: the 16-core score-only job with and without one ring-link
        error per 10,000 flits on every link, after a small first job that
@@ -529,6 +538,19 @@ and the test fails if it does not.
        and the other result fields 0, and its CIGAR buffer, filled with a
        pattern, is left unchanged. An adaptive and a static job on the same
        two cores then complete bit-exact.
+   * - ``top_band_step_count``
+     - ``PERF_ACTIVE`` of adaptive jobs, as ``top_step_count`` checks it for
+       static ones, with the schedule at the model's offsets. Drifting
+       pairs of four and a half passes with S = 16 and W = 64 (32 at 16
+       PEs) on one and two cores, one job at a time on a memory of 2
+       cycles. In local mode the band moves right and the window ends at
+       Nq + lo, so some PE's last row has a cell at the descriptor's offset
+       and none at its pass's. In global mode, and in semi-global mode on
+       two cores, lo lies a quarter band right of the end diagonal, so the
+       reverse holds. Semi-global on one core follows a path to the right
+       with the window cut a quarter band past its end. Each pair is drawn
+       again until the schedule at the model's offsets differs from the one
+       at lo. Known issue at both builds.
 
 The jobs of ``top_band_retry``, ``top_band_abort``, the capped decisions of
 ``top_band_rules`` and the drifting pairs need the adaptive band, because

@@ -644,6 +644,117 @@ task automatic test_band_unreached();
   wait_idle(3000);
 endtask
 
+// last row with a cell of each PE, at the pass offsets and at the descriptor's offset
+function automatic bit last_rows_moved(input tb_job_t t, input int offsets[$]);
+  int rows;
+  int lo;
+  int moved_last[];
+  int fixed_last[];
+  rows = PES_PER_CORE << t.group_log2;
+  moved_last = new[rows];
+  fixed_last = new[rows];
+  for (int i = 0; i < t.job.query.size(); i++) begin
+    lo = offsets[i/rows];
+    if (ref_max(0, i + lo) <= ref_min(t.job.target.size() - 1, i + lo + t.job.band_width - 1))
+      moved_last[i%rows] = i;
+    lo = t.job.band_lo;
+    if (ref_max(0, i + lo) <= ref_min(t.job.target.size() - 1, i + lo + t.job.band_width - 1))
+      fixed_last[i%rows] = i;
+  end
+  return moved_last != fixed_last;
+endfunction
+
+// A drifting pair over four passes and a half with S = 16, W = 64, or 32 at 16 PEs. Where the
+// window is cut at an edge, the last row of some PE has a cell at the descriptor's offset and
+// none at its pass's offset (local, the band moving right and the window ending at Nq + lo), or
+// the reverse (global and semi-global, the offset a quarter band right of the end diagonal).
+// Otherwise the target is cut a quarter band past the path's end, or at its end in global
+// mode. The pair is drawn again until the schedule at the model's offsets differs from the one
+// at the descriptor's offset.
+task automatic step_count_job(input int mode, input int group_log2, input int direction,
+                              input bit window_edge, output tb_job_t t, output longint expected);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int offsets[$];
+  int no_offsets[$];
+  tb_job_t probe;
+  tb_job_t fixed;
+  ref_result_t probe_result;
+  int rows;
+  int width;
+  int query_len;
+  int drift;
+  int cut;
+  int band_lo;
+  longint fixed_expected;
+  bit found;
+  rows = PES_PER_CORE << group_log2;
+  width = ref_min(64, 2 * PES_PER_CORE);
+  query_len = 4 * rows + rows / 2;
+  drift = direction * ref_min(250, 8000 / rows);
+  if (window_edge && mode == REF_MODE_LOCAL) drift /= 2;
+  found = 0;
+  for (int attempt = 0; attempt < 8 && !found; attempt++) begin
+    ref_drifting_pair(query_len, query_len + query_len / 3 + 64, 30, drift, q, s);
+
+    // end of the path in the last row
+    probe = band_new_job(REF_MODE_SEMI, group_log2, 1, q, s, -width / 2, width, 16);
+    ref_score(probe.job, probe_result);
+    if (probe_result.score == REF_NEG_INF) continue;
+    if (window_edge && mode == REF_MODE_LOCAL) cut = query_len - width / 2;
+    else cut = probe_result.end_col + 1 + (mode == REF_MODE_GLOBAL ? 0 : width / 4);
+    while (s.size() > cut) void'(s.pop_back());
+
+    band_lo = -width / 2;
+    if (window_edge && mode != REF_MODE_LOCAL) band_lo = int'(s.size()) - query_len + width / 4;
+    t = band_new_job(mode, group_log2, mode == REF_MODE_SEMI, q, s, band_lo, width, 16);
+    if (!window_edge) t.job.band_lo = band_lo_within_reach(t.job, band_lo);
+    place_job(t, -1);
+    if (t.allowed == 1 << STATUS_INVALID || t.allowed == 1 << STATUS_UNREACHED) continue;
+    ref_pass_offsets(t.job, offsets);
+    expected = schedule_active(t, offsets);
+    fixed = t;
+    fixed.job.band_shift = 0;
+    fixed_expected = ref_active_steps(fixed.job, int'(plan_period(t)), no_offsets);
+    found = offsets[offsets.size()-1] != t.job.band_lo && expected != fixed_expected &&
+        (!window_edge || last_rows_moved(t, offsets));
+  end
+  if (!found)
+    fail($sformatf("%s: no pair found whose schedule moves with the band", describe(t)));
+  band_check_case(t, "step count case");
+endtask
+
+// PERF_ACTIVE of adaptive jobs, one at a time, against the schedule at the model's offsets
+
+task automatic test_band_step_count();
+  tb_job_t t;
+  longint unsigned cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  longint expected;
+  bit window_edge;
+  start(5, 5);
+  u_mem.set_fixed_latency(2);
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      window_edge = mode != REF_MODE_SEMI || group_log2 == 1;
+      step_count_job(mode, group_log2, (mode == REF_MODE_LOCAL || !window_edge) ? 1 : -1,
+                     window_edge, t, expected);
+      reg_write(REG_PERF_CTRL, 2);
+      band_submit(t);
+      wait_all(400000);
+      wait_idle(3000);
+      read_perf(cycles, cells, active);
+      $display("%0d-core job, T %0d: PERF_ACTIVE %0d, schedule %0d, PERF_CELLS %0d",
+               1 << group_log2, plan_period(t), active, expected, cells);
+      check_active(describe(t), active, expected);
+      if (cells != ref_computed_cells(t.job))
+        fail($sformatf("%s: PERF_CELLS %0d, expected %0d", describe(t), cells,
+                       ref_computed_cells(t.job)));
+    end
+  end
+endtask
+
 // the stores' fill comes from the reference model of the traceback code
 `ifdef MSW_TB_CODE_MODEL
 
@@ -747,6 +858,7 @@ endtask
 `MSW_TOP_TEST("band_retry", test_band_retry())
 `MSW_TOP_TEST("band_abort", test_band_abort())
 `MSW_TOP_TEST("band_unreached", test_band_unreached())
+`MSW_TOP_TEST("band_step_count", test_band_step_count())
 `ifdef MSW_TB_CODE_MODEL
 `MSW_TOP_TEST("band_passes", test_band_passes())
 `MSW_TOP_TEST("band_overflow", test_band_overflow())

@@ -1546,38 +1546,17 @@ task automatic read_perf(output longint unsigned cycles, output longint unsigned
   read_counter(REG_PERF_ACTIVE_LO, active);
 endtask
 
-// PE spans of a job at one step a cycle, from the wavefront schedule
-
-function automatic longint schedule_active(input tb_job_t t);
-  longint rows;
-  longint period;
-  longint passes;
-  longint total;
-  longint first;
-  longint last;
-  longint row;
-  longint step;
-  rows = PES_PER_CORE << t.group_log2;
-  period = plan_period(t);
-  passes = plan_passes(t);
-  total = 0;
-  for (int r = 0; r < rows; r++) begin
-    first = -1;
-    last = -1;
-    for (int p = 0; p < passes; p++) begin
-      row = p * rows + r;
-      if (row >= t.job.query.size()) break;
-      for (int m = 0; m < t.job.band_width; m++) begin
-        if (row + t.job.band_lo + m < 0 || row + t.job.band_lo + m >= t.job.target.size()) continue;
-        step = p * period + 2 * r + m;
-        if (first < 0) first = step;
-        last = step;
-      end
-    end
-    if (first >= 0) total += last - first + 1;
-  end
-  return total;
+// PE spans of a job at one step a cycle, from the wavefront schedule at the model's offsets
+function automatic longint schedule_active(input tb_job_t t, input int offsets[$]);
+  return ref_active_steps(t.job, int'(plan_period(t)), offsets);
 endfunction
+
+task automatic check_active(input string what, input longint unsigned active,
+                            input longint expected);
+  if (active != expected)
+    fail($sformatf("%s: PERF_ACTIVE %0d, the schedule gives %0d (%0d steps lost)", what, active,
+                   expected, longint'(active) - expected));
+endtask
 
 task automatic test_step_count();
   tb_job_t t;
@@ -1588,6 +1567,7 @@ task automatic test_step_count();
   longint unsigned active;
   longint expected;
   int widths[2];
+  int no_offsets[$];
   start(5, 5);
   u_mem.set_fixed_latency(2);
   widths[0] = 128;
@@ -1603,12 +1583,10 @@ task automatic test_step_count();
       wait_all(400000);
       wait_idle(3000);
       read_perf(cycles, cells, active);
-      expected = schedule_active(t);
+      expected = schedule_active(t, no_offsets);
       $display("%0d-core job, %0d-column band, T %0d: PERF_ACTIVE %0d, schedule %0d, PERF_CELLS %0d",
                1 << group_log2, t.job.band_width, plan_period(t), active, expected, cells);
-      if (active != expected)
-        fail($sformatf("%s: PERF_ACTIVE %0d, the schedule gives %0d (%0d steps lost)", describe(t),
-                       active, expected, longint'(active) - expected));
+      check_active(describe(t), active, expected);
       if (cells != ref_computed_cells(t.job))
         fail($sformatf("%s: PERF_CELLS %0d, expected %0d", describe(t), cells,
                        ref_computed_cells(t.job)));
@@ -1646,8 +1624,8 @@ task automatic run_score16(input tb_job_t t, output longint unsigned cycles,
 endtask
 
 // model offsets of an adaptive job
-task automatic show_offsets(input tb_job_t t);
-  int offsets[$];
+task automatic show_offsets(input tb_job_t t, output int offsets[$]);
+  offsets.delete();
   if (t.job.band_shift == 0) return;
   ref_pass_offsets(t.job, offsets);
   $display("%s: offsets %s", describe(t), offsets_text(offsets));
@@ -1658,15 +1636,20 @@ task automatic test_perf_score16(input int band_shift);
   longint unsigned cycles;
   longint unsigned cells;
   longint unsigned active;
+  longint expected;
+  int offsets[$];
   real active_ratio;
   real job_ratio;
   start(4, 4);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), band_shift, t);
-  show_offsets(t);
+  show_offsets(t, offsets);
   run_score16(t, cycles, cells, active);
   if (cells != ref_computed_cells(t.job))
     fail($sformatf("PERF_CELLS %0d, expected %0d", cells, ref_computed_cells(t.job)));
+  expected = schedule_active(t, offsets);
+  $display("PERF_ACTIVE %0d, schedule %0d", active, expected);
+  check_active(describe(t), active, expected);
   active_ratio = 100.0 * cells / active;
   job_ratio = 100.0 * cells / (cycles * 1024.0);
   $display("16-core score-only job, %0d-base query, 2,048-column band, S %0d: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
@@ -1678,21 +1661,26 @@ task automatic test_perf_onecore16(input int band_shift);
   tb_job_t t;
   byte unsigned q[$];
   byte unsigned s[$];
+  int offsets[$];
   longint cells;
   longint span;
+  longint expected;
+  longint unsigned active;
   real utilization;
   start(5, 5);
   repeat (plusarg_int("settle", 0)) @(posedge clk);
   u_mem.set_fixed_latency(200);
   quiet_monitor = 1;
   cells = 0;
+  expected = 0;
   for (int n = 0; n < 16; n++) begin
     ref_random_pair(300, 1024, 50, 10, q, s);
     t = new_job(0, 0, 0, q, s, -150, 1024);
     ref_set_band(t.job, band_shift, 0, PES_PER_CORE);
     place_job(t, 64);
-    show_offsets(t);
+    show_offsets(t, offsets);
     cells += ref_computed_cells(t.job);
+    expected += schedule_active(t, offsets);
     queue_job(t);
   end
   u_mem.first_read_cycle = -1;
@@ -1706,6 +1694,14 @@ task automatic test_perf_onecore16(input int band_shift);
   $display("first descriptor read at cycle %0d, first write %0d cycles later, last B response %0d cycles later",
            u_mem.first_read_cycle, u_mem.first_write_cycle - u_mem.first_read_cycle, span);
   if (utilization < 65.0) fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
+
+  // The cores stall on the 200-cycle memory, and PERF_ACTIVE counts a stalled PE in every
+  // cycle, so the schedule is only its floor here. It is read after the measured span.
+  read_counter(REG_PERF_ACTIVE_LO, active);
+  $display("PERF_ACTIVE %0d, schedule %0d, %0d PE cycles of stalls", active, expected,
+           longint'(active) - expected);
+  if (active < expected)
+    fail($sformatf("PERF_ACTIVE %0d, below the schedule's %0d", active, expected));
 endtask
 
 task automatic test_crc_cost();

@@ -44,7 +44,7 @@ $(foreach t,$(TOP_LINK_TESTS), \
 # the default build alone, and the spill case at 32 PEs.
 # The long job and the overflow take the store's fill from the traceback code model.
 TOP_BAND_TESTS := band_drift band_spill band_detach band_reach band_column0 band_window \
-  band_rules band_invalid band_walk band_retry band_abort
+  band_rules band_invalid band_walk band_retry band_abort band_step_count
 TOP_BAND_CODE_TESTS := band_passes band_overflow
 
 $(foreach t,$(TOP_BAND_TESTS), \
@@ -55,6 +55,10 @@ $(foreach t,$(TOP_BAND_CODE_TESTS), \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) +define+MSW_TB_CODE_MODEL $(TOP_BUILD_c4p16s32),1,msw_top))
 $(call msw_test,top_band_drift16,dv/top/top_tb.f,tb_top,+test=band_drift16,1,msw_top)
 $(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill +name=c4p32s64_band_spill $(TOP_BUILD_c4p32s64),1,msw_top)
+
+# PERF_ACTIVE leaves out a PE's last cells where its last row has a cell only at its pass's
+# offset, and counts too long where that row has one only at the descriptor's offset
+KNOWN_ISSUES += top_band_step_count top_c4p16s32_band_step_count
 
 # adaptive jobs that end UNREACHED, then jobs on the same cores
 $(call msw_test,top_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached,1,msw_top)
