@@ -761,6 +761,9 @@ reason. Each point names the test meant to hit it.
      - ``top_corner``, ``top_err_*``, ``top_watchdog``, ``top_abort``,
        ``top_cigar_poison``, ``top_link_fail`` and ``top_link_dead``
        (LINK_ERROR)
+   * - UNREACHED
+     - ``cg_completion.status.unreached``
+     - ``top_band_unreached``
    * - TB_OVERFLOW and CIGAR_OVERFLOW
      - ``cg_completion.status.tb_overflow``,
        ``cg_completion.status.cigar_overflow``

@@ -25,6 +25,7 @@ module msw_cpl_cov
       bins dma_slverr = {STATUS_DMA_SLVERR};
       bins dma_decerr = {STATUS_DMA_DECERR};
       bins link_error = {STATUS_LINK_ERROR};
+      bins unreached = {STATUS_UNREACHED};
     }
     kind: coverpoint cpl.score_only iff (taken && cpl.status == STATUS_OK) {
       bins traceback = {1'b0};
