@@ -561,7 +561,8 @@ decisions of ``top_band_rules`` and, at 16 PEs, the walks of
 built, which ignored ``band_shift``, so alone they would not show that the
 spill range, the overflow, the holds and the walker's offsets work; they do
 so together with the tests that need the band. Every adaptive band test
-passes in ``make test`` on this release.
+passes in ``make test`` on this release, except ``top_band_step_count`` and
+its twin, which fail on ``PERF_ACTIVE`` and are listed as known issues.
 
 Measured two at a time on the shared 8-core machine, each test at 4 cores
 of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,
