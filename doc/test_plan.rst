@@ -440,11 +440,11 @@ memories held at reset.
    * - ``top_perf_onecore16_band``
      - Target: the jobs of ``top_perf_onecore16`` with S = 32, measured and
        checked in the same way, the schedule taken at the model's offsets.
-       The lane utilization comes from the model's cell count and the
-       memory's cycle stamps, not from ``PERF_ACTIVE``.
        Each path lies near diagonal 0, so the model moves the band left by
        the full step of 32 from pass 2 on (offsets -150, -150, -182, -214,
-       -246), and every result is checked against the model.
+       -246), and every result is checked against the model. The lane
+       utilization comes from the model's cell count and the memory's cycle
+       stamps, not from ``PERF_ACTIVE``.
    * - ``top_crc_cost``
      - Target: the 16-core score-only job with and without one ring-link
        error per 10,000 flits on every link, after a small first job that
