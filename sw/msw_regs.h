@@ -171,6 +171,7 @@ enum msw_ras_source {
 #define MSW_MAX_BAND_WIDTH       2048u
 #define MSW_MAX_GROUP_LOG2       4u
 #define MSW_MAX_BAND_SHIFT       64u
+#define MSW_MAX_ZDROP            0xFFFFu
 #define MSW_SCORE_NEG_INF        (-524288)
 #define MSW_SCORE_MAX            524287
 #define MSW_SCORE_MIN            (-524287)
@@ -223,6 +224,8 @@ enum msw_cpl_status {
 #define MSW_DESC_GROUP_LOG2_MASK   0x00000070u
 #define MSW_DESC_BAND_SHIFT_SHIFT  8
 #define MSW_DESC_BAND_SHIFT_MASK   0x00007F00u
+#define MSW_DESC_ZDROP_SHIFT       16
+#define MSW_DESC_ZDROP_MASK        0xFFFF0000u
 #define MSW_DESC_MATRIX_ENTRY_BITS 6
 #define MSW_DESC_MATRIX_ENTRIES    25
 
@@ -282,6 +285,7 @@ static inline int msw_desc_matrix_entry(const struct msw_desc *desc, unsigned k)
 /* completion entry */
 #define MSW_CPL_FLAG_SCORE_ONLY    0x01u
 #define MSW_CPL_FLAG_RETRIED       0x02u
+#define MSW_CPL_FLAG_DROPPED       0x04u
 #define MSW_CPL_FLAG_PHASE         0x80u
 
 struct msw_cpl {
@@ -295,7 +299,7 @@ struct msw_cpl {
     uint16_t target_start;
     uint16_t target_end;
     uint16_t desc_index;
-    uint16_t reserved;
+    uint16_t drop_row;
     uint64_t cigar_first;
 };
 
@@ -305,6 +309,7 @@ MSW_STATIC_ASSERT(offsetof(struct msw_cpl, cigar_words) == 0x06, "cigar_words of
 MSW_STATIC_ASSERT(offsetof(struct msw_cpl, score) == 0x08, "score offset");
 MSW_STATIC_ASSERT(offsetof(struct msw_cpl, target_start) == 0x10, "target_start offset");
 MSW_STATIC_ASSERT(offsetof(struct msw_cpl, desc_index) == 0x14, "desc_index offset");
+MSW_STATIC_ASSERT(offsetof(struct msw_cpl, drop_row) == 0x16, "drop_row offset");
 MSW_STATIC_ASSERT(offsetof(struct msw_cpl, cigar_first) == 0x18, "cigar_first offset");
 
 #endif

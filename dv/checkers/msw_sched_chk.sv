@@ -94,8 +94,8 @@ module msw_sched_chk
 
   phase_left_to_dma :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !cpl.phase
-      && (cpl.reserved_flags == '0) && (cpl.reserved_index == '0))
-  else $error("%m: completion entry with phase or reserved bits set");
+      && (cpl.reserved_flags == '0) && !cpl.dropped && (cpl.drop_row == '0))
+  else $error("%m: completion entry with phase, reserved or z-drop bits set");
 
   failure_carries_no_result :
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_valid && (cpl.status inside {

@@ -69,6 +69,10 @@ package msw_pkg;
   typedef logic [BAND_SHIFT_W-1:0] band_shift_t;
   typedef logic signed [BAND_OFF_W-1:0] band_off_t;
 
+  // z-drop threshold, 0 turns it off
+  localparam int ZDROP_W = 16;
+  typedef logic [ZDROP_W-1:0] zdrop_t;
+
   // traceback pointer
   typedef enum logic [1:0] {
     SRC_ZERO = 2'd0,
@@ -134,7 +138,8 @@ package msw_pkg;
     logic [63:0] cigar_addr;
     logic [63:0] target_addr;
     logic [63:0] query_addr;
-    logic [16:0] reserved_ctrl;
+    zdrop_t      zdrop;
+    logic        reserved_ctrl15;
     band_shift_t band_shift;
     logic        reserved_ctrl7;
     logic [2:0]  group_log2;
@@ -165,7 +170,7 @@ package msw_pkg;
 
   typedef struct packed {
     logic [63:0] cigar_first;
-    logic [15:0] reserved_index;
+    qlen_t       drop_row;
     logic [15:0] desc_index;
     logic [15:0] target_end;
     logic [15:0] target_start;
@@ -174,7 +179,8 @@ package msw_pkg;
     logic [31:0] score;
     logic [15:0] cigar_words;
     logic        phase;
-    logic [4:0]  reserved_flags;
+    logic [3:0]  reserved_flags;
+    logic        dropped;
     logic        retried;
     logic        score_only;
     status_e     status;
@@ -274,7 +280,8 @@ package msw_pkg;
     FLIT_ROW        = 3'd0,
     FLIT_REDUCE     = 3'd1,
     FLIT_WALK_START = 3'd2,
-    FLIT_HANDOFF    = 3'd3
+    FLIT_HANDOFF    = 3'd3,
+    FLIT_SUMMARY    = 3'd4
   } flit_type_e;
 
   typedef struct packed {
@@ -313,6 +320,40 @@ package msw_pkg;
     score_t f;
     score_t h;
   } row_cell_t;
+
+  // Row best of a job with Z above 0, handed by its PE at the row's last band step. A row
+  // without a computed cell hands NEG_INF, and end_h is H of cell (Nq-1, Nt-1) on the last row
+  // of a global job.
+  typedef struct packed {
+    logic        valid;
+    score_t      h;
+    band_width_t step;
+    score_t      end_h;
+  } row_best_t;
+
+  // z-drop state after a core's rows of a pass
+  typedef struct packed {
+    pass_t  pass;
+    logic   end_found;
+    score_t end_h;
+    tlen_t  end_col;
+    logic   dropped;
+    qlen_t  drop_row;
+    logic   best_found;
+    score_t best_h;
+    qlen_t  best_row;
+    tlen_t  best_col;
+  } zdrop_sum_t;
+
+  localparam int ZDROP_SUM_W = $bits(zdrop_sum_t);
+
+  // smallest row with a lost traceback block, none
+  localparam qlen_t LOST_ROW_NONE = '1;
+
+  typedef struct packed {
+    logic [FLIT_PAYLOAD_W-ZDROP_SUM_W-1:0] reserved;
+    zdrop_sum_t                           summary;
+  } summary_flit_t;
 
   // RAS events
   typedef enum logic [3:0] {
