@@ -352,7 +352,7 @@ package msw_pkg;
 
   typedef struct packed {
     logic [FLIT_PAYLOAD_W-ZDROP_SUM_W-1:0] reserved;
-    zdrop_sum_t                           summary;
+    zdrop_sum_t                            summary;
   } summary_flit_t;
 
   // RAS events
