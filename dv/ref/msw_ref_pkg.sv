@@ -30,6 +30,8 @@ package msw_ref_pkg;
     // band_shift above 0 needs pass_rows, the rows of one pass (group size times PEs)
     int band_shift;
     int pass_rows;
+    // z-drop threshold, 0 off
+    int zdrop;
   } ref_job_t;
 
   typedef struct {
@@ -47,6 +49,8 @@ package msw_ref_pkg;
     bit empty;
     int end_row, end_col;
     int unsigned cigar[$];
+    bit dropped;
+    int drop_row;
   } ref_result_t;
 
   // one row of the band, index m
@@ -517,6 +521,10 @@ package msw_ref_pkg;
   // score and end cell without the matrix, for long score-only jobs
   function automatic void ref_score(input ref_job_t job, output ref_result_t res);
     int offsets[$];
+    if (job.zdrop > 0) begin
+      ref_zdrop_score(job, res);
+      return;
+    end
     ref_score_band(job, res, offsets);
   endfunction
 
@@ -655,6 +663,10 @@ package msw_ref_pkg;
 
   function automatic void ref_align(input ref_job_t job, output ref_result_t res);
     ref_dp_t dp;
+    if (job.zdrop > 0) begin
+      ref_zdrop_align(job, res);
+      return;
+    end
     ref_fill(job, dp);
     ref_best(job, dp, res);
     ref_walk(job, dp, res);
@@ -707,11 +719,13 @@ package msw_ref_pkg;
       );
       return 0;
     end
-    if (job.mode != REF_MODE_LOCAL && (res.query_start != 0 || res.query_end != rows)) begin
+    if (job.mode != REF_MODE_LOCAL && (res.query_start != 0 ||
+                                       (!res.dropped && res.query_end != rows))) begin
       why = "query not aligned end to end";
       return 0;
     end
-    if (job.mode == REF_MODE_GLOBAL && (res.target_start != 0 || res.target_end != cols)) begin
+    if (job.mode == REF_MODE_GLOBAL && (res.target_start != 0 ||
+                                        (!res.dropped && res.target_end != cols))) begin
       why = "target not aligned end to end";
       return 0;
     end
@@ -730,12 +744,13 @@ package msw_ref_pkg;
       return 0;
     end
     if (last >= first && (res.cigar[last] & 32'hF) == REF_OP_S) begin
-      if (job.mode != REF_MODE_LOCAL || (res.cigar[last] >> 4) != rows - res.query_end) begin
+      if ((job.mode != REF_MODE_LOCAL && !res.dropped) ||
+          (res.cigar[last] >> 4) != rows - res.query_end) begin
         why = "trailing soft clip does not match the query end";
         return 0;
       end
       last--;
-    end else if (job.mode == REF_MODE_LOCAL && res.query_end != rows) begin
+    end else if ((job.mode == REF_MODE_LOCAL || res.dropped) && res.query_end != rows) begin
       why = "missing trailing soft clip";
       return 0;
     end
@@ -924,6 +939,190 @@ package msw_ref_pkg;
             res.cigar
         )
     );
+  endfunction
+
+  // z-drop
+
+  typedef struct {
+    ref_best_t best;
+    bit dropped;
+    int drop_row;
+  } ref_zdrop_t;
+
+  function automatic void ref_zdrop_start(output ref_zdrop_t z);
+    z.best.found = 0;
+    z.best.score = 0;
+    z.best.row = -1;
+    z.best.col = -1;
+    z.dropped = 0;
+    z.drop_row = 0;
+  endfunction
+
+  // Best of row i, ties to the smallest column. A row without a computed cell or whose best is
+  // NEG_INF returns 0 and is skipped.
+  function automatic bit ref_zdrop_row_best(input int i, input int lo, const ref ref_row_t row,
+                                            output int score, output int col);
+    bit found;
+    found = 0;
+    score = REF_NEG_INF;
+    col   = -1;
+    for (int m = 0; m < row.h.size(); m++) begin
+      if (!row.computed[m]) continue;
+      if (!found || row.h[m] > score) begin
+        found = 1;
+        score = row.h[m];
+        col   = i + lo + m;
+      end
+    end
+    return found && score != REF_NEG_INF;
+  endfunction
+
+  // exact, so that no term saturates
+  function automatic bit ref_zdrop_test(input int zdrop, input int gap_extend,
+                                        input ref_best_t best, input int score, input int row,
+                                        input int col);
+    longint distance;
+    distance = longint'(col - row) - longint'(best.col - best.row);
+    if (distance < 0) distance = -distance;
+    return longint'(best.score) - longint'(score) - longint'(gap_extend) * distance >
+        longint'(zdrop);
+  endfunction
+
+  // rows are offered in row order, and none after the drop row counts
+  function automatic void ref_zdrop_offer(const ref ref_job_t job, input int i, input int lo,
+                                          const ref ref_row_t row, inout ref_zdrop_t z);
+    int score;
+    int col;
+    if (z.dropped || !ref_zdrop_row_best(i, lo, row, score, col)) return;
+    if (!z.best.found || score > z.best.score) begin
+      z.best.found = 1;
+      z.best.score = score;
+      z.best.row   = i;
+      z.best.col   = col;
+    end else if (ref_zdrop_test(job.zdrop, job.gap_extend, z.best, score, i, col)) begin
+      z.dropped  = 1;
+      z.drop_row = i;
+    end
+  endfunction
+
+  function automatic void ref_zdrop_dp_row(const ref ref_dp_t dp, input int i,
+                                           output ref_row_t row);
+    row.h = new[dp.width];
+    row.e = new[dp.width];
+    row.f = new[dp.width];
+    row.ptr = new[dp.width];
+    row.computed = new[dp.width];
+    for (int m = 0; m < dp.width; m++) begin
+      row.h[m] = dp.h[i*dp.width+m];
+      row.e[m] = dp.e[i*dp.width+m];
+      row.f[m] = dp.f[i*dp.width+m];
+      row.ptr[m] = dp.ptr[i*dp.width+m];
+      row.computed[m] = dp.computed[i*dp.width+m];
+    end
+  endfunction
+
+  function automatic void ref_zdrop_rows(input ref_job_t job, input ref_dp_t dp,
+                                         output ref_zdrop_t z);
+    ref_row_t row;
+    ref_zdrop_start(z);
+    for (int i = 0; i < dp.rows && !z.dropped; i++) begin
+      ref_zdrop_dp_row(dp, i, row);
+      ref_zdrop_offer(job, i, ref_dp_lo(job, dp, i), row, z);
+    end
+  endfunction
+
+  // a job that never drops keeps the result of Z = 0
+  function automatic void ref_zdrop_end(const ref ref_job_t job, input ref_zdrop_t z,
+                                        inout ref_result_t res);
+    if (z.dropped) ref_result_from_best(job, z.best, res);
+    res.dropped  = z.dropped;
+    res.drop_row = z.dropped ? z.drop_row : 0;
+  endfunction
+
+  // trailing soft clip of a dropped global or semi-global job, after the walk
+  function automatic void ref_zdrop_clip(const ref ref_job_t job, inout ref_result_t res);
+    int rows;
+    rows = job.query.size();
+    if (!res.dropped || res.empty || job.mode == REF_MODE_LOCAL) return;
+    if (rows - res.query_end > 0)
+      res.cigar.push_back(ref_cigar_word(rows - res.query_end, REF_OP_S));
+  endfunction
+
+  function automatic void ref_zdrop_align(input ref_job_t job, output ref_result_t res);
+    ref_dp_t dp;
+    ref_zdrop_t z;
+    ref_fill(job, dp);
+    ref_best(job, dp, res);
+    ref_zdrop_rows(job, dp, z);
+    ref_zdrop_end(job, z, res);
+    ref_walk(job, dp, res);
+    ref_zdrop_clip(job, res);
+  endfunction
+
+  function automatic void ref_zdrop_score(input ref_job_t job, output ref_result_t res);
+    ref_row_t above;
+    ref_row_t row;
+    ref_best_t best;
+    ref_band_t band;
+    ref_zdrop_t z;
+    int lo;
+    ref_band_start(job, band);
+    ref_zdrop_start(z);
+    best.found = 0;
+    best.score = 0;
+    best.row   = -1;
+    best.col   = -1;
+    for (int i = 0; i < job.query.size(); i++) begin
+      lo = ref_band_lo(job, band, i);
+      ref_band_row(job, i, lo, ref_band_lo(job, band, i - 1), above, row);
+      ref_band_decide(job, band, i, row);
+      ref_zdrop_offer(job, i, lo, row, z);
+      if (z.dropped) break;
+      for (int m = 0; m < job.band_width; m++) begin
+        if (row.computed[m]) ref_best_offer(job, i, i + lo + m, row.h[m], best);
+      end
+      above = row;
+    end
+    ref_result_from_best(job, best, res);
+    ref_zdrop_end(job, z, res);
+  endfunction
+
+  // passes run: all P, or up to min(p_Z + 1, P - 1) after a drop in pass p_Z
+  function automatic int ref_zdrop_passes(const ref ref_job_t job, const ref ref_result_t res);
+    int passes;
+    if (job.pass_rows <= 0) $fatal(1, "msw_ref_pkg: z-drop passes without pass_rows");
+    passes = ref_passes(job);
+    if (!res.dropped) return passes;
+    return ref_min(res.drop_row / job.pass_rows + 1, passes - 1) + 1;
+  endfunction
+
+  // computed cells of the passes run, as PERF_CELLS counts them
+  function automatic longint ref_zdrop_cells(input ref_job_t job, input ref_result_t res);
+    longint count;
+    int offsets[$];
+    int rows;
+    int lo;
+    int first_col;
+    int last_col;
+    if (ref_step(job) > 0) ref_pass_offsets(job, offsets);
+    rows  = ref_min(job.query.size(), ref_zdrop_passes(job, res) * job.pass_rows);
+    count = 0;
+    for (int i = 0; i < rows; i++) begin
+      lo = ref_row_lo(job, offsets, i);
+      first_col = ref_max(0, i + lo);
+      last_col = ref_min(job.target.size() - 1, i + lo + job.band_width - 1);
+      if (first_col <= last_col) count += last_col - first_col + 1;
+    end
+    return count;
+  endfunction
+
+  // TB_OVERFLOW of a traceback job from the smallest row with a computed cell in a lost block,
+  // -1 when every block was stored
+  function automatic bit ref_zdrop_tb_overflow(const ref ref_job_t job, const ref ref_result_t res,
+                                               input int lost_row);
+    if (lost_row < 0 || res.empty || ref_unreached(job, res)) return 0;
+    if (res.dropped) return lost_row <= res.end_row;
+    return 1;
   endfunction
 
 endpackage

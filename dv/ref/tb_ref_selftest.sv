@@ -815,6 +815,406 @@ module tb_ref_selftest;
     end
   endtask
 
+
+  // z-drop
+
+  function automatic ref_job_t zdrop_job(input int mode, input string query, input string target,
+                                         input int band_lo, input int band_width, input int zdrop);
+    ref_job_t job;
+    job = make_job(mode, query, target, band_lo, band_width);
+    job.gap_open = 4;
+    job.gap_extend = 1;
+    default_matrix(job.matrix, 2, -4, -1);
+    job.zdrop = zdrop;
+    return job;
+  endfunction
+
+  // one row of H values from column first_col on, or a row without a computed cell
+  task automatic zdrop_offer(input ref_job_t job, inout ref_zdrop_t z, input int i,
+                             input int first_col, input int h[$], input bit computed = 1);
+    ref_row_t row;
+    row.h = new[h.size()];
+    row.e = new[h.size()];
+    row.f = new[h.size()];
+    row.ptr = new[h.size()];
+    row.computed = new[h.size()];
+    foreach (h[m]) begin
+      row.h[m] = h[m];
+      row.e[m] = REF_NEG_INF;
+      row.f[m] = REF_NEG_INF;
+      row.computed[m] = computed;
+    end
+    ref_zdrop_offer(job, i, first_col - i, row, z);
+  endtask
+
+  task automatic expect_zdrop(input string name, input ref_zdrop_t z, input bit dropped,
+                              input int drop_row, input int score, input int row, input int col);
+    checks++;
+    if (z.dropped != dropped || (dropped && z.drop_row != drop_row) || !z.best.found ||
+        z.best.score != score || z.best.row != row || z.best.col != col)
+      fail($sformatf(
+           "%s: expected %s%0d at (%0d,%0d), got %s%0d at (%0d,%0d)",
+           name,
+           dropped ? $sformatf(
+               "drop at row %0d, B ", drop_row
+           ) : "no drop, B ",
+           score,
+           row,
+           col,
+           z.dropped ? $sformatf(
+               "drop at row %0d, B ", z.drop_row
+           ) : "no drop, B ",
+           z.best.score,
+           z.best.row,
+           z.best.col
+           ));
+  endtask
+
+  // the rule on rows given by hand, Z = 5 and e = 1 unless said
+  task automatic zdrop_rule_cases();
+    ref_job_t   job;
+    ref_zdrop_t z;
+    job = zdrop_job(0, "A", "A", 0, 1, 5);
+
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{10});
+    zdrop_offer(job, z, 1, 1, '{3});
+    expect_zdrop("drop in the first row after B", z, 1, 1, 10, 0, 0);
+    zdrop_offer(job, z, 2, 2, '{100});
+    expect_zdrop("no row after the drop row counts", z, 1, 1, 10, 0, 0);
+
+    // the tie stays off B, and row 2 is measured from diagonal 0: 10 - 4 - 0 > 5
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{10});
+    zdrop_offer(job, z, 1, 2, '{10});
+    expect_zdrop("tie with B", z, 0, 0, 10, 0, 0);
+    zdrop_offer(job, z, 2, 2, '{4});
+    expect_zdrop("drop measured from B after a tie", z, 1, 2, 10, 0, 0);
+
+    // 10 - 5 is not above 5, 10 - 4 is
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{10});
+    zdrop_offer(job, z, 1, 0, '{REF_NEG_INF, REF_NEG_INF, REF_NEG_INF});
+    zdrop_offer(job, z, 2, 1, '{0, 0, 0}, 0);
+    zdrop_offer(job, z, 3, 3, '{5});
+    expect_zdrop("NEG_INF and empty rows skipped", z, 0, 0, 10, 0, 0);
+    zdrop_offer(job, z, 4, 4, '{4});
+    expect_zdrop("drop after skipped rows", z, 1, 4, 10, 0, 0);
+
+    // B is set by the first row that is not skipped, whatever its score
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{0, 0}, 0);
+    zdrop_offer(job, z, 1, 0, '{REF_NEG_INF});
+    zdrop_offer(job, z, 2, 2, '{-20});
+    expect_zdrop("first row not skipped sets B", z, 0, 0, -20, 2, 2);
+    zdrop_offer(job, z, 3, 3, '{-30});
+    expect_zdrop("drop below a negative B", z, 1, 3, -20, 2, 2);
+
+    // row 1 replaces B at diagonal 4, and 6 - 0 - 4 does not drop row 2; row 3 ties within
+    // itself and keeps column 3, from which 7 - 1 - 0 drops row 4
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{5});
+    zdrop_offer(job, z, 1, 5, '{6});
+    zdrop_offer(job, z, 2, 2, '{0});
+    expect_zdrop("distance keeps a row", z, 0, 0, 6, 1, 5);
+    zdrop_offer(job, z, 3, 3, '{7, 0, 0, 0, 0, 7});
+    expect_zdrop("row best tie to the smallest column", z, 0, 0, 7, 3, 3);
+    zdrop_offer(job, z, 4, 4, '{1});
+    expect_zdrop("drop from the row best", z, 1, 4, 7, 3, 3);
+
+    // e = 255 and Z = 65535 against a difference of 1,000,000 outside the score range:
+    // 255 * 4000 keeps row 1, 255 * 3000 drops row 2 on the other side of B
+    job.gap_extend = 255;
+    job.zdrop = 65535;
+    ref_zdrop_start(z);
+    zdrop_offer(job, z, 0, 0, '{500000});
+    zdrop_offer(job, z, 1, 4001, '{-500000});
+    expect_zdrop("large e times distance", z, 0, 0, 500000, 0, 0);
+    zdrop_offer(job, z, 2, -2998, '{-500000});
+    expect_zdrop("large e times negative distance", z, 1, 2, 500000, 0, 0);
+  endtask
+
+  task automatic expect_zdrop_result(input string name, input ref_job_t job, input bit dropped,
+                                     input int drop_row, input int score, input int query_start,
+                                     input int query_end, input int target_start,
+                                     input int target_end, input string cigar);
+    ref_result_t res;
+    ref_result_t score_only;
+    string why;
+    checks++;
+    ref_align(job, res);
+    if (res.dropped != dropped || res.drop_row != drop_row || res.score != score ||
+        res.query_start != query_start || res.query_end != query_end ||
+        res.target_start != target_start || res.target_end != target_end ||
+        ref_cigar_string(
+            res.cigar
+        ) != cigar)
+      fail($sformatf(
+           "%s: expected %s score %0d q %0d..%0d t %0d..%0d %s, got %s%s",
+           name,
+           dropped ? $sformatf(
+               "drop at row %0d,", drop_row
+           ) : "no drop,",
+           score,
+           query_start,
+           query_end,
+           target_start,
+           target_end,
+           cigar,
+           res.dropped ? $sformatf(
+               "drop at row %0d, ", res.drop_row
+           ) : "no drop, ",
+           ref_result_string(
+               res
+           )
+           ));
+    if (!ref_rescore(job, res, why)) fail($sformatf("%s: rescoring failed: %s", name, why));
+    ref_score(job, score_only);
+    if (score_only.dropped != res.dropped || score_only.drop_row != res.drop_row ||
+        score_only.score != res.score || score_only.end_row != res.end_row ||
+        score_only.end_col != res.end_col)
+      fail($sformatf("%s: score-only %s", name, ref_result_string(score_only)));
+  endtask
+
+  // a job with Z above 0 that never drops completes as with Z = 0
+  task automatic expect_zdrop_same(input string name, input ref_job_t job);
+    ref_result_t res;
+    ref_result_t plain;
+    ref_job_t plain_job;
+    plain_job = job;
+    plain_job.zdrop = 0;
+    ref_align(job, res);
+    ref_align(plain_job, plain);
+    checks++;
+    if (res.dropped || res.drop_row != 0 || !same_result(
+            res, plain
+        ) || res.end_row != plain.end_row || res.end_col != plain.end_col)
+      fail($sformatf(
+           "%s: %s%s, with Z = 0 %s",
+           name,
+           res.dropped ? "dropped, " : "",
+           ref_result_string(
+               res
+           ),
+           ref_result_string(
+               plain
+           )
+           ));
+  endtask
+
+  task automatic zdrop_job_cases();
+    ref_job_t job;
+    ref_result_t res;
+    ref_result_t plain;
+    int lo_min;
+    int lo_max;
+    bit found;
+
+    // Rows 0 to 5 score 2 to 12 on diagonal 0, row 6 keeps B at 12 - 8 = 4, and row 7 drops at
+    // 12 - 4 = 8. The walk runs from (5, 5), and the four query bases after row 5 are clipped.
+    job = zdrop_job(REF_MODE_SEMI, "ACGTACGGGG", "ACGTACTTTT", -1, 3, 6);
+    expect_zdrop_result("semi-global drop", job, 1, 7, 12, 0, 6, 0, 6, "6M4S");
+    job.mode = REF_MODE_GLOBAL;
+    expect_zdrop_result("global drop", job, 1, 7, 12, 0, 6, 0, 6, "6M4S");
+    job.mode = REF_MODE_LOCAL;
+    expect_zdrop_result("local drop", job, 1, 7, 12, 0, 6, 0, 6, "6M4S");
+    job.zdrop = 100;
+    expect_zdrop_same("local without a drop at Z = 100", job);
+    job.mode  = REF_MODE_SEMI;
+    job.zdrop = 100;
+    expect_zdrop_same("semi-global without a drop at Z = 100", job);
+    job.mode = REF_MODE_GLOBAL;
+    expect_zdrop_same("global without a drop at Z = 100", job);
+
+    // a global end cell that no row best holds: 4M then a deletion to column 4
+    job = zdrop_job(REF_MODE_GLOBAL, "ACGT", "ACGTA", -1, 4, 0);
+    expect_zdrop_result("global ACGT against ACGTA, Z = 0", job, 0, 0, 3, 0, 4, 0, 5, "4M1D");
+    job.zdrop = 1;
+    expect_zdrop_result("global ACGT against ACGTA, Z = 1", job, 0, 0, 3, 0, 4, 0, 5, "4M1D");
+    job.zdrop = 65535;
+    expect_zdrop_same("global ACGT against ACGTA, Z = 65535", job);
+
+    // an adaptive global job whose end cell is NEG_INF stays UNREACHED when it never drops
+    found = 0;
+    for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+      job = zdrop_job(REF_MODE_GLOBAL, "A", "A", 0, 1, 0);
+      ref_random_pair($urandom_range(11, 30), $urandom_range(1, 12), 100, 40, job.query,
+                      job.target);
+      job.band_width = $urandom_range(2, 24);
+      job.band_shift = $urandom_range(1, 12);
+      job.pass_rows  = $urandom_range(2, 5);
+      ref_reach(job, ref_step(job), ref_passes(job), ref_min(1, ref_passes(job) - 1), lo_min,
+                lo_max);
+      job.band_lo = lo_min + $urandom_range(0, lo_max - lo_min);
+      if (ref_job_invalid(job, 0)) continue;
+      ref_align(job, plain);
+      found = ref_unreached(job, plain);
+    end
+    checks++;
+    if (!found) fail("no unreached global job found");
+    job.zdrop = 65535;
+    ref_align(job, res);
+    if (res.dropped || !ref_unreached(job, res) || res.cigar.size() != 0)
+      fail($sformatf("unreached global job with Z = 65535: %s", ref_result_string(res)));
+    expect_zdrop_same("unreached global job with Z = 65535", job);
+  endtask
+
+  // passes run and TB_OVERFLOW from the smallest row with a lost block
+  task automatic zdrop_pass_cases();
+    ref_job_t job;
+    ref_result_t res;
+    job = zdrop_job(REF_MODE_LOCAL, "A", "A", 0, 1, 1);
+    job.query.delete();
+    for (int k = 0; k < 1024; k++) job.query.push_back(0);
+    job.pass_rows = 64;
+    res.end_row = 100;
+    res.empty = 0;
+    res.score = 1;
+
+    checks++;
+    res.dropped = 0;
+    if (ref_zdrop_passes(job, res) != 16) fail("passes without a drop");
+    res.dropped  = 1;
+    res.drop_row = 150;
+    if (ref_zdrop_passes(job, res) != 4) fail("passes after a drop in pass 2");
+    res.drop_row = 14 * 64;
+    if (ref_zdrop_passes(job, res) != 16) fail("passes after a drop in pass 14");
+    res.drop_row = 1023;
+    if (ref_zdrop_passes(job, res) != 16) fail("passes after a drop in the last pass");
+    job.pass_rows = 1024;
+    res.drop_row  = 150;
+    if (ref_zdrop_passes(job, res) != 1) fail("passes of a one-pass job");
+
+    checks++;
+    res.dropped = 1;
+    if (ref_zdrop_tb_overflow(job, res, 100) != 1) fail("lost block at row i_B");
+    if (ref_zdrop_tb_overflow(job, res, 101) != 0) fail("lost block after row i_B");
+    if (ref_zdrop_tb_overflow(job, res, -1) != 0) fail("no lost block, dropped");
+    res.dropped = 0;
+    if (ref_zdrop_tb_overflow(job, res, 1000) != 1) fail("lost block without a drop");
+    if (ref_zdrop_tb_overflow(job, res, -1) != 0) fail("no lost block");
+
+    // the drop example on two rows per pass runs passes 0 to 4 of 5, and on one row per pass
+    // passes 0 to 8 of 10 with the cells of rows 0 to 8
+    job = zdrop_job(REF_MODE_SEMI, "ACGTACGGGG", "ACGTACTTTT", -1, 3, 6);
+    job.pass_rows = 2;
+    ref_align(job, res);
+    checks++;
+    if (ref_zdrop_passes(job, res) != 5) fail("drop example on two rows per pass");
+    job.pass_rows = 1;
+    if (ref_zdrop_passes(job, res) != 9 || ref_zdrop_cells(job, res) != 26)
+      fail($sformatf(
+           "drop example on one row per pass: %0d passes, %0d cells",
+           ref_zdrop_passes(
+               job, res
+           ),
+           ref_zdrop_cells(
+               job, res
+           )
+           ));
+  endtask
+
+
+  // Random jobs with small thresholds. A dropped job's B must be the first largest H of the rows
+  // before the drop row, whose own best must fail the test against it; a job that does not drop
+  // must match Z = 0.
+  task automatic zdrop_random(input int count);
+    ref_job_t job;
+    ref_job_t plain_job;
+    ref_result_t res;
+    ref_result_t plain;
+    ref_result_t score_only;
+    ref_dp_t dp;
+    ref_best_t best;
+    string why;
+    int lo;
+    int row_score;
+    int row_col;
+    int drops;
+    drops = 0;
+    for (int n = 0; n < count; n++) begin
+      if (n % 2 == 0) random_job(40, 50, job);
+      else random_band_job(40, 50, job);
+      job.zdrop = $urandom_range(1, 30);
+      ref_align(job, res);
+      ref_score(job, score_only);
+      checks++;
+      if (!ref_unreached(job, res) && !ref_rescore(job, res, why))
+        fail($sformatf("z-drop %0d: rescoring failed: %s (%s)", n, why, ref_result_string(res)));
+      if (score_only.dropped != res.dropped || score_only.drop_row != res.drop_row ||
+          score_only.score != res.score || score_only.end_row != res.end_row ||
+          score_only.end_col != res.end_col)
+        fail($sformatf(
+             "z-drop %0d: score-only %s against %s",
+             n,
+             ref_result_string(
+                 score_only
+             ),
+             ref_result_string(
+                 res
+             )
+             ));
+      if (!res.dropped) begin
+        plain_job = job;
+        plain_job.zdrop = 0;
+        ref_align(plain_job, plain);
+        if (!same_result(res, plain))
+          fail($sformatf(
+               "z-drop %0d: no drop, but %s against %s with Z = 0",
+               n,
+               ref_result_string(
+                   res
+               ),
+               ref_result_string(
+                   plain
+               )
+               ));
+        continue;
+      end
+      drops++;
+      ref_fill(job, dp);
+      best.found = 0;
+      for (int i = 0; i < res.drop_row; i++) begin
+        lo = ref_dp_lo(job, dp, i);
+        for (int m = 0; m < dp.width; m++) begin
+          if (!dp.computed[i*dp.width+m] || dp.h[i*dp.width+m] == REF_NEG_INF) continue;
+          if (!best.found || dp.h[i*dp.width+m] > best.score) begin
+            best.found = 1;
+            best.score = dp.h[i*dp.width+m];
+            best.row   = i;
+            best.col   = i + lo + m;
+          end
+        end
+      end
+      lo = ref_dp_lo(job, dp, res.drop_row);
+      row_score = REF_NEG_INF;
+      row_col = 0;
+      for (int m = dp.width - 1; m >= 0; m--) begin
+        if (dp.computed[res.drop_row*dp.width+m] && dp.h[res.drop_row*dp.width+m] >= row_score) begin
+          row_score = dp.h[res.drop_row*dp.width+m];
+          row_col   = res.drop_row + lo + m;
+        end
+      end
+      if (!best.found || best.score != res.score || best.row != res.end_row ||
+          best.col != res.end_col || row_score > best.score || row_score == REF_NEG_INF ||
+          !ref_zdrop_test(
+              job.zdrop, job.gap_extend, best, row_score, res.drop_row, row_col
+          ))
+        fail($sformatf(
+             "z-drop %0d: drop at row %0d does not follow from the matrix (%s)",
+             n,
+             res.drop_row,
+             ref_result_string(
+                 res
+             )
+             ));
+    end
+    $display("%0d of %0d random z-drop jobs dropped", drops, count);
+    checks++;
+    if (drops < count / 10)
+      fail($sformatf("z-drop: only %0d of %0d random jobs dropped", drops, count));
+  endtask
+
   initial begin
     band_cases();
     band_validity_cases();
@@ -827,6 +1227,10 @@ module tb_ref_selftest;
     rescore_rejects(200);
     brute_cross_check(1000, 40, 50, 0);
     brute_cross_check(6, 3, 2200, 240);
+    zdrop_rule_cases();
+    zdrop_job_cases();
+    zdrop_pass_cases();
+    zdrop_random(600);
 
     $display("%0d adaptive jobs ended at NEG_INF and were not compared", unreachable);
     if (errors == 0) begin
