@@ -356,9 +356,13 @@ All multi-byte fields are little endian. Reserved bits are ignored.
      - S, the largest shift of the band per pass, 0 to 64 (Adaptive band);
        0 keeps the band static
    * - 0x04
-     - 31:15
+     - 15
      - reserved
      -
+   * - 0x04
+     - 31:16
+     - ``zdrop``
+     - Z, the Z-drop threshold, unsigned (Z-drop); 0 turns Z-drop off
    * - 0x08
      - 63:0
      - ``query_addr``
@@ -610,7 +614,8 @@ Best cell
      - Cell (Nq-1, Nt-1).
 
 The end coordinates are exclusive: ``query_end`` = i\ :sub:`end` + 1 and
-``target_end`` = j\ :sub:`end` + 1.
+``target_end`` = j\ :sub:`end` + 1. A job that drops ends at the cell given
+under Z-drop instead.
 
 The empty result has score 0, all four coordinates 0 and no CIGAR words. It
 is reported with status OK even when the traceback store overflowed, because
@@ -682,9 +687,147 @@ holds the last cap runs in forward order, and the job completes with status
 CIGAR_OVERFLOW. No byte outside the buffer is ever written.
 
 A traceback job whose pointers do not fit its cores' traceback stores
-completes with status TB_OVERFLOW and the exact score and end coordinates. The
-capacity of the store depends on the pointer code and is given in the
-Traceback code section.
+completes with status TB_OVERFLOW and the exact score and end coordinates,
+except that a dropped job needs only the blocks that its walk can reach
+(Z-drop). The capacity of the store depends on the pointer code and is given
+in the Traceback code section.
+
+Z-drop
+~~~~~~
+
+A job whose descriptor has ``zdrop`` Z above 0 ends its alignment at the
+first row that falls too far below the best row before it, so that a pair
+that stops aligning costs at most two passes more than the rows it aligns.
+Z-drop applies in every mode and with a static or an adaptive band. A job
+with Z = 0 computes exactly what it computes without the field.
+
+The rule is applied to the rows in row order. The best cell of row i is its
+computed cell of largest H, ties going to the smallest column. A row that has
+no computed cell, or whose best H is NEG_INF, is skipped. The running best
+B = (H\ :sub:`B`, i\ :sub:`B`, j\ :sub:`B`) is set by the first row that is
+not skipped, and a later row replaces it only when its best H is strictly
+larger. B is therefore the local end cell of the rows seen so far, with the
+tie-break of the Best cell section. A row r that is not skipped and does not
+replace B, with best cell (H\ :sub:`r`, r, j\ :sub:`r`), drops the job when
+
+.. code-block:: text
+
+   H_B - H_r - e * |(j_r - r) - (j_B - i_B)|  >  Z
+
+where e is ``gap_extend``. The test uses exact integer arithmetic, and none
+of its terms saturates, although the left side can leave the score range. The
+first row that drops the job is the drop row i\ :sub:`Z`, and no row after it
+counts for anything. A row whose best H equals H\ :sub:`B` keeps B and cannot
+drop the job, because Z is at least 1.
+
+A dropped job ends at B in every mode. Its score is H\ :sub:`B`, and
+``query_end`` and ``target_end`` are i\ :sub:`B` + 1 and j\ :sub:`B` + 1.
+The walk starts at B in state H and follows the Traceback rules of the
+job's mode, including where the path stops and which leading runs it emits.
+In global and semi-global mode the Nq - i\ :sub:`B` - 1 query bases after
+row i\ :sub:`B` become a trailing soft clip, an S run of Nq - ``query_end``
+at the end of the CIGAR that is left out when it is zero, so the CIGAR still
+spans the whole query. Local mode adds its usual soft clips. A dropped local
+job has H\ :sub:`B` above Z and never gives the empty result, and no dropped
+job completes UNREACHED, because B never holds NEG_INF.
+
+A job that never drops completes exactly as with Z = 0. Its end cell is the
+one of the Best cell section (the best cell overall in local mode, the best
+cell of row Nq-1 in semi-global mode and cell (Nq-1, Nt-1) in global mode),
+and it completes UNREACHED where an adaptive band left that cell at NEG_INF.
+
+The completion of a dropped job has ``dropped`` set and ``drop_row`` equal
+to i\ :sub:`Z`, and its status is OK, TB_OVERFLOW or CIGAR_OVERFLOW by the
+usual rules, with the result fields of that outcome. Every other completion
+has both fields at 0.
+
+The walk of a dropped job reads no row after i\ :sub:`B`. Let L be the
+smallest row that has a computed cell in a block of pointers that a core of
+the group could not store (Blocks and the block index, in the Traceback code
+section). A traceback job that drops completes with TB_OVERFLOW exactly when
+a block was lost and L ≤ i\ :sub:`B`. A traceback job that does not drop
+completes with TB_OVERFLOW when any block was lost, as with Z = 0.
+
+Passes and transfers
+^^^^^^^^^^^^^^^^^^^^
+
+With N rows per pass and P passes as defined under Adaptive band, the drop row
+lies in pass p\ :sub:`Z` = floor(i\ :sub:`Z` / N). A dropped job runs passes
+0 to min(p\ :sub:`Z` + 1, P - 1) and no other, whatever the timing of its
+cores, and a job that does not drop runs all P passes. The passes that run
+are computed in full, the rows after i\ :sub:`Z` included, so ``PERF_CELLS``
+adds the computed cells of rows 0 to min((p\ :sub:`Z` + 2)·N, Nq) - 1, and
+``PERF_ACTIVE`` counts each PE up to its last cell in the last pass that
+runs. For example, a one-core job at 64
+PEs with Nq = 1,024 has P = 16, and if it drops at row 150 (pass 2) it runs
+passes 0 to 3.
+
+The query is fetched ahead as for any job, so a job that never drops loses
+no time. Once the drop is known, no slice of a pass after the last one that
+runs is requested. Reads of such slices that are already open are received
+and their data is discarded. A SLVERR or DECERR on the read of a slice fails
+the run only once the slice's pass is known to run, and never for a pass that
+does not run, so the status never depends on when the drop became known. No core
+reads such a slice from the shared buffer. The RAS manager logs these
+responses as any other. The job commits only once every read of its run has
+returned and every shared-buffer write of its cores has been acknowledged, so
+no data of the job reaches the next job of its slot.
+
+The watchdog limit is computed from all P passes, whether or not the job
+drops. A retry runs the job again from pass 0 with no running best and gives
+the same result, and an abort stops a job with Z above 0 as any other.
+
+Z-drop and the adaptive band are independent. The best cell of a row is taken
+over the row's band at the offset of its pass, and the offsets of the passes
+that run follow the Adaptive band rules unchanged. A band that has left the
+window, or whose cells hold only NEG_INF, gives skipped rows. An adaptive job
+that ends UNREACHED with Z = 0 therefore ends UNREACHED with any Z unless a
+row before the band lost its path drops it.
+
+Examples
+^^^^^^^^
+
+The examples use match 2, mismatch -4, N -1, o = 4 and e = 1.
+
+A semi-global job with query ACGTACGGGG, target ACGTACTTTT, lo = -1, W = 3
+and Z = 6 aligns its first six bases on diagonal 0. The rows are tested as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 18 50
+
+   * - Row
+     - Best H
+     - Best cell
+     - Outcome
+   * - 0 to 5
+     - 2 to 12
+     - (i, i)
+     - Each replaces B, which ends at (5, 5) with H\ :sub:`B` = 12
+   * - 6
+     - 8
+     - (6, 6)
+     - 12 - 8 - 0 = 4, not above 6, B is kept
+   * - 7
+     - 4
+     - (7, 7)
+     - 12 - 4 - 0 = 8, above 6, row 7 is the drop row
+
+The job completes with status OK, ``dropped`` set, ``drop_row`` 7, score 12,
+query 0 to 6, target 0 to 6 and the CIGAR 6M4S. With Z = 0 the same job
+ends at (9, 9) with score -4 and the CIGAR 10M. In global and local mode the
+job also drops at row 7 with the same completion.
+
+A global job with query ACGT, target ACGTA, lo = -1 and W = 4 has the row
+bests 2, 4, 6 and 8 on diagonal 0, and each of them replaces B, so no Z drops
+it. With Z = 0 and with any Z above 0 it completes with score 3 at
+(3, 4), query 0 to 4, target 0 to 5, the CIGAR 4M1D and ``dropped`` clear.
+Its end cell is no row's best, because row 3's best is 8 at (3, 3).
+
+The RTL of this release does not implement Z-drop yet. It ignores ``zdrop``
+and completes every job as with Z = 0, with ``dropped`` and ``drop_row``
+at 0.
 
 Completion entry
 ----------------
@@ -714,7 +857,11 @@ Completion entry
      - ``retried``
      - Set when the job was dispatched a second time
    * - 0x04
-     - 14:10
+     - 10
+     - ``dropped``
+     - Set when the job ended at a drop row (Z-drop)
+   * - 0x04
+     - 14:11
      - reserved
      - 0
    * - 0x04
@@ -751,8 +898,8 @@ Completion entry
      - The descriptor's position in the ring (its index modulo 2\ :sup:`n`)
    * - 0x14
      - 31:16
-     - reserved
-     - 0
+     - ``drop_row``
+     - The drop row i\ :sub:`Z` when ``dropped`` is set, otherwise 0
    * - 0x18
      - 63:0
      - ``cigar_first``
@@ -906,6 +1053,8 @@ Commit
 
 A job commits when its result is final, all B responses of its CIGAR writes
 have arrived and its completion entry has been queued to the completion writer.
+A job with Z above 0 also waits until every read of its run has returned and
+every shared-buffer write of its cores has been acknowledged (Z-drop).
 From then on its watchdog is stopped and aborts have no effect on it. The
 completion write follows, and the entry is published as described under
 Completion ring.
@@ -1022,7 +1171,8 @@ The transfers of the subsystem are:
 
 * descriptor fetch, in ring order, ahead of dispatch,
 * target window and query fetch of a running job, the query as far ahead as
-  the job's query buffer allows,
+  the job's query buffer allows and, once a job has dropped, no further than
+  its last pass (Z-drop),
 * CIGAR write-back during the walk, downward from the end of the buffer,
 * completion write-back, one entry per burst, after all B responses of the
   job's CIGAR writes.
