@@ -331,6 +331,196 @@ After a left shift the row source puts H and F of band step W+Δ of the
 spill row on PE 0's edge inputs, and the step sequence holds PE 0's last step
 of a pass until they are present.
 
+Z-drop
+~~~~~~
+
+A job whose context has a Z-drop threshold above 0 applies the rule of the
+interface specification (Z-drop) to its rows in row order. The cores of a
+group take their rows in turn, so the running best passes from core to core
+within a pass and from the last core back to the first between passes. Each
+pass controller holds a drop unit (``msw_zdrop_unit``) for its core's rows.
+The design below is specified ahead of its RTL, which is not yet built.
+
+.. list-table:: Z-drop formats in ``msw_pkg``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Type
+     - Content
+   * - ``row_best_t``
+     - One row's best H and band step, and H of cell (Nq-1, Nt-1) on the
+       last row of a global job. A row without a computed cell carries
+       NEG_INF.
+   * - ``zdrop_sum_t``
+     - The summary after a core's rows of a pass: B and its found bit, the
+       dropped flag and drop row, the end entry of row Nq-1 and the pass
+   * - ``summary_flit_t``
+     - Payload of a ``FLIT_SUMMARY`` flit, laid out in the Ring protocol
+       section
+   * - ``LOST_ROW_NONE``
+     - The smallest lost row of a core or group that lost no block
+
+For a job with Z above 0, the PE's best-cell tracker restarts at the first
+band step of each row, and at the row's last band step the PE hands its
+row best to the pass controller. The PE therefore gains no comparator. The
+tracker's value at the end of the job is not used, and the end cell comes
+from the drop unit instead of the lane array's reduction tree. In global mode
+the PE that computes cell (Nq-1, Nt-1) latches its H without a comparison,
+because no row best has to hold it, and hands it with its row best.
+
+The PEs of a core end their rows two steps apart in row order. The pass
+controller collects the row bests through a pipelined selection, which needs
+no arbitration because at most one PE ends a row in a step, into one stream
+of one row per two steps, and attaches the index of the PE so that the drop
+unit can number the row. A row whose last band step falls in the leading
+steps that the pass controller skips has no computed cell and hands no row
+best, and the drop unit treats it as a skipped row. The drop unit closes a
+core's rows of a pass once the step counter has passed the end of the core's
+last row of the pass, so a pass whose rows were all skipped still gives its
+summary.
+
+The drop unit queues the stream and processes one row a cycle through these
+stages.
+
+.. list-table:: Drop unit
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Queue
+     - Row bests wait until the summary of the rows before them is present
+   * - 1
+     - Row number from the pass and the PE index, and diagonal
+       j - i = lo\ :sub:`p` + m, with the offset of the row's pass from the
+       core's offset ring
+   * - 2
+     - Skip test, strict comparison with H\ :sub:`B`, update of B. The row
+       leaves with the B that it is tested against.
+   * - 3
+     - Diagonal distance, the magnitude of (lo\ :sub:`p` + m) -
+       (j\ :sub:`B` - i\ :sub:`B`), 16 bits
+   * - 4 and 5
+     - Product e × distance, 24 bits, in two registered halves
+   * - 6
+     - H\ :sub:`B` - H\ :sub:`r` - product > Z in 26 bits, first drop row
+       latched
+
+Only stage 2 holds a loop. A row after the drop row can update B in stage 2
+before stage 6 finds the drop, so the unit takes the final B from the row
+that dropped, which carries the B it was tested against. Rows after the drop
+row pass through and change nothing. From the selection to the summary the
+unit adds about 10 cycles.
+
+The drop unit of the group's first core starts pass 0 from the empty summary
+and pass p from the summary of pass p-1, which reaches it with the band
+event. Every other core starts a pass from the summary flit of the previous
+core, which that core sends after its last row of the pass has left its drop
+unit. A core holds room for two summary flits and takes each one as it
+arrives. Two is enough, because a core that sends the summary of pass p has
+started pass p, which needs the summary of pass p-2 from the last core, and
+that summary exists only after every core has taken its flit of pass p-2.
+The unit keeps the end entry of row Nq-1 in its own register, the best cell
+of the row in semi-global mode and the latched H in global mode.
+
+The queue holds 2 × ``PES_PER_CORE`` row bests of H, band step and PE index,
+37 bits at 64 PEs and 4,736 bits in all, so ``msw_fifo`` builds it on a
+register-file macro, and an assertion in the pass controller's checker flags
+a push into a full queue. The bound follows
+from the stall rule below. A core that starts pass q+1 has the summary of
+pass q-1 from the last core, which exists only after its own drop unit has
+taken every row of pass q-1. Its queue can therefore hold only rows of passes
+q and q+1 until the summary of pass q arrives, and without it the core does
+not start pass q+2.
+
+The group's last core sends one ``CORE_EVT_BAND`` event for each pass p from
+0 to P-2, or to min(p\ :sub:`Z`, P-2) for a job that drops, with the summary
+of pass p beside the offset. A static job with Z above 0 sends these events
+too, with the descriptor's offset, which its cores ignore. The event of pass P-2
+carries no offset. An adaptive job's event waits for both the decision and
+the summary, and the event chain and the scheduler's relay carry the summary
+to every core of the group with the offset. The core event, the job interface
+and the job context gain the summary, the dropped flag and drop row of the
+result, and the threshold, with the RTL.
+
+A core does not start pass p+2 until it has the event of pass p. The step
+sequence holds at the wrap to pass p+2 and the load of pass p+2 from the
+shared buffer waits, as for a missing offset of an adaptive job, and a skip
+of leading steps does not pass the start of pass p+2 either. When the
+summary of pass p says that the job has dropped, the core does not start
+pass p+2 and ends its job after pass p+1 as after its last pass. Every core
+therefore runs passes 0 to min(p\ :sub:`Z` + 1, P - 1), sends and takes the
+row and summary flits of exactly those passes, and leaves none of them in the
+ring. The last core writes the spill row of pass p\ :sub:`Z` + 1 although no
+pass reads it, and the commit waits for those writes.
+
+The summary of pass p leaves the last core about 10 cycles after its last
+row of the pass, and the relay takes 3 more. The first core needs it at the
+start of pass p+2, about 2T - 2N - W steps after that row, which is at least
+R + D. A job with Z above 0 that does not drop therefore keeps the period and
+the stall-free wrap of a job with Z = 0.
+
+The scheduler sees the dropped flag in the relayed summary of pass
+p\ :sub:`Z`, and gives the DMA the job's last pass,
+min(p\ :sub:`Z` + 1, P - 1). The DMA goes on fetching the query ahead as for
+any job until then, and afterwards requests no slice past the last pass. Open
+reads of such slices are received and their data discarded. Because the drop
+is known at a time that depends on the traffic, the DMA takes an error on the
+read of slice k, for k of 2 or more, as a failure of the run only once pass k
+is known to run, which is when the summary of pass k-2 has arrived without
+the dropped flag, and discards it when pass k does not run. A job with Z = 0
+knows at dispatch that every pass runs. No core reads a slice of a pass that
+it does not start, so no poisoned word of such a slice can fail the run.
+
+A job with Z above 0 commits only when the DMA shows no read open for its
+slot and no core of its group is busy, so the shared-buffer writes of all
+its cores, the unread spill writes included, have been acknowledged. A late
+read beat or spill write can then never reach the next job of the slot,
+whatever its epoch.
+
+The end of the job follows the reduction over the clockwise ring as for
+Z = 0, but the last core takes the end cell from its drop unit: B for a
+dropped job, and otherwise B in local mode, where an H\ :sub:`B` of 0 gives
+the empty result, and the end entry in global and semi-global mode, where an
+end entry at NEG_INF gives UNREACHED. The walk
+start carries the dropped flag, and the walker of a dropped global or
+semi-global job emits the trailing soft clip of Nq - i\ :sub:`B` - 1 bases
+after the last run, as it does in local mode. The result event carries the
+dropped flag and i\ :sub:`Z` for the completion.
+
+Each traceback store forms, as the steps of a block arrive, the smallest row
+that has a computed cell in the block, and keeps the minimum of this value
+over the blocks that it could not store. The reduction carries the minimum
+over the group's cores in bits 70:55 of the reduction flit, with
+``LOST_ROW_NONE`` when no core lost a block, beside the OR of the overflow
+flags in bit 53, which is unchanged. The last core reports TB_OVERFLOW for a
+dropped job exactly when this row is at or before i\ :sub:`B`, and for a job
+that does not drop when any block was lost.
+
+A retry or an abort stops the group, and a retry starts again from the empty
+summary, so the summaries of the failed run are discarded with its other
+flits and events. The watchdog limit is the job's full size.
+
+.. list-table:: Z-drop targets
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Target
+     - How it is met
+     - Measured by
+   * - 16-core score-only job above with Z above 0 and no drop, active-PE
+       ratio at least 90%
+     - T is unchanged, and the summary arrives within the slack of the band
+       event
+     - not yet measured, the RTL is not built
+   * - 16 one-core jobs above with Z above 0 and no drop, lane utilization
+       at least 65%
+     - Same, and the commit's wait ends with the job's last transfers
+     - not yet measured, the RTL is not built
+   * - A job that drops runs no pass after p\ :sub:`Z` + 1
+     - The stall rule and the summary of pass p\ :sub:`Z`
+     - not yet measured, the RTL is not built
+
 Traceback
 ---------
 

@@ -3,8 +3,8 @@ Ring link protocol
 
 Every core has one ring stop (msw_ring_stop). A stop has a clockwise and a
 counter-clockwise link to each neighbour, and each link carries exactly one
-flit per cycle, idle flits included. Clockwise links carry row and reduction
-flits, counter-clockwise links carry walk-start and handoff flits. A stop
+flit per cycle, idle flits included. Clockwise links carry row, summary and
+reduction flits, counter-clockwise links carry walk-start and handoff flits. A stop
 delivers a flit whose destination is its own core and forwards every other
 flit. Each link direction runs its own go-back-N protocol with a 16-entry
 replay buffer, and each direction has two virtual channels (VC0 and VC1) with
@@ -120,6 +120,88 @@ rewritten at every hop to the VC the flit uses on that link. After reset a
 transmitter sends an idle flit with an all-zero body and its correct CRC, which
 matches the reset state of the receiver, so leaving reset raises no CRC error.
 
+Flit types
+----------
+
+The type field of the header takes the values below. Every type uses the same
+CRC, sequence numbers, credits, replay and discard rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Direction
+     - Message
+   * - 0
+     - FLIT_ROW
+     - clockwise
+     - two cells of the last row of a core's pass
+   * - 1
+     - FLIT_REDUCE
+     - clockwise
+     - the group's best-cell reduction at the end of a job
+   * - 2
+     - FLIT_WALK_START
+     - counter-clockwise
+     - the start of the walk
+   * - 3
+     - FLIT_HANDOFF
+     - counter-clockwise, or clockwise for the wrap handoff of a smaller group
+     - a walk handed to another core
+   * - 4
+     - FLIT_SUMMARY
+     - clockwise
+     - the Z-drop summary of a pass, from a core to the next core of its group
+
+In a job with a Z-drop threshold above 0, every core but the group's last
+sends one summary flit for each pass that it runs to the next core of the
+group, on the clockwise link and after the row flits of its last row of the
+pass. The receiving core takes every summary flit from its delivery port
+in the cycle it is offered, because it holds room for the two that can be
+outstanding. The payload is the package's ``summary_flit_t``.
+
+.. list-table:: Summary flit payload
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - best_col
+     - column j\ :sub:`B` of the running best
+   * - 31:16
+     - best_row
+     - row i\ :sub:`B` of the running best
+   * - 51:32
+     - best_h
+     - H\ :sub:`B`
+   * - 52
+     - best_found
+     - a row that was not skipped has set the running best
+   * - 68:53
+     - drop_row
+     - the drop row, 0 while the job has not dropped
+   * - 69
+     - dropped
+     - the job has dropped
+   * - 85:70
+     - end_col
+     - column of the end entry, the best cell of row Nq-1 in semi-global mode
+       and Nt-1 in global mode
+   * - 105:86
+     - end_h
+     - H of the end entry
+   * - 106
+     - end_found
+     - row Nq-1 has been taken into the summary
+   * - 117:107
+     - pass
+     - the pass whose rows the summary ends
+   * - 127:118
+     - reserved
+     - 0
+
 Transmitter
 -----------
 
@@ -230,8 +312,8 @@ Routing within a group
 ----------------------
 
 No flit leaves its group, so a link carries the traffic of at most one job, and
-a link between two groups or next to an isolated core carries none. Row and
-reduction flits go clockwise to the next core of the group. Walk-start and
+a link between two groups or next to an isolated core carries none. Row,
+summary and reduction flits go clockwise to the next core of the group. Walk-start and
 handoff flits go counter-clockwise to a core of lower position, except the
 handoff from the group's first core to its last core (previous pass). That
 handoff crosses the dateline counter-clockwise only when the group is the whole
