@@ -427,3 +427,64 @@ with findings 23 and 24 fixed.
        and a pass outside the window is masked as in a static band.
        Semi-global keeps its last row reachable as global does.
      - ``top_band_window``, ``top_c4p16s32_band_window``, ``ref_selftest``
+
+Review of the Z-drop revision
+-----------------------------
+
+Z-drop, which ends a job at the first row that falls too far below the best
+row before it, was added to the plan as its Z-drop sections. A review of the
+revised plan found the faults below, and the plan was fixed before any RTL of
+the feature was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - A dropped job ended with its slot's traffic in flight. One core,
+       W = 128, Nq = 1,024, a drop in pass 2: the core runs to pass 3 while
+       the DMA has already issued the reads of slices 5 and 6, and the job
+       commits about 200 to 400 cycles later with them open. The next job of
+       the slot, at the same epoch, takes the late beats as its query words
+       or loses a burst count and hangs. An unread spill write still waiting
+       on a bank advances the new job's spill count, and a SLVERR or a
+       poisoned word in a slice that the job never uses fails it or not
+       depending on when the drop became known.
+     - high
+     - The DMA learns the last pass from the scheduler and requests no slice
+       past it, and open reads are received and discarded. A core holds its
+       load of pass p+2 until the summary of pass p has arrived. The commit
+       waits until the slot's reads have returned and every write of the
+       group's cores has been acknowledged, and an error on a read for a
+       pass that does not run is discarded.
+     - none yet, the feature is not built
+   * - 30
+     - Every end cell of a job with Z above 0 came from the drop unit, whose
+       summary held only B and the semi-global row best, so a global job that
+       never drops lost cell (Nq-1, Nt-1). Global, query ACGT, target ACGTA,
+       match 2, mismatch -4, o = 4, e = 1, lo = -1, W = 4: with Z = 0 the
+       result is 3 at (3, 4) with 4M1D, with Z above 0 it would be 8 at
+       (3, 3). The UNREACHED check lost the same cell.
+     - high
+     - The PE that computes (Nq-1, Nt-1) latches its H in global mode, the
+       summary carries it, and a job that does not drop takes its score, end
+       cell and UNREACHED status from the summary's entry for its mode.
+     - none yet, the feature is not built
+   * - 31
+     - The overflow rule for a dropped job was stated in steps, but the store
+       overflows a block at a time, and no message brought a core's overflow
+       point and i\ :sub:`B` together. One core, B at band step W-5 of PE 63,
+       the store full from block b on, which holds both B's step and the end
+       of its row: by the rule the status was OK, and the walk decoded a
+       block that was never stored.
+     - high
+     - Each core keeps the smallest row with a computed cell in a block it
+       could not store, the group's reduction carries the minimum over the
+       cores, and a dropped job reports TB_OVERFLOW exactly when that row is
+       at or before i\ :sub:`B`.
+     - none yet, the feature is not built
