@@ -698,8 +698,9 @@ Z-drop
 A job whose descriptor has ``zdrop`` Z above 0 ends its alignment at the
 first row that falls too far below the best row before it, so that a pair
 that stops aligning costs at most two passes more than the rows it aligns.
-Z-drop applies in every mode and with a static or an adaptive band. A job
-with Z = 0 computes exactly what it computes without the field.
+Z-drop applies in every mode and with a static or an adaptive band, and
+every value of ``zdrop`` is valid. A job with Z = 0 computes exactly what it
+computes without the field.
 
 The rule is applied to the rows in row order. The best cell of row i is its
 computed cell of largest H, ties going to the smallest column. A row that has
