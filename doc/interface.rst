@@ -763,8 +763,8 @@ runs. For example, a one-core job at 64
 PEs with Nq = 1,024 has P = 16, and if it drops at row 150 (pass 2) it runs
 passes 0 to 3.
 
-The query is fetched ahead as for any job, so a job that never drops loses
-no time. Once the drop is known, no slice of a pass after the last one that
+The query is fetched ahead as for any job, so a job that never drops waits
+for no slice. Once the drop is known, no slice of a pass after the last one that
 runs is requested. Reads of such slices that are already open are received
 and their data is discarded. A SLVERR or DECERR on the read of a slice fails
 the run only once the slice's pass is known to run, and never for a pass that
