@@ -1370,7 +1370,8 @@ every net is routed, the router reports no violation and no setup or hold
 slack is negative at the slow (WC) and fast (BC) corners. The reset is timed
 from clock tree synthesis on. The figures below are the standard cells after
 layout (hold buffers included), their area, and the worst setup slack at the
-slow corner and hold slack at the fast corner. All ten runs close.
+slow corner and hold slack at the fast corner. All ten runs close. The
+traceback store was laid out again after the active set's division change.
 
 .. list-table:: Layout of each unit at 4 cores of 16 PEs, 32 KiB stores
    :header-rows: 1
@@ -1395,11 +1396,11 @@ slow corner and hold slack at the fast corner. All ten runs close.
      - +151 ps
      - +12 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 35,811
-     - 4,194
+     - 37,115
+     - 4,254
      - 5
-     - +418 ps
-     - +10 ps
+     - +464 ps
+     - +12 ps
    * - Walker (``make pnr-tb_walk``)
      - 128,208
      - 16,654
