@@ -55,7 +55,7 @@ include pnr/pnr.mk
 
 # unit tops, linted while the top level is missing
 LINT_TOP.common := msw_ram_sp msw_ram_1r1w msw_ecc_enc msw_ecc_dec msw_crc16 msw_fifo msw_rr_arb
-LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl
+LINT_TOP.pe := msw_pe msw_lane_array msw_pass_ctrl msw_zdrop_sel msw_zdrop_unit
 LINT_TOP.tb_store := msw_tb_store
 LINT_TOP.tb_walk := msw_tb_walk
 LINT_TOP.ring := msw_ring_stop

@@ -6,6 +6,7 @@ rtl/if/msw_ptr_if.sv
 rtl/if/msw_band_if.sv
 rtl/common/msw_fifo.sv
 rtl/common/msw_ram_sp.sv
+rtl/common/msw_ram_1r1w.sv
 rtl/pe/msw_wave_pkg.sv
 rtl/pe/msw_pe.sv
 rtl/pe/msw_lane_array.sv
@@ -15,3 +16,5 @@ rtl/pe/msw_pass_load.sv
 rtl/pe/msw_band_ctrl.sv
 rtl/pe/msw_best_reduce.sv
 rtl/pe/msw_pass_ctrl.sv
+rtl/pe/msw_zdrop_sel.sv
+rtl/pe/msw_zdrop_unit.sv
