@@ -339,7 +339,8 @@ interface specification (Z-drop) to its rows in row order. The cores of a
 group take their rows in turn, so the running best passes from core to core
 within a pass and from the last core back to the first between passes. Each
 pass controller holds a drop unit (``msw_zdrop_unit``) for its core's rows.
-The design below is specified ahead of its RTL, which is not yet built.
+The selection and the drop unit are built and tested in their own testbench,
+and the rest of the design below is specified ahead of its RTL.
 
 .. list-table:: Z-drop formats in ``msw_pkg``
    :header-rows: 1
@@ -369,15 +370,52 @@ the PE that computes cell (Nq-1, Nt-1) latches its H without a comparison,
 because no row best has to hold it, and hands it with its row best.
 
 The PEs of a core end their rows two steps apart in row order. The pass
-controller collects the row bests through a pipelined selection, which needs
-no arbitration because at most one PE ends a row in a step, into one stream
-of one row per two steps, and attaches the index of the PE so that the drop
-unit can number the row. A row whose last band step falls in the leading
-steps that the pass controller skips has no computed cell and hands no row
-best, and the drop unit treats it as a skipped row. The drop unit closes a
+controller collects the row bests through a pipelined selection
+(``msw_zdrop_sel``), which needs no arbitration because at most one PE ends a
+row in a step, into one stream of one row per two steps, and attaches the
+index of the PE so that the drop unit can number the row. The selection ORs
+the row bests of each group of eight PEs in one registered stage and the
+groups in a second, and it carries the core's step counter beside the
+stream with the same two cycles of delay. A row whose last band step falls in
+the leading steps that the pass controller skips has no computed cell and
+hands no row best, and the drop unit treats it as a skipped row. The drop unit closes a
 core's rows of a pass once the step counter has passed the end of the core's
 last row of the pass, so a pass whose rows were all skipped still gives its
-summary.
+summary. On the core's own step counter, at which PE k works on band step m
+of pass p at step p·T + 2k + m, the rows of pass p end at step
+p·T + 2·(``PES_PER_CORE`` - 1) + W - 1. A row best that arrives at a later
+step belongs to pass p+1, and the queue entry carries the lowest bit of its
+pass.
+A row numbered Nq or above is skipped like a row at NEG_INF.
+
+.. list-table:: Drop unit ports
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port
+     - Direction
+     - Description
+   * - ``start``, ``clear``
+     - in
+     - Start of a job, whose fields are read from the cycle after, and abort
+   * - Job fields
+     - in
+     - Mode, e, Z, Nq, Nt, W, P, T, group size and the core's position
+   * - ``row_best``, ``row_pe``, ``step_valid``, ``step``
+     - in
+     - The selection's stream and the step counter beside it
+   * - ``offset_pass``, ``offset_lo``
+     - out, in
+     - Pass whose rows are tested and its offset from the offset ring
+   * - ``sum_in_valid``, ``sum_in``
+     - in
+     - Summary that starts the next pass, taken in the cycle it is offered
+   * - ``sum_out_valid``, ``sum_out_ready``, ``sum_out``
+     - out, in, out
+     - Summary of a pass, held until taken
+   * - ``busy``
+     - out
+     - A row, a pass end or a summary out is still held
 
 The drop unit queues the stream and processes one row a cycle through these
 stages.
@@ -399,18 +437,24 @@ stages.
        leaves with the B that it is tested against.
    * - 3
      - Diagonal distance, the magnitude of (lo\ :sub:`p` + m) -
-       (j\ :sub:`B` - i\ :sub:`B`), 16 bits
+       (j\ :sub:`B` - i\ :sub:`B`), 16 bits, and H\ :sub:`B` -
+       H\ :sub:`r` - Z in 22 bits
    * - 4 and 5
      - Product e × distance, 24 bits, in two registered halves
    * - 6
-     - H\ :sub:`B` - H\ :sub:`r` - product > Z in 26 bits, first drop row
+     - H\ :sub:`B` - H\ :sub:`r` - Z > product in 26 bits, first drop row
        latched
 
 Only stage 2 holds a loop. A row after the drop row can update B in stage 2
 before stage 6 finds the drop, so the unit takes the final B from the row
 that dropped, which carries the B it was tested against. Rows after the drop
 row pass through and change nothing. From the selection to the summary the
-unit adds about 10 cycles.
+unit adds about 10 cycles. A pass is closed once its end has been seen on the
+stream, its rows have left stage 6 and the previous summary out has been
+taken. The summary out then gives the pass, the B of the dropping row or the
+running B, the dropped flag and drop row, and the end entry. Its B fields are
+0 while no row has set B, and its drop row is 0 while the job has not
+dropped. The empty summary has every field at 0 except an end H of NEG_INF.
 
 The drop unit of the group's first core starts pass 0 from the empty summary
 and pass p from the summary of pass p-1, which reaches it with the band
@@ -420,18 +464,30 @@ unit. A core holds room for two summary flits and takes each one as it
 arrives. Two is enough, because a core that sends the summary of pass p has
 started pass p, which needs the summary of pass p-2 from the last core, and
 that summary exists only after every core has taken its flit of pass p-2.
+The drop unit holds this room, so its summary input has no ready.
 The unit keeps the end entry of row Nq-1 in its own register, the best cell
-of the row in semi-global mode and the latched H in global mode.
+of the row in semi-global mode and the latched H in global mode. Local mode
+fills it as semi-global mode does and never reads it. The entry is taken
+from row Nq-1 whether or not the job has dropped, because a dropped job ends
+at B. An entry at NEG_INF has column 0, and the found bit is set in the
+summary of the pass that holds row Nq-1, also when that row hands no row
+best.
 
-The queue holds 2 × ``PES_PER_CORE`` row bests of H, band step and PE index,
-37 bits at 64 PEs and 4,736 bits in all, so ``msw_fifo`` builds it on a
-register-file macro, and an assertion in the pass controller's checker flags
-a push into a full queue. The bound follows
-from the stall rule below. A core that starts pass q+1 has the summary of
+The queue holds 2 × ``PES_PER_CORE`` row bests of H, band step, PE index and
+pass bit, 38 bits at 64 PEs and 4,864 bits in all, so ``msw_fifo`` builds it
+on a register-file macro, and an assertion in the drop unit's checker flags
+a push into a full queue. At 16 PEs the 32 entries of 36 bits are flops.
+The bound follows from the stall rule below. A core that starts pass q+1 has the summary of
 pass q-1 from the last core, which exists only after its own drop unit has
 taken every row of pass q-1. Its queue can therefore hold only rows of passes
 q and q+1 until the summary of pass q arrives, and without it the core does
 not start pass q+2.
+
+Synthesized alone at the slow corner, the drop unit meets the 2,778 ps clock
+with 576 ps to spare at 64 PEs (4,885 cells, one fakeregfile_128x64 macro,
+``make synth-unit UNIT=msw_zdrop_unit``) and with 432 ps at 16 PEs
+(8,583 cells, ``make synth-unit UNIT=msw_zdrop_unit UNIT_PARAMS=PES=16``).
+The selection was not synthesized on its own.
 
 The group's last core sends one ``CORE_EVT_BAND`` event for each pass p from
 0 to P-2, or to min(p\ :sub:`Z`, P-2) for a job that drops, with the summary
