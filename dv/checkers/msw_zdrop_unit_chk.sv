@@ -6,11 +6,11 @@ module msw_zdrop_unit_chk
     input logic                   clk,
     input logic                   rst_n,
     input logic                   running,
-    input logic                   entry_push,
+    input logic                   queue_push,
     input logic                   queue_ready,
     input pass_t                  entry_pass,
     input pass_t                  run_pass,
-    input logic                   sum_in_valid,
+    input logic                   sum_push,
     input logic                   sum_ready,
     input logic                   sum_out_valid,
     input logic                   sum_out_ready,
@@ -25,16 +25,16 @@ module msw_zdrop_unit_chk
 
   // queue and summary room
   no_row_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> queue_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready)
   else $error("%m: row best pushed into a full queue");
 
   rows_of_two_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_push |-> (entry_pass == run_pass || entry_pass == run_pass + 1'b1))
+      queue_push |-> (entry_pass == run_pass || entry_pass == run_pass + 1'b1))
   else $error("%m: row of pass %0d queued while pass %0d is tested", entry_pass, run_pass);
 
   no_summary_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_in_valid |-> sum_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) sum_push |-> sum_ready)
   else $error("%m: summary arrived with both places taken");
 
   two_passes_open :
@@ -66,11 +66,11 @@ bind msw_zdrop_unit msw_zdrop_unit_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .running      (running),
-    .entry_push   (entry_push),
+    .queue_push   (queue_push),
     .queue_ready  (queue_ready),
     .entry_pass   (entry_pass),
     .run_pass     (run_pass),
-    .sum_in_valid (sum_in_valid),
+    .sum_push     (sum_push),
     .sum_ready    (sum_ready),
     .sum_out_valid(sum_out_valid),
     .sum_out_ready(sum_out_ready),

@@ -172,12 +172,16 @@ module msw_zdrop_unit
     end
   end
 
-  // row queue
+  // row queue, emptied with the summaries by an abort or a start
+  logic                               queue_push;
+  logic                               sum_push;
   logic                               queue_ready;
   logic                               queue_valid;
   logic                               row_pop;
   entry_t                             head;
   logic   [$clog2(QUEUE_DEPTH+1)-1:0] queue_level;
+  assign queue_push = entry_push && !flush;
+  assign sum_push   = sum_in_valid && !flush;
 
   msw_fifo #(
       .WIDTH($bits(entry_t)),
@@ -185,7 +189,7 @@ module msw_zdrop_unit
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n && !flush),
-      .in_valid (entry_push),
+      .in_valid (queue_push),
       .in_ready (queue_ready),
       .in_data  (entry),
       .out_valid(queue_valid),
@@ -208,7 +212,7 @@ module msw_zdrop_unit
   ) u_sums (
       .clk      (clk),
       .rst_n    (rst_n && !flush),
-      .in_valid (sum_in_valid),
+      .in_valid (sum_push),
       .in_ready (sum_ready),
       .in_data  (sum_in),
       .out_valid(sum_valid),
