@@ -14,6 +14,7 @@ module tb_zdrop
 
   // job fields as the pass controller holds them
   logic                       start;
+  logic                       clear;
   mode_e                      mode;
   penalty_t                   gap_extend;
   zdrop_t                     zdrop;
@@ -46,7 +47,7 @@ module tb_zdrop
   ) u_sel (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (1'b0),
+      .clear         (clear),
       .pe_best       (pe_best),
       .step_valid    (step_valid),
       .step          (step),
@@ -62,7 +63,7 @@ module tb_zdrop
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .clear        (1'b0),
+      .clear        (clear),
       .mode         (mode),
       .gap_extend   (gap_extend),
       .zdrop        (zdrop),
@@ -105,6 +106,7 @@ module tb_zdrop
     int    late_pass;
     int    stall;
     int    ready_wait;
+    int    abort_step;
   } tb_job_t;
 
   tb_job_t    job;
@@ -403,7 +405,8 @@ module tb_zdrop
     next_in = (job.position == 0) ? 1 : 0;
     wait_in = 0;
     idle = 0;
-    while ((s <= last_step || next_in < run_passes) && idle < WATCHDOG) begin
+    while ((s <= last_step || next_in < run_passes) && idle < WATCHDOG &&
+           !(job.abort_step >= 0 && s >= job.abort_step)) begin
       // summaries in: the previous core's after a delay, the first core's after its own
       sum_in_valid <= 1'b0;
       if (next_in < run_passes) begin
@@ -450,6 +453,18 @@ module tb_zdrop
     step_valid <= 1'b0;
     sum_in_valid <= 1'b0;
 
+    // an abort clears the job, and nothing of it comes out afterwards
+    if (job.abort_step >= 0) begin
+      clear <= 1'b1;
+      @(negedge clk);
+      clear <= 1'b0;
+      repeat (20) begin
+        @(negedge clk);
+        if (sum_out_valid || busy) fail("summary or work left after the abort");
+      end
+      return;
+    end
+
     ended = 0;
     while (sums_seen < run_passes && ended < WATCHDOG) begin
       @(negedge clk);
@@ -494,6 +509,7 @@ module tb_zdrop
     job.stall = $urandom_range(0, 30);
     job.ready_wait = $urandom_range(0, 6);
     job.late_pass = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 4) : -1;
+    job.abort_step = -1;
     job.first_step = 0;
     job.period = 2 * pass_rows() + $urandom_range(8, 48);
     size_job();
@@ -535,6 +551,7 @@ module tb_zdrop
     job.stall = 10;
     job.ready_wait = 1;
     job.late_pass = -1;
+    job.abort_step = -1;
     job.first_step = 0;
     size_job();
     for (int i = 0; i < job.passes * pass_rows(); i++) make_row(i, 1, 0, 0, 0);
@@ -666,6 +683,20 @@ module tb_zdrop
       $display("zdrop: %s: queue peak %0d of %0d", job.name, queue_peak, 2 * PES);
     end
 
+    // an abort in the second pass, then the same job again from the empty summary
+    for (int a = 0; a < 2; a++) begin
+      directed_job($sformatf("abort, %0d", a), REF_MODE_GLOBAL, 6 << (PES_LOG2 + 1), 1, 30);
+      job.group_log2 = 1;
+      job.position   = a;
+      size_job();
+      for (int i = 0; i < job.passes * pass_rows(); i++) make_row(i, 0, 40 + (i % 9), i % 8, 0);
+      job.abort_step = job.period + job.period / 2;
+      run_checked();
+      job.name = $sformatf("after the abort, %0d", a);
+      job.abort_step = -1;
+      run_checked();
+    end
+
     // end entries: semi-global best of row Nq-1 and the global corner, inside a core and pass
     for (int m = 1; m < 3; m++) begin
       for (int v = 0; v < 4; v++) begin
@@ -694,6 +725,7 @@ module tb_zdrop
     string name;
     int jobs;
     start = 0;
+    clear = 0;
     pe_best = '0;
     step_valid = 0;
     step = '0;
