@@ -484,9 +484,9 @@ q and q+1 until the summary of pass q arrives, and without it the core does
 not start pass q+2.
 
 Synthesized alone at the slow corner, the drop unit meets the 2,778 ps clock
-with 576 ps to spare at 64 PEs (4,885 cells, one fakeregfile_128x64 macro,
-``make synth-unit UNIT=msw_zdrop_unit``) and with 432 ps at 16 PEs
-(8,583 cells, ``make synth-unit UNIT=msw_zdrop_unit UNIT_PARAMS=PES=16``).
+with 477 ps to spare at 64 PEs (4,896 cells, one fakeregfile_128x64 macro,
+``make synth-unit UNIT=msw_zdrop_unit``) and with 548 ps at 16 PEs
+(8,611 cells, ``make synth-unit UNIT=msw_zdrop_unit UNIT_PARAMS=PES=16``).
 The selection was not synthesized on its own.
 
 The group's last core sends one ``CORE_EVT_BAND`` event for each pass p from
