@@ -633,6 +633,17 @@ module tb_zdrop
     make_row(PES + 1, 0, REF_SCORE_MIN, 7, 0);
     run_checked();
 
+    // at a distance of 300, 1000 - 90 - 900 equals Z and keeps the row, and 89 drops
+    directed_job("boundary at a long distance", REF_MODE_SEMI, 2 * PES, 3, 10);
+    job.cols = 1000;
+    job.lo = '{0, 300};
+    make_row(0, 0, 1000, 0, 0);
+    for (int i = 1; i < job.rows; i++) make_row(i, 1, 0, 0, 0);
+    make_row(PES, 0, 90, 0, 0);
+    make_row(PES + 1, 0, 89, 0, 0);
+    run_checked();
+    if (expect_out[1].drop_row != PES + 1) fail("model: boundary case did not drop at its row");
+
     // a drop in the first row after B, in every mode
     for (int m = 0; m < 3; m++) begin
       directed_job($sformatf("drop after B, mode %0d", m), m, 2 * PES, 3, 7);
