@@ -108,10 +108,10 @@ module msw_formal_sched
   slot_t     [NUM_CORES-1:0]      ctx_slot;
 
   assign dispatch    = u_sched.dispatch;
-  assign head_retry  = u_sched.head_retry;
-  assign retry_slot  = u_sched.retry_slot;
-  assign alloc_first = u_sched.alloc_first;
-  assign alloc_group = u_sched.alloc_group;
+  assign head_retry  = u_sched.u_dispatch.head_retry;
+  assign retry_slot  = u_sched.u_dispatch.retry_slot;
+  assign alloc_first = u_sched.u_dispatch.alloc_first;
+  assign alloc_group = u_sched.u_dispatch.alloc_group;
   assign owned       = u_sched.owned;
   assign owner       = u_sched.owner;
   assign slot_live   = ~u_sched.slot_free;

@@ -1,29 +1,32 @@
 module msw_formal_sched_chk
   import msw_pkg::*;
+  import msw_sched_pkg::*;
 #(
     parameter int NUM_CORES = 16
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     dispatch,
-    input logic                     head_retry,
-    input slot_t                    retry_slot,
-    input core_id_t                 alloc_first,
-    input logic     [NUM_CORES-1:0] alloc_group,
-    input logic     [NUM_CORES-1:0] owned,
-    input slot_t    [NUM_CORES-1:0] owner,
-    input logic     [NUM_CORES-1:0] slot_free,
-    input logic     [NUM_CORES-1:0] core_busy,
-    input logic     [NUM_CORES-1:0] isolated,
-    input logic     [NUM_CORES-1:0] start,
-    input logic     [NUM_CORES-1:0] abort,
-    input job_ctx_t [NUM_CORES-1:0] ctx,
-    input logic     [NUM_CORES-1:0] pair_break
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        dispatch,
+    input logic                        head_retry,
+    input slot_t                       retry_slot,
+    input core_id_t                    alloc_first,
+    input logic        [NUM_CORES-1:0] alloc_group,
+    input logic        [NUM_CORES-1:0] owned,
+    input slot_t       [NUM_CORES-1:0] owner,
+    input slot_state_e [NUM_CORES-1:0] slot_state,
+    input logic        [NUM_CORES-1:0] core_busy,
+    input logic        [NUM_CORES-1:0] isolated,
+    input logic        [NUM_CORES-1:0] start,
+    input logic        [NUM_CORES-1:0] abort,
+    input job_ctx_t    [NUM_CORES-1:0] ctx,
+    input logic        [NUM_CORES-1:0] pair_break
 );
 
   logic [NUM_CORES-1:0] slot_live;
 
-  assign slot_live = ~slot_free;
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_live
+    assign slot_live[slot] = (slot_state[slot] != SLOT_FREE);
+  end
 
   dispatch_to_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && dispatch |->
@@ -90,7 +93,7 @@ module msw_formal_sched_chk
 
 endmodule
 
-bind msw_sched msw_formal_sched_chk #(
+bind msw_sched_dispatch msw_formal_sched_chk #(
     .NUM_CORES(NUM_CORES)
 ) u_formal_sched_chk (
     .clk        (clk),
@@ -102,11 +105,11 @@ bind msw_sched msw_formal_sched_chk #(
     .alloc_group(alloc_group),
     .owned      (owned),
     .owner      (owner),
-    .slot_free  (slot_free),
+    .slot_state (slot_state),
     .core_busy  (core_busy),
     .isolated   (isolated),
-    .start      (start_q),
-    .abort      (abort_q),
+    .start      (core_start),
+    .abort      (core_abort),
     .ctx        (core_ctx),
     .pair_break (pair_break)
 );

@@ -21,7 +21,6 @@ module msw_sched_chk
     input logic        [NUM_CORES-1:0] owned,
     input slot_t       [NUM_CORES-1:0] owner,
     input logic        [NUM_CORES-1:0] held,
-    input logic        [NUM_CORES-1:0] alloc_group,
     input job_ctx_t    [NUM_CORES-1:0] ctx,
     input logic                        fetch_valid,
     input logic                        fetch_ready,
@@ -125,16 +124,16 @@ module msw_sched_chk
         |-> 32'(owner[core]) < NUM_CORES)
     else $error("%m: core %0d owned by slot %0d outside the build", core, owner[core]);
 
+    // a dispatch starts its group's cores in the next cycle
     held_core_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) held[core] |-> !(dispatch
-        && alloc_group[core]))
+    assert property (@(posedge clk) disable iff (!rst_n) held[core] |=> !start[core])
     else $error("%m: held core %0d dispatched", core);
 
     // pair k joins core k to the next core, so a group holding both spans it
     dispatch_avoids_broken_pair :
-    assert property (@(posedge clk) disable iff (!rst_n) dispatch && alloc_group[core]
-        && alloc_group[(core+1)%NUM_CORES] |-> !$past(
-        link_down[core] || link_dead[core]
+    assert property (@(posedge clk) disable iff (!rst_n) start[core] && start[(core+1)%NUM_CORES]
+        |-> !$past(
+        link_down[core] || link_dead[core], 2
     ))
     else $error("%m: run dispatched across down or dead pair %0d", core);
 
@@ -205,9 +204,9 @@ bind msw_sched msw_sched_chk #(
     .cfg(cfg),
     .desc_ready(desc.ready),
     .dispatch(dispatch),
-    .head_retry(head_retry),
-    .start(start_q),
-    .abort(abort_q),
+    .head_retry(head.retry),
+    .start(core_start),
+    .abort(core_abort),
     .band_valid(band_valid_q),
     .band_lo(band_lo_q),
     .evt_hit(evt_hit),
@@ -217,7 +216,6 @@ bind msw_sched msw_sched_chk #(
     .owned(owned),
     .owner(owner),
     .held(core_held),
-    .alloc_group(alloc_group),
     .ctx(core_ctx),
     .fetch_valid(dma.fetch_valid),
     .fetch_ready(dma.fetch_ready),

@@ -10,7 +10,7 @@ module msw_sched_cov (
 endmodule
 
 // a retry waits inside the scheduler, so its flag is taken from there
-bind msw_sched msw_sched_cov u_sched_cov (
+bind msw_sched_dispatch msw_sched_cov u_sched_cov (
     .clk(clk),
     .rst_n(rst_n),
     .drain(cfg.drain),

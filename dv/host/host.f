@@ -13,6 +13,7 @@ rtl/sched/msw_sched_pkg.sv
 rtl/sched/msw_sched_check.sv
 rtl/sched/msw_sched_alloc.sv
 rtl/sched/msw_sched_slot.sv
+rtl/sched/msw_sched_dispatch.sv
 rtl/sched/msw_sched.sv
 rtl/ras/msw_ras_repeat.sv
 rtl/ras/msw_ras_link.sv

@@ -37,6 +37,19 @@ package msw_sched_pkg;
     job_ctx_t  ctx;
   } job_rec_t;
 
+  // a dispatch as the slots, the sequence fetch and the spill counts take it
+  typedef struct packed {
+    logic       retry;
+    core_id_t   first_core;
+    epoch_t     epoch;
+    job_info_t  info;
+    mode_e      mode;
+    logic       score_only;
+    logic [2:0] group_log2;
+    qlen_t      query_len;
+    tlen_t      target_len;
+  } dispatch_t;
+
   typedef enum logic [3:0] {
     SLOT_FREE     = 4'd0,
     SLOT_RUN      = 4'd1,
