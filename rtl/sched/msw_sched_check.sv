@@ -31,6 +31,29 @@ module msw_sched_check
   typedef logic signed [REACH_W-1:0] reach_t;
   typedef logic [SPAN_W-1:0] span_t;
 
+  // descriptor fields of the job record, carried to the last stage
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [15:0] desc_index;
+    logic [63:0] query_addr;
+    logic [63:0] target_addr;
+    logic [63:0] cigar_addr;
+    logic [15:0] cigar_cap;
+    mode_e       mode;
+    logic        score_only;
+    penalty_t    gap_open;
+    penalty_t    gap_extend;
+    matrix_t     matrix;
+    band_lo_t    band_lo;
+    band_width_t band_width;
+    qlen_t       query_len;
+    tlen_t       target_len;
+    logic [2:0]  group_log2;
+    period_t     period;
+    pass_t       passes;
+    band_shift_t band_step;
+  } fields_t;
+
   // the stages move together, so a stall at the head holds the whole pipeline.
   logic advance;
 
@@ -121,7 +144,8 @@ module msw_sched_check
       || (!desc_1.score_only && (desc_1.cigar_addr[1:0] != 2'b00));
 
   logic        valid_2;
-  job_rec_t    rec_2;
+  logic        invalid_2;
+  fields_t     fields_2;
   band_shift_t step_2;
   pass_t       reach_passes_2;
   pass_t       clip_passes_2;
@@ -151,46 +175,44 @@ module msw_sched_check
 
   always_ff @(posedge clk) begin
     if (advance && valid_1) begin
-      rec_2 <= '0;
-      rec_2.invalid <= range_bad_1 || local_bad_1;
-      rec_2.info.tag <= desc_1.tag;
-      rec_2.info.desc_index <= index_1;
-      rec_2.info.query_addr <= desc_1.query_addr;
-      rec_2.info.target_addr <= desc_1.target_addr;
-      rec_2.info.cigar_addr <= desc_1.cigar_addr;
-      rec_2.info.cigar_end <= desc_1.cigar_addr + {46'd0, desc_1.cigar_cap, 2'b00};
-      rec_2.info.cigar_cap <= desc_1.cigar_cap;
-      rec_2.ctx.mode <= desc_1.mode;
-      rec_2.ctx.score_only <= desc_1.score_only;
-      rec_2.ctx.gap_open <= desc_1.gap_open;
-      rec_2.ctx.gap_extend <= desc_1.gap_extend;
-      rec_2.ctx.gap_open_extend <= {1'b0, desc_1.gap_open} + {1'b0, desc_1.gap_extend};
-      rec_2.ctx.matrix <= desc_1.matrix;
-      rec_2.ctx.band_lo <= desc_1.band_lo;
-      rec_2.ctx.band_width <= BAND_W_W'(desc_1.band_width);
-      rec_2.ctx.query_len <= desc_1.query_len;
-      rec_2.ctx.target_len <= desc_1.target_len;
-      rec_2.ctx.group_log2 <= desc_1.group_log2;
-      rec_2.ctx.period <= period_1;
-      rec_2.ctx.passes <= PASS_W'(pass_last_1) + 1'b1;
-      rec_2.ctx.band_step <= step_1;
+      invalid_2 <= range_bad_1 || local_bad_1;
+      fields_2.tag <= desc_1.tag;
+      fields_2.desc_index <= index_1;
+      fields_2.query_addr <= desc_1.query_addr;
+      fields_2.target_addr <= desc_1.target_addr;
+      fields_2.cigar_addr <= desc_1.cigar_addr;
+      fields_2.cigar_cap <= desc_1.cigar_cap;
+      fields_2.mode <= desc_1.mode;
+      fields_2.score_only <= desc_1.score_only;
+      fields_2.gap_open <= desc_1.gap_open;
+      fields_2.gap_extend <= desc_1.gap_extend;
+      fields_2.matrix <= desc_1.matrix;
+      fields_2.band_lo <= desc_1.band_lo;
+      fields_2.band_width <= BAND_W_W'(desc_1.band_width);
+      fields_2.query_len <= desc_1.query_len;
+      fields_2.target_len <= desc_1.target_len;
+      fields_2.group_log2 <= desc_1.group_log2;
+      fields_2.period <= period_1;
+      fields_2.passes <= PASS_W'(pass_last_1) + 1'b1;
+      fields_2.band_step <= step_1;
     end
   end
 
   // stage 3: products
-  logic                        valid_3;
-  job_rec_t                    rec_3;
-  logic     [PRODUCT_PT_W-1:0] pass_time_3;
-  logic     [PRODUCT_PL_W-1:0] round_trips_3;
-  logic     [            16:0] lengths_3;
-  logic     [             2:0] scale_3;
-  span_t                       reach_span_3;
-  span_t                       clip_span_3;
-  wide_t                       reach_low_3;
-  wide_t                       reach_high_3;
-  wide_t                       band_lo_3;
-  logic                        bounded_3;
-  logic                        clip_free_3;
+  logic                       valid_3;
+  logic                       invalid_3;
+  fields_t                    fields_3;
+  logic    [PRODUCT_PT_W-1:0] pass_time_3;
+  logic    [PRODUCT_PL_W-1:0] round_trips_3;
+  logic    [            16:0] lengths_3;
+  logic    [             2:0] scale_3;
+  span_t                      reach_span_3;
+  span_t                      clip_span_3;
+  wide_t                      reach_low_3;
+  wide_t                      reach_high_3;
+  wide_t                      band_lo_3;
+  logic                       bounded_3;
+  logic                       clip_free_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_3 <= 1'b0;
@@ -211,26 +233,28 @@ module msw_sched_check
 
   always_ff @(posedge clk) begin
     if (advance && valid_2) begin
-      rec_3 <= rec_2;
-      pass_time_3 <= rec_2.ctx.passes * rec_2.ctx.period;
-      round_trips_3 <= PRODUCT_PL_W'(PASS_W'(8) + rec_2.ctx.passes) * PRODUCT_PL_W'(wdog_latency);
-      lengths_3 <= {1'b0, rec_2.ctx.query_len} + {1'b0, rec_2.ctx.target_len};
+      invalid_3 <= invalid_2;
+      fields_3 <= fields_2;
+      pass_time_3 <= fields_2.passes * fields_2.period;
+      round_trips_3 <= PRODUCT_PL_W'(PASS_W'(8) + fields_2.passes) * PRODUCT_PL_W'(wdog_latency);
+      lengths_3 <= {1'b0, fields_2.query_len} + {1'b0, fields_2.target_len};
       scale_3 <= wdog_scale;
     end
   end
 
   // stage 4: scaled compute time
-  logic                        valid_4;
-  job_rec_t                    rec_4;
-  logic     [   SHIFTED_W-1:0] compute_4;
-  logic     [PRODUCT_PL_W-1:0] round_trips_4;
-  reach_t                      reach_low_4;
-  reach_t                      reach_high_4;
-  reach_t                      clip_low_4;
-  reach_t                      clip_high_4;
-  reach_t                      band_lo_4;
-  logic                        bounded_4;
-  logic                        clip_free_4;
+  logic                       valid_4;
+  logic                       invalid_4;
+  fields_t                    fields_4;
+  logic    [   SHIFTED_W-1:0] compute_4;
+  logic    [PRODUCT_PL_W-1:0] round_trips_4;
+  reach_t                     reach_low_4;
+  reach_t                     reach_high_4;
+  reach_t                     clip_low_4;
+  reach_t                     clip_high_4;
+  reach_t                     band_lo_4;
+  logic                       bounded_4;
+  logic                       clip_free_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_4 <= 1'b0;
@@ -252,13 +276,14 @@ module msw_sched_check
 
   always_ff @(posedge clk) begin
     if (advance && valid_3) begin
-      rec_4 <= rec_3;
+      invalid_4 <= invalid_3;
+      fields_4 <= fields_3;
       compute_4 <= SHIFTED_W'(SUM_BASE_W'(pass_time_3) + SUM_BASE_W'(lengths_3)) << scale_3;
       round_trips_4 <= round_trips_3;
     end
   end
 
-  // stage 5: limit, saturated to 32 bits, and the reach check
+  // stage 5: limit, saturated to 32 bits, the reach check and the derived record fields
   localparam int OFFSET_MIN = -(1 << (BAND_OFF_W - 1));
   localparam int OFFSET_MAX = (1 << (BAND_OFF_W - 1)) - 1;
 
@@ -285,9 +310,30 @@ module msw_sched_check
 
   always_ff @(posedge clk) begin
     if (advance && valid_4) begin
-      out_rec <= rec_4;
-      out_rec.invalid <= rec_4.invalid || reach_bad_4;
+      out_rec <= '0;
+      out_rec.invalid <= invalid_4 || reach_bad_4;
+      out_rec.info.tag <= fields_4.tag;
+      out_rec.info.desc_index <= fields_4.desc_index;
+      out_rec.info.query_addr <= fields_4.query_addr;
+      out_rec.info.target_addr <= fields_4.target_addr;
+      out_rec.info.cigar_addr <= fields_4.cigar_addr;
+      out_rec.info.cigar_end <= fields_4.cigar_addr + {46'd0, fields_4.cigar_cap, 2'b00};
+      out_rec.info.cigar_cap <= fields_4.cigar_cap;
       out_rec.info.limit <= (limit_4 > (SHIFTED_W + 2)'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : 32'(limit_4);
+      out_rec.ctx.mode <= fields_4.mode;
+      out_rec.ctx.score_only <= fields_4.score_only;
+      out_rec.ctx.gap_open <= fields_4.gap_open;
+      out_rec.ctx.gap_extend <= fields_4.gap_extend;
+      out_rec.ctx.gap_open_extend <= {1'b0, fields_4.gap_open} + {1'b0, fields_4.gap_extend};
+      out_rec.ctx.matrix <= fields_4.matrix;
+      out_rec.ctx.band_lo <= fields_4.band_lo;
+      out_rec.ctx.band_width <= fields_4.band_width;
+      out_rec.ctx.query_len <= fields_4.query_len;
+      out_rec.ctx.target_len <= fields_4.target_len;
+      out_rec.ctx.group_log2 <= fields_4.group_log2;
+      out_rec.ctx.period <= fields_4.period;
+      out_rec.ctx.passes <= fields_4.passes;
+      out_rec.ctx.band_step <= fields_4.band_step;
       out_rec.ctx.clip_lo <= clip_lo_4;
       out_rec.ctx.clip_hi <= clip_hi_4;
     end
