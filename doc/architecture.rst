@@ -584,8 +584,9 @@ them.
        [A - D·(P-2), B + D·(P-2)] and [A - D·(P-3), B + D·(P-3)]
    * - 5
      - The watchdog limit saturated to 32 bits, the reach check of the
-       descriptor's offset in global and semi-global mode, and the clamp
-       interval of the context
+       descriptor's offset in global and semi-global mode, the clamp
+       interval of the context, and the CIGAR end address and
+       ``gap_open_extend`` of the job record
 
 Both products use P-2 and P-3 held at 0, so a job of one or two passes is
 checked against [A, B]. A static job has D = 0, and its reach check is the
@@ -593,6 +594,22 @@ static band rule. The clamp interval is the reach interval of pass 2 in
 global and semi-global mode when P is at least 3, and the whole range of
 ``band_off_t`` otherwise. The clamp interval of a valid job lies within
 -83,774 to 98,111, so its saturation to ``band_off_t`` never binds.
+
+Stages 2 to 4 carry the descriptor's fields of the job record with P, T and
+D (518 bits), the invalid flag and the terms of their own checks. The CIGAR
+end address and ``gap_open_extend`` are formed at stage 5 from the fields
+they come from, and the fields that the record leaves at zero are not
+carried. The descriptor's fields themselves cannot be dropped from the middle
+stages. The stages advance together and hold up to five descriptors, the
+DMA's descriptor queue frees an entry when the check takes it, and the job
+record reads every field at stage 5, so each stage holds its own copy.
+
+At 4 cores of 16 PEs the check holds 3,057 of the scheduler's 8,826 register
+bits, 2,682 of them in the capture register, the fields of stages 2 to 4 and
+the output record, and the scheduler has 31,250 cells and meets the clock
+with +26 ps (``make synth-unit UNIT=msw_sched UNIT_PARAMS="NUM_CORES=4
+PES_PER_CORE=16"``). With the whole record in every stage these figures were
+3,270 and 2,898 of 9,039 register bits, 32,369 cells and +34 ps.
 
 Job context
 ~~~~~~~~~~~
@@ -680,6 +697,59 @@ cycle, the descriptor index, and the CIGAR address, end and capacity.
 A core whose stop left DMA transfers open is held until the DMA clears the open
 flag of its slot. A held core is never dispatched, so its owner still names
 that slot, and the flag is looked up by the owner.
+
+Modules
+~~~~~~~
+
+``msw_sched_dispatch`` holds the head of dispatch: the pending retry and the
+job records, the allocation with its link pair registers, the match of host
+aborts, and the owner, context, ``start``, ``abort`` and isolation of every
+core. It reads ``cfg``, the isolation requests and the link pair masks from
+the scheduler's ports. ``msw_sched`` holds the descriptor checks, the slots,
+the event chain, the band relay and the request registers to the DMA. A
+dispatch reaches the slots, the sequence fetch and the spill count restart as
+one ``dispatch_t`` record (``head``) beside its ``dispatch`` strobe.
+
+.. list-table:: Ports of ``msw_sched_dispatch`` inside the scheduler
+   :header-rows: 1
+   :widths: 42 12 46
+
+   * - Signals
+     - Direction
+     - Contents
+   * - ``check_valid``, ``check_rec``, ``check_ready``
+     - in, in, out
+     - Checked descriptor at the end of the descriptor checks, and its
+       acceptance
+   * - ``head_complete``, ``head_cpl_grant``
+     - out, in
+     - Completion of that descriptor without a dispatch (INVALID or
+       NO_CORES), and its grant by the completion arbiter
+   * - ``fetch_free``
+     - in
+     - The sequence fetch register can take a request
+   * - ``dispatch``, ``head``
+     - out
+     - Dispatch strobe, and the retry flag, first core, epoch, job fields
+       and context fields of the dispatch
+   * - ``slot_state``, ``slot_epoch``, ``slot_info``, ``abort_cores``,
+       ``cpl_grant``
+     - in, per slot
+     - State, epoch, tag and CIGAR fields of the slot, the abort of its
+       failing run, and the grant of its completion entry
+   * - ``slot_dispatch``, ``retry_taken``, ``retry_refused``,
+       ``host_abort``, ``cores_idle``
+     - out, per slot
+     - Dispatch to the slot, its retry taken or refused, a host abort of its
+       job, and no core of its group busy
+   * - ``core_busy``, ``core_held``
+     - in, per core
+     - Registered ``busy``, and the hold after a stop that left DMA
+       transfers open
+   * - ``owned``, ``owner``, ``core_start``, ``core_abort``, ``core_ctx``,
+       ``isolated``
+     - out, per core
+     - Owner of the core, and its ``msw_job_if`` outputs
 
 Memories
 --------
