@@ -339,7 +339,8 @@ interface specification (Z-drop) to its rows in row order. The cores of a
 group take their rows in turn, so the running best passes from core to core
 within a pass and from the last core back to the first between passes. Each
 pass controller holds a drop unit (``msw_zdrop_unit``) for its core's rows.
-The design below is specified ahead of its RTL, which is not yet built.
+The selection and the drop unit are built and tested in their own testbench,
+and the rest of the design below is specified ahead of its RTL.
 
 .. list-table:: Z-drop formats in ``msw_pkg``
    :header-rows: 1
@@ -369,15 +370,52 @@ the PE that computes cell (Nq-1, Nt-1) latches its H without a comparison,
 because no row best has to hold it, and hands it with its row best.
 
 The PEs of a core end their rows two steps apart in row order. The pass
-controller collects the row bests through a pipelined selection, which needs
-no arbitration because at most one PE ends a row in a step, into one stream
-of one row per two steps, and attaches the index of the PE so that the drop
-unit can number the row. A row whose last band step falls in the leading
-steps that the pass controller skips has no computed cell and hands no row
-best, and the drop unit treats it as a skipped row. The drop unit closes a
+controller collects the row bests through a pipelined selection
+(``msw_zdrop_sel``), which needs no arbitration because at most one PE ends a
+row in a step, into one stream of one row per two steps, and attaches the
+index of the PE so that the drop unit can number the row. The selection ORs
+the row bests of each group of eight PEs in one registered stage and the
+groups in a second, and it carries the core's step counter beside the
+stream with the same two cycles of delay. A row whose last band step falls in
+the leading steps that the pass controller skips has no computed cell and
+hands no row best, and the drop unit treats it as a skipped row. The drop unit closes a
 core's rows of a pass once the step counter has passed the end of the core's
 last row of the pass, so a pass whose rows were all skipped still gives its
-summary.
+summary. On the core's own step counter, at which PE k works on band step m
+of pass p at step p·T + 2k + m, the rows of pass p end at step
+p·T + 2·(``PES_PER_CORE`` - 1) + W - 1. A row best that arrives at a later
+step belongs to pass p+1, and the queue entry carries the lowest bit of its
+pass.
+A row numbered Nq or above is skipped like a row at NEG_INF.
+
+.. list-table:: Drop unit ports
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port
+     - Direction
+     - Description
+   * - ``start``, ``clear``
+     - in
+     - Start of a job, whose fields are read from the cycle after, and abort
+   * - Job fields
+     - in
+     - Mode, e, Z, Nq, Nt, W, P, T, group size and the core's position
+   * - ``row_best``, ``row_pe``, ``step_valid``, ``step``
+     - in
+     - The selection's stream and the step counter beside it
+   * - ``offset_pass``, ``offset_lo``
+     - out, in
+     - Pass whose rows are tested and its offset from the offset ring
+   * - ``sum_in_valid``, ``sum_in``
+     - in
+     - Summary that starts the next pass, taken in the cycle it is offered
+   * - ``sum_out_valid``, ``sum_out_ready``, ``sum_out``
+     - out, in, out
+     - Summary of a pass, held until taken
+   * - ``busy``
+     - out
+     - A row, a pass end or a summary out is still held
 
 The drop unit queues the stream and processes one row a cycle through these
 stages.
@@ -399,18 +437,24 @@ stages.
        leaves with the B that it is tested against.
    * - 3
      - Diagonal distance, the magnitude of (lo\ :sub:`p` + m) -
-       (j\ :sub:`B` - i\ :sub:`B`), 16 bits
+       (j\ :sub:`B` - i\ :sub:`B`), 16 bits, and H\ :sub:`B` -
+       H\ :sub:`r` - Z in 22 bits
    * - 4 and 5
      - Product e × distance, 24 bits, in two registered halves
    * - 6
-     - H\ :sub:`B` - H\ :sub:`r` - product > Z in 26 bits, first drop row
+     - H\ :sub:`B` - H\ :sub:`r` - Z > product in 26 bits, first drop row
        latched
 
 Only stage 2 holds a loop. A row after the drop row can update B in stage 2
 before stage 6 finds the drop, so the unit takes the final B from the row
 that dropped, which carries the B it was tested against. Rows after the drop
 row pass through and change nothing. From the selection to the summary the
-unit adds about 10 cycles.
+unit adds about 10 cycles. A pass is closed once its end has been seen on the
+stream, its rows have left stage 6 and the previous summary out has been
+taken. The summary out then gives the pass, the B of the dropping row or the
+running B, the dropped flag and drop row, and the end entry. Its B fields are
+0 while no row has set B, and its drop row is 0 while the job has not
+dropped. The empty summary has every field at 0 except an end H of NEG_INF.
 
 The drop unit of the group's first core starts pass 0 from the empty summary
 and pass p from the summary of pass p-1, which reaches it with the band
@@ -420,18 +464,30 @@ unit. A core holds room for two summary flits and takes each one as it
 arrives. Two is enough, because a core that sends the summary of pass p has
 started pass p, which needs the summary of pass p-2 from the last core, and
 that summary exists only after every core has taken its flit of pass p-2.
+The drop unit holds this room, so its summary input has no ready.
 The unit keeps the end entry of row Nq-1 in its own register, the best cell
-of the row in semi-global mode and the latched H in global mode.
+of the row in semi-global mode and the latched H in global mode. Local mode
+fills it as semi-global mode does and never reads it. The entry is taken
+from row Nq-1 whether or not the job has dropped, because a dropped job ends
+at B. An entry at NEG_INF has column 0, and the found bit is set in the
+summary of the pass that holds row Nq-1, also when that row hands no row
+best.
 
-The queue holds 2 × ``PES_PER_CORE`` row bests of H, band step and PE index,
-37 bits at 64 PEs and 4,736 bits in all, so ``msw_fifo`` builds it on a
-register-file macro, and an assertion in the pass controller's checker flags
-a push into a full queue. The bound follows
-from the stall rule below. A core that starts pass q+1 has the summary of
+The queue holds 2 × ``PES_PER_CORE`` row bests of H, band step, PE index and
+pass bit, 38 bits at 64 PEs and 4,864 bits in all, so ``msw_fifo`` builds it
+on a register-file macro, and an assertion in the drop unit's checker flags
+a push into a full queue. At 16 PEs the 32 entries of 36 bits are flops.
+The bound follows from the stall rule below. A core that starts pass q+1 has the summary of
 pass q-1 from the last core, which exists only after its own drop unit has
 taken every row of pass q-1. Its queue can therefore hold only rows of passes
 q and q+1 until the summary of pass q arrives, and without it the core does
 not start pass q+2.
+
+Synthesized alone at the slow corner, the drop unit meets the 2,778 ps clock
+with 477 ps to spare at 64 PEs (4,896 cells, one fakeregfile_128x64 macro,
+``make synth-unit UNIT=msw_zdrop_unit``) and with 548 ps at 16 PEs
+(8,611 cells, ``make synth-unit UNIT=msw_zdrop_unit UNIT_PARAMS=PES=16``).
+The selection was not synthesized on its own.
 
 The group's last core sends one ``CORE_EVT_BAND`` event for each pass p from
 0 to P-2, or to min(p\ :sub:`Z`, P-2) for a job that drops, with the summary
@@ -774,8 +830,9 @@ them.
        [A - D·(P-2), B + D·(P-2)] and [A - D·(P-3), B + D·(P-3)]
    * - 5
      - The watchdog limit saturated to 32 bits, the reach check of the
-       descriptor's offset in global and semi-global mode, and the clamp
-       interval of the context
+       descriptor's offset in global and semi-global mode, the clamp
+       interval of the context, and the CIGAR end address and
+       ``gap_open_extend`` of the job record
 
 Both products use P-2 and P-3 held at 0, so a job of one or two passes is
 checked against [A, B]. A static job has D = 0, and its reach check is the
@@ -783,6 +840,22 @@ static band rule. The clamp interval is the reach interval of pass 2 in
 global and semi-global mode when P is at least 3, and the whole range of
 ``band_off_t`` otherwise. The clamp interval of a valid job lies within
 -83,774 to 98,111, so its saturation to ``band_off_t`` never binds.
+
+Stages 2 to 4 carry the descriptor's fields of the job record with P, T and
+D (518 bits), the invalid flag and the terms of their own checks. The CIGAR
+end address and ``gap_open_extend`` are formed at stage 5 from the fields
+they come from, and the fields that the record leaves at zero are not
+carried. The descriptor's fields themselves cannot be dropped from the middle
+stages. The stages advance together and hold up to five descriptors, the
+DMA's descriptor queue frees an entry when the check takes it, and the job
+record reads every field at stage 5, so each stage holds its own copy.
+
+At 4 cores of 16 PEs the check holds 3,057 of the scheduler's 8,826 register
+bits, 2,682 of them in the capture register, the fields of stages 2 to 4 and
+the output record, and the scheduler has 31,250 cells and meets the clock
+with +26 ps (``make synth-unit UNIT=msw_sched UNIT_PARAMS="NUM_CORES=4
+PES_PER_CORE=16"``). With the whole record in every stage these figures were
+3,270 and 2,898 of 9,039 register bits, 32,369 cells and +34 ps.
 
 Job context
 ~~~~~~~~~~~
@@ -870,6 +943,59 @@ cycle, the descriptor index, and the CIGAR address, end and capacity.
 A core whose stop left DMA transfers open is held until the DMA clears the open
 flag of its slot. A held core is never dispatched, so its owner still names
 that slot, and the flag is looked up by the owner.
+
+Modules
+~~~~~~~
+
+``msw_sched_dispatch`` holds the head of dispatch: the pending retry and the
+job records, the allocation with its link pair registers, the match of host
+aborts, and the owner, context, ``start``, ``abort`` and isolation of every
+core. It reads ``cfg``, the isolation requests and the link pair masks from
+the scheduler's ports. ``msw_sched`` holds the descriptor checks, the slots,
+the event chain, the band relay and the request registers to the DMA. A
+dispatch reaches the slots, the sequence fetch and the spill count restart as
+one ``dispatch_t`` record (``head``) beside its ``dispatch`` strobe.
+
+.. list-table:: Ports of ``msw_sched_dispatch`` inside the scheduler
+   :header-rows: 1
+   :widths: 42 12 46
+
+   * - Signals
+     - Direction
+     - Contents
+   * - ``check_valid``, ``check_rec``, ``check_ready``
+     - in, in, out
+     - Checked descriptor at the end of the descriptor checks, and its
+       acceptance
+   * - ``head_complete``, ``head_cpl_grant``
+     - out, in
+     - Completion of that descriptor without a dispatch (INVALID or
+       NO_CORES), and its grant by the completion arbiter
+   * - ``fetch_free``
+     - in
+     - The sequence fetch register can take a request
+   * - ``dispatch``, ``head``
+     - out
+     - Dispatch strobe, and the retry flag, first core, epoch, job fields
+       and context fields of the dispatch
+   * - ``slot_state``, ``slot_epoch``, ``slot_info``, ``abort_cores``,
+       ``cpl_grant``
+     - in, per slot
+     - State, epoch, tag and CIGAR fields of the slot, the abort of its
+       failing run, and the grant of its completion entry
+   * - ``slot_dispatch``, ``retry_taken``, ``retry_refused``,
+       ``host_abort``, ``cores_idle``
+     - out, per slot
+     - Dispatch to the slot, its retry taken or refused, a host abort of its
+       job, and no core of its group busy
+   * - ``core_busy``, ``core_held``
+     - in, per core
+     - Registered ``busy``, and the hold after a stop that left DMA
+       transfers open
+   * - ``owned``, ``owner``, ``core_start``, ``core_abort``, ``core_ctx``,
+       ``isolated``
+     - out, per core
+     - Owner of the core, and its ``msw_job_if`` outputs
 
 Memories
 --------
