@@ -607,8 +607,8 @@ The walker keeps the offsets of its job's passes in shift tables
 A core is not given a new job before its group's walk has completed, and a
 retry or abort announces every pass again from pass 0, so the tables always
 belong to the job that the walker walks. Each decoder reads its own copy at
-every lookup of its active set, and the walker reads a fourth copy when a walk
-starts or a pass jump is taken. The copies are written together and read only
+every lookup of its active set, and the walker's offset unit (msw_tb_offsets)
+reads a fourth copy when a walk starts or a pass jump is taken. The copies are written together and read only
 while the job walks, so a write never meets a read.
 
 .. list-table:: Shift table
@@ -644,6 +644,13 @@ the path's cells two moves ahead already use. The landings of the fetcher
 add the sum of the shifts of the passes that they cross. A pass lasts at least
 16 moves, so the next jump always finds its shift in place, and the pass jump
 keeps its cost of no extra cycle.
+
+The offset unit is the walker's own module for these reads. The walker gives
+it the row of an arriving walk start or handoff (``arrive``, ``arrive_row``),
+the first cycle of the walk's own pass (``enter``, ``row``) and the path's
+pass jumps (``wrapped``), and takes back the offset of the walk's first cell
+(``first_lo``), the pass jump of the path (``walk_jump``) and the shifts of
+the landings (``land_shift``).
 
 The walk reads one row a cycle from the RAM that holds its next cell and takes
 its PE's nibble. Its loop is the row read, the nibble select, the affine state

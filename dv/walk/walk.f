@@ -27,6 +27,7 @@ rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
+rtl/tb_walk/msw_tb_offsets.sv
 rtl/tb_walk/msw_tb_walk.sv
 dv/ref/msw_ref_pkg.sv
 dv/checkers/msw_handshake_chk.sv

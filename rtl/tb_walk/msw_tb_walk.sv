@@ -123,26 +123,15 @@ module msw_tb_walk
       ccw_rx.hdr.epoch == job.epoch &&
       (ccw_rx.hdr.ftype == FLIT_WALK_START || ccw_rx.hdr.ftype == FLIT_HANDOFF);
 
-  // Offsets of the passes around the walk. A walk start or handoff reads the offset of its row's
-  // pass and the shifts of that pass and the two below it, and each pass jump of a one-core walk
-  // reads one more shift, so the jump after it finds its shift in a register.
-  logic                          adaptive;
-  qlen_t                         arriving_row;
-  logic                          band_read;
-  logic signed [ACTIVE_PASS_W:0] band_read_pass;
-  band_off_t                     band_lo;
-  band_off_t                     band_prev;
-  logic signed [ACTIVE_PASS_W:0] walk_pass;
-  col_t                          lo_here;
-  band_off_t                     lo_above;
-  rel_step_t   [   LANDINGS-1:0] pass_shift;
-  rel_step_t   [   LANDINGS-1:0] land_shift;
-  logic                          fill_second;
-  logic                          refill;
-  rel_step_t                     walk_jump;
-  logic                          path_wrapped;
+  // pass offsets and shifts around the walk
+  logic                     arrive;
+  qlen_t                    arriving_row;
+  col_t                     first_lo;
+  rel_step_t                walk_jump;
+  rel_step_t [LANDINGS-1:0] land_shift;
+  logic                     path_wrapped;
 
-  assign adaptive = job.band_step != '0;
+  assign arrive = phase == WALK_WAIT && job_valid && (walk_start_valid || rx_take);
 
   always_comb begin
     if (walk_start_valid && walk_start.slot == job.slot && walk_start.epoch == job.epoch)
@@ -151,73 +140,25 @@ module msw_tb_walk
     else arriving_row = rx_handoff.row;
   end
 
-  always_comb begin
-    band_read = 1'b0;
-    band_read_pass = walk_pass - 3;
-    if (phase == WALK_WAIT) begin
-      band_read = job_valid && (walk_start_valid || rx_take);
-      band_read_pass = (ACTIVE_PASS_W + 1)'(arriving_row >> (PE_W + 32'(group_log2)));
-    end else if (phase == WALK_BEGIN) begin
-      band_read = 1'b1;
-      band_read_pass = (ACTIVE_PASS_W + 1)'(row >>> (PE_W + 32'(group_log2))) - 2;
-    end else if (path_wrapped) begin
-      band_read = 1'b1;
-    end
-    band_read = band_read && adaptive;
-    if (band_read_pass < 0) band_read_pass = '0;
-  end
-
-  msw_tb_band_table #(
-      .PES(PES)
-  ) u_band (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .band     (band),
-      .passes   (job.passes),
-      .read     (band_read),
-      .read_pass(ACTIVE_PASS_W'(band_read_pass)),
-      .lo       (band_lo),
-      .prev     (band_prev)
+  msw_tb_offsets #(
+      .PES     (PES),
+      .LANDINGS(LANDINGS)
+  ) u_offsets (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .ctx       (job),
+      .band      (band),
+      .arrive    (arrive),
+      .arrive_row(arriving_row),
+      .enter     (phase == WALK_BEGIN),
+      .row       (row),
+      .wrapped   (path_wrapped),
+      .jump      (jump),
+      .first_lo  (first_lo),
+      .walk_jump (walk_jump),
+      .land_shift(land_shift)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_second <= 1'b0;
-      refill <= 1'b0;
-    end else begin
-      fill_second <= adaptive && phase == WALK_BEGIN;
-      refill <= adaptive && path_wrapped;
-    end
-  end
-
-  // a path wraps to the previous pass inside the walker only in a one-core group, so the
-  // walk's own pass count is the row over one core's rows
-  always_ff @(posedge clk) begin
-    if (start) begin
-      pass_shift <= '0;
-    end else if (adaptive && phase == WALK_BEGIN) begin
-      lo_here <= col_t'(band_lo);
-      lo_above <= band_prev;
-      walk_pass <= (ACTIVE_PASS_W + 1)'(row >>> PE_W);
-      pass_shift[0] <= rel_step_t'(band_lo - band_prev);
-    end else if (fill_second) begin
-      pass_shift[1] <= rel_step_t'(lo_above - band_lo);
-      pass_shift[2] <= rel_step_t'(band_lo - band_prev);
-    end else if (path_wrapped) begin
-      walk_pass <= walk_pass - 1'b1;
-      pass_shift[0] <= pass_shift[1];
-      pass_shift[1] <= pass_shift[2];
-    end else if (refill) begin
-      pass_shift[2] <= rel_step_t'(band_lo - band_prev);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    walk_jump <= jump + (path_wrapped ? pass_shift[1] : pass_shift[0]);
-    land_shift[0] <= pass_shift[0];
-    land_shift[1] <= pass_shift[0] + pass_shift[1];
-    land_shift[2] <= pass_shift[0] + pass_shift[1] + pass_shift[2];
-  end
 
   // store fetch and path
   logic                                         fetch_clear;
@@ -355,10 +296,7 @@ module msw_tb_walk
 
   // step of the first cell, p*T + 2k + m, with the offset of the cell's own pass
   col_t band_step;
-  col_t first_lo;
 
-  assign first_lo = !adaptive ? col_t'(job.band_lo) : (phase == WALK_BEGIN) ? col_t'(band_lo) :
-      lo_here;
   assign band_step = col - row - first_lo;
 
   logic [STEP_W-1:0] pass_offset;

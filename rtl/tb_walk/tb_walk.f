@@ -9,6 +9,7 @@ rtl/tb_walk/msw_tb_seg_table.sv
 rtl/tb_walk/msw_tb_fetch.sv
 rtl/tb_walk/msw_tb_path.sv
 rtl/tb_walk/msw_tb_stage.sv
+rtl/tb_walk/msw_tb_offsets.sv
 rtl/tb_walk/msw_tb_walk.sv
 rtl/tb_store/msw_tb_active.sv
 rtl/tb_walk/msw_tb_band_table.sv
