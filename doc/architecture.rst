@@ -282,9 +282,12 @@ in order, and the k-th pulse after a start is the offset of pass k+2.
        core's row source and the last core's spill writer each read their
        own pass.
    * - Band table
-     - The offset of every pass, ``ceil(16384 / PES_PER_CORE)`` entries of
-       18 bits in ``msw_ram_sp``, written as each pass is announced and read
-       once at the end of the job for the column of the best cell.
+     - The offset of every pass and of the pass before it,
+       ``ceil(16384 / PES_PER_CORE)`` entries of 36 bits in ``msw_ram_sp``,
+       written as each pass is announced. It is read once at the end of the
+       job for the column of the best cell, and by the walker during the
+       walk through ``msw_band_rd_if``. It is the core's only copy of the
+       offsets.
    * - ``msw_band_if``
      - One pulse per pass, in pass order from pass 0 after every start, with
        the pass and its offset. A static job announces every pass at once,
@@ -367,13 +370,17 @@ from the pass controller's announcements (``msw_band_if``), one a pass in pass
 order. The encoder and the walker's decoders derive the active PEs of a step
 from the offset of each PE's own pass, because the PEs of one step can belong
 to two passes at the wrap. The store keeps the offsets of the last eight
-passes in flops. The walker keeps every pass's offset of its job in shift
-tables of ceil(16,384 / ``PES_PER_CORE``) entries behind ``msw_ram_sp``, one
-copy for each decoder and one for the walker itself, which translates band
-steps by the shift Δ at a pass jump and reads the offset of a handed-off
-cell's own pass. A static job uses the descriptor's offset throughout, so its
-stream, its decode and its cycles are those of a static band. The tables are
-described in the Pass offsets section of Traceback code.
+passes in flops. The walker reads the band controller's table, which holds
+every pass's offset, once the job has announced all its passes. Its offset
+unit (``msw_tb_offsets``) translates band steps by the shift Δ at a pass jump,
+reads the offset of a handed-off cell's own pass, and copies the offsets of
+the passes around the walk into a 16-entry flop ring that answers the
+decoders. A core takes its next job only after its group's walk has
+completed, so the walk never shares the table with the passes of another
+job, and a core keeps one table. A static job uses the descriptor's offset
+throughout, so its stream, its decode and its cycles are those of a static
+band. The reads are described in the Pass offsets section of Traceback
+code.
 
 CIGAR staging
 ~~~~~~~~~~~~~
@@ -748,14 +755,27 @@ which its enable is known. A macro is reached at
      - 2048 × 32 bits, SECDED
      - 1 fakeram7_2048x39
      - 1 per core, 16
+   * - Band table
+     - ceil(16,384 / ``PES_PER_CORE``) × 36 bits, 256 × 36 at 64 PEs
+     - 1 fakeram_256x64
+     - 1 per core, 16
+   * - Walker's decoded rows
+     - 3 RAMs of 64 × (``PES_PER_CORE`` × 4) bits
+     - 4 fakeregfile_64x64 per RAM at 64 PEs
+     - 12 per core, 192
    * - Descriptor queue
      - 16 × 528 bits
      - 9 fakeregfile_64x64
      - 9
    * - Scheduler job records
-     - 16 × 438 bits
-     - 7 fakeregfile_64x64
-     - 7
+     - 16 × 481 bits
+     - 8 fakeregfile_64x64
+     - 8
+
+A core of the default build holds 30 macros (17 fakeram7_2048x39, 12
+fakeregfile_64x64 and one fakeram_256x64), 480 in all, and the build holds
+561: 336 fakeram7_2048x39, 209 fakeregfile_64x64 and 16 fakeram_256x64. The
+counts are those of the tree that ``make ram-audit`` elaborates.
 
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.
@@ -1021,8 +1041,9 @@ Their 4-core columns, and every other row, are from before it, and
 ``make synth-table`` was not run again. The README gives the later
 ``make synth-unit`` figures of the pass controller, the lane array, the PE,
 the scheduler and the ring stop. The walker
-now holds four pass shift tables behind the RAM wrapper, which are macros at
-both sizes.
+held four pass shift tables behind the RAM wrapper when its columns were
+taken, which are macros at both sizes. It now reads the band controller's
+table and holds none.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1

@@ -137,7 +137,7 @@ told of on its ``band`` port (``msw_band_if.sink``). An announcement can run
 ahead of the pointer words of its own pass by at most the two passes of the
 decision lag, and it comes no later than the first pointer word of its pass,
 so the eight entries always hold the pass of a word and the pass before it.
-The walker's decoders answer from their shift tables (Walker decode).
+The walker's decoders answer from the walker's offset ring (Pass offsets).
 
 Stored pointers
 ---------------
@@ -602,33 +602,65 @@ then, and the walk start can arrive earlier.
 Pass offsets
 ~~~~~~~~~~~~
 
-The walker keeps the offsets of its job's passes in shift tables
-(msw_tb_band_table), written from the pass announcements on its ``band`` port.
-A core is not given a new job before its group's walk has completed, and a
-retry or abort announces every pass again from pass 0, so the tables always
-belong to the job that the walker walks. Each decoder reads its own copy at
-every lookup of its active set, and the walker's offset unit (msw_tb_offsets)
-reads a fourth copy when a walk starts or a pass jump is taken. The copies are written together and read only
-while the job walks, so a write never meets a read.
+A core keeps the offsets of its job's passes once, in the band table of its
+band controller (see Adaptive band in the architecture). The entry of pass p
+holds lo_p and lo_(p-1) and is written as pass p is announced. The walker's
+offset unit (msw_tb_offsets) reads the table through a port of its own
+(``msw_band_rd_if``) only after the job has announced every pass and reduced
+its result, so its reads never meet a write or the result's read. A core is
+not given a new job before its group's walk has completed, and a retry or
+abort announces every pass again from pass 0, so the table always belongs to
+the job that the walker walks, and one table a core is enough.
 
-.. list-table:: Shift table
+The offset unit reads the entry of a cell's pass when a walk starts or a pass
+jump is taken. In the cycles that these reads leave free, it copies the
+offsets of the passes around the walk into a ring of 16 flop entries indexed
+by pass number. An arrival of the walked job starts the copy three passes
+above its own pass and takes it down to five passes below, and every pass
+jump takes the copy one pass lower. An entry is therefore rewritten only with
+the offset it already holds, or once its pass lies far above the walk, so a
+decoder that still decodes a segment of an earlier visit finds its offsets
+unchanged. Each decoder's lookup reads the ring, with the data in the next
+cycle, and the walker's checker asserts that every lookup of an adaptive job
+finds both of its passes in the ring.
+
+.. list-table:: Pass offsets of the walk
    :header-rows: 1
    :widths: 40 60
 
    * - Property
      - Value
-   * - Entries
+   * - Band table entries
      - ceil(16,384 / PES_PER_CORE), one per pass (1,024 at 16 PEs, 256 at
        64 PEs)
-   * - Entry
+   * - Band table entry
      - lo_p and lo_(p-1), 18 bits each, with lo_(-1) = lo_0
-   * - Memory
-     - ``msw_ram_sp``, one copy for each decoder and one for the walker
+   * - Band table memory
+     - ``msw_ram_sp`` in the band controller, one a core
+   * - Offset ring
+     - 16 entries of lo_p, in flops of the offset unit
    * - Lookup of a pass at or past P
      - Entry P - 1, whose lo_(P-1) stands for both offsets
 
-A static job reads no table. Its decoders and walker take ctx.band_lo, so the
-tables need not be written for it.
+.. list-table:: ``msw_band_rd_if``
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``read``
+     - Walker
+     - Read the entry of ``pass``
+   * - ``pass``
+     - Walker
+     - Pass of the entry, below P
+   * - ``lo``, ``prev``
+     - Band controller
+     - lo_p and lo_(p-1) of the entry read in the cycle before, held
+       until the next read
+
+A static job reads no table. Its decoders and walker take ctx.band_lo.
 
 A walk start or handoff gives the walker a cell (i, j). The walker reads the
 entry of the cell's pass in the cycle it takes the flit and forms the cell's
@@ -645,12 +677,49 @@ add the sum of the shifts of the passes that they cross. A pass lasts at least
 16 moves, so the next jump always finds its shift in place, and the pass jump
 keeps its cost of no extra cycle.
 
-The offset unit is the walker's own module for these reads. The walker gives
-it the row of an arriving walk start or handoff (``arrive``, ``arrive_row``),
-the first cycle of the walk's own pass (``enter``, ``row``) and the path's
-pass jumps (``wrapped``), and takes back the offset of the walk's first cell
-(``first_lo``), the pass jump of the path (``walk_jump``) and the shifts of
-the landings (``land_shift``).
+The offset unit is the walker's own module for the pass offsets, and its
+ports are the boundary between it and the rest of the walker.
+
+.. list-table:: msw_tb_offsets ports
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``arrive``, ``arrive_row``
+     - In
+     - A walk start or handoff taken while the walker waits, and its row
+   * - ``arrive_match``
+     - In
+     - The arrival carries the walked job's slot and epoch
+   * - ``enter``, ``row``
+     - In
+     - First cycle of a walk on the core, and the row of its cell
+   * - ``wrapped``
+     - In
+     - The path takes a pass jump
+   * - ``jump``
+     - In
+     - Pass jump of a static band, 2 PES_PER_CORE - T
+   * - ``first_lo``
+     - Out
+     - Offset of the pass of the walk's first cell
+   * - ``walk_jump``
+     - Out
+     - The path's pass jump, with the shift of the pass it leaves
+   * - ``land_shift``
+     - Out
+     - Shifts of the passes each landing crosses, summed
+   * - ``walk_table``
+     - Client
+     - Reads of the band table
+   * - ``lookup``, ``lookup_pass``
+     - In, one per decoder
+     - Lookup of a decoder's active set and its pass
+   * - ``lookup_lo``, ``lookup_prev``
+     - Out, one per decoder
+     - lo_p and lo_(p-1) of the lookup, in the next cycle
 
 The walk reads one row a cycle from the RAM that holds its next cell and takes
 its PE's nibble. Its loop is the row read, the nibble select, the affine state

@@ -5,68 +5,75 @@ module msw_tb_walk_chk
     parameter  int PES   = 64,
     localparam int AHEAD = (PES <= 16) ? 11 : 8
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             ccw_valid,
-    input logic                                             ccw_ready,
-    input flit_hdr_t                                        ccw_hdr,
-    input logic        [FLIT_PAYLOAD_W-1:0]                 ccw_payload,
-    input logic                                             wr_valid,
-    input logic                                             wr_ready,
-    input sbuf_addr_t                                       wr_addr,
-    input sbuf_data_t                                       wr_data,
-    input sbuf_lanes_t                                      wr_lanes,
-    input logic                                             evt_valid,
-    input core_evt_t                                        evt,
-    input logic        [              15:0]                 staged,
-    input logic        [              15:0]                 written,
-    input logic                                             op_valid,
-    input logic                                             walking,
-    input logic                                             clear,
-    input logic                                             alloc,
-    input logic        [    ROW_SLOT_W-1:0]                 alloc_slot,
-    input logic                                             alloc_failed,
-    input logic                                             alloc_pinned,
-    input logic        [      DECODERS-1:0]                 row_write,
-    input logic        [      DECODERS-1:0][ROW_ADDR_W-1:0] row_write_addr,
-    input logic        [      DECODERS-1:0]                 row_read,
-    input logic        [    ROW_ADDR_W-1:0]                 row_read_addr,
-    input logic                                             cell_outside,
-    input logic        [ BLOCK_INDEX_W-1:0]                 alloc_block,
-    input logic        [   BLOCK_INDEX_W:0]                 blocks,
-    input logic        [     ROW_SLOTS-1:0]                 slot_valid,
-    input logic        [     ROW_SLOTS-1:0]                 slot_writing,
-    input logic        [      DECODERS-1:0][RAM_SLOT_W-1:0] write_slot,
-    input logic        [      DECODERS-1:0]                 seg_done,
-    input logic        [      DECODERS-1:0]                 seg_poisoned,
-    input logic                                             use_clear,
-    input logic                                             row_read_any,
-    input logic        [    ROW_SLOT_W-1:0]                 row_read_slot,
-    input logic                                             finish,
-    input logic                                             finish_poisoned,
-    input logic                                             target_valid,
-    input logic                                             target_demand,
-    input logic                                             target_entries,
-    input logic        [      DECODERS-1:0]                 decoder_taking,
-    input logic        [      DECODERS-1:0]                 decoder_room,
-    input logic        [      DECODERS-1:0]                 decoder_free_slot,
-    input logic                                             index_read,
-    input logic        [ BLOCK_INDEX_W-1:0]                 index_block,
-    input logic        [               1:0]                 fetch_valid,
-    input seg_id_t     [               1:0]                 fetch_id,
-    input logic        [               2:0]                 landing_valid,
-    input seg_id_t     [               2:0]                 landing_id,
-    input logic                                             run_end_valid,
-    input seg_id_t                                          run_end_id,
-    input logic                                             single_core,
-    input rel_step_t                                        jump,
-    input rel_step_t   [               2:0]                 land_shift,
-    input rel_step_t                                        here_step,
-    input logic        [   $clog2(PES)-1:0]                 here_pe,
-    input walk_state_e                                      here_state,
-    input logic                                             ahead_known,
-    input logic        [         AHEAD-1:0]                 ahead_valid,
-    input seg_id_t     [         AHEAD-1:0]                 ahead_id
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                ccw_valid,
+    input logic                                                ccw_ready,
+    input flit_hdr_t                                           ccw_hdr,
+    input logic        [FLIT_PAYLOAD_W-1:0]                    ccw_payload,
+    input logic                                                wr_valid,
+    input logic                                                wr_ready,
+    input sbuf_addr_t                                          wr_addr,
+    input sbuf_data_t                                          wr_data,
+    input sbuf_lanes_t                                         wr_lanes,
+    input logic                                                evt_valid,
+    input core_evt_t                                           evt,
+    input logic        [              15:0]                    staged,
+    input logic        [              15:0]                    written,
+    input logic                                                op_valid,
+    input logic                                                walking,
+    input logic                                                clear,
+    input logic                                                alloc,
+    input logic        [    ROW_SLOT_W-1:0]                    alloc_slot,
+    input logic                                                alloc_failed,
+    input logic                                                alloc_pinned,
+    input logic        [      DECODERS-1:0]                    row_write,
+    input logic        [      DECODERS-1:0][   ROW_ADDR_W-1:0] row_write_addr,
+    input logic        [      DECODERS-1:0]                    row_read,
+    input logic        [    ROW_ADDR_W-1:0]                    row_read_addr,
+    input logic                                                cell_outside,
+    input logic        [ BLOCK_INDEX_W-1:0]                    alloc_block,
+    input logic        [   BLOCK_INDEX_W:0]                    blocks,
+    input logic        [     ROW_SLOTS-1:0]                    slot_valid,
+    input logic        [     ROW_SLOTS-1:0]                    slot_writing,
+    input logic        [      DECODERS-1:0][   RAM_SLOT_W-1:0] write_slot,
+    input logic        [      DECODERS-1:0]                    seg_done,
+    input logic        [      DECODERS-1:0]                    seg_poisoned,
+    input logic                                                use_clear,
+    input logic                                                row_read_any,
+    input logic        [    ROW_SLOT_W-1:0]                    row_read_slot,
+    input logic                                                finish,
+    input logic                                                finish_poisoned,
+    input logic                                                target_valid,
+    input logic                                                target_demand,
+    input logic                                                target_entries,
+    input logic        [      DECODERS-1:0]                    decoder_taking,
+    input logic        [      DECODERS-1:0]                    decoder_room,
+    input logic        [      DECODERS-1:0]                    decoder_free_slot,
+    input logic                                                index_read,
+    input logic        [ BLOCK_INDEX_W-1:0]                    index_block,
+    input logic        [               1:0]                    fetch_valid,
+    input seg_id_t     [               1:0]                    fetch_id,
+    input logic        [               2:0]                    landing_valid,
+    input seg_id_t     [               2:0]                    landing_id,
+    input logic                                                run_end_valid,
+    input seg_id_t                                             run_end_id,
+    input logic                                                single_core,
+    input rel_step_t                                           jump,
+    input rel_step_t   [               2:0]                    land_shift,
+    input rel_step_t                                           here_step,
+    input logic        [   $clog2(PES)-1:0]                    here_pe,
+    input walk_state_e                                         here_state,
+    input logic                                                ahead_known,
+    input logic        [         AHEAD-1:0]                    ahead_valid,
+    input seg_id_t     [         AHEAD-1:0]                    ahead_id,
+    input logic                                                start,
+    input logic                                                adaptive,
+    input pass_t                                               passes,
+    input logic                                                fill_read,
+    input logic signed [   ACTIVE_PASS_W:0]                    fill_pass,
+    input logic        [      DECODERS-1:0]                    lookup,
+    input logic        [      DECODERS-1:0][ACTIVE_PASS_W-1:0] lookup_pass
 );
 
   msw_handshake_chk #(
@@ -326,6 +333,57 @@ module msw_tb_walk_chk
         model_valid
     );
 
+  // passes in the decoders' offset ring, as the fill writes them in the cycle after its read
+  localparam int RING = 16;
+
+  int   ring_pass       [    RING];
+  logic fill_write;
+  int   fill_write_pass;
+  logic lookup_held     [DECODERS];
+  int   lookup_lo_pass  [DECODERS];
+  int   lookup_prev_pass[DECODERS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      fill_write <= 1'b0;
+      for (int entry = 0; entry < RING; entry++) ring_pass[entry] <= -1;
+    end else begin
+      fill_write <= fill_read;
+      fill_write_pass <= int'(fill_pass);
+      if (fill_write) ring_pass[fill_write_pass%RING] <= fill_write_pass;
+    end
+  end
+
+  always_comb begin
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      int wanted;
+      wanted = int'(lookup_pass[decoder]);
+      if (wanted >= int'(passes)) begin
+        lookup_lo_pass[decoder]   = int'(passes) - 1;
+        lookup_prev_pass[decoder] = int'(passes) - 1;
+      end else begin
+        lookup_lo_pass[decoder]   = wanted;
+        lookup_prev_pass[decoder] = (wanted == 0) ? 0 : wanted - 1;
+      end
+      lookup_held[decoder] = ring_pass[lookup_lo_pass[decoder]%RING] == lookup_lo_pass[decoder] &&
+          ring_pass[lookup_prev_pass[decoder]%RING] == lookup_prev_pass[decoder];
+    end
+  end
+
+  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : gen_lookup
+    lookup_finds_offsets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        adaptive && lookup[decoder] |-> lookup_held[decoder])
+    else
+      $error(
+          "%m: decoder %0d looks up pass %0d before the ring holds passes %0d and %0d",
+          decoder,
+          lookup_pass[decoder],
+          lookup_lo_pass[decoder],
+          lookup_prev_pass[decoder]
+      );
+  end
+
 endmodule
 
 bind msw_tb_walk msw_tb_walk_chk #(
@@ -400,5 +458,12 @@ bind msw_tb_walk msw_tb_walk_chk #(
     .here_state(here_state),
     .ahead_known(u_fetch.ahead_known),
     .ahead_valid(u_fetch.ahead_valid),
-    .ahead_id(u_fetch.ahead_id)
+    .ahead_id(u_fetch.ahead_id),
+    .start(start),
+    .adaptive(u_offsets.adaptive),
+    .passes(job.passes),
+    .fill_read(u_offsets.fill_read),
+    .fill_pass(u_offsets.fill_pass),
+    .lookup(lookup),
+    .lookup_pass(lookup_pass)
 );

@@ -43,6 +43,7 @@ module tb_lane_core
   msw_flit_stream_if cw_rx[NUM_CORES] ();
   msw_ptr_if #(.PES(PES)) ptr[NUM_CORES] ();
   msw_band_if band[NUM_CORES] ();
+  msw_band_rd_if walk_table[NUM_CORES] ();
   logic                      band_valid;
   band_off_t                 band_lo;
 
@@ -53,6 +54,10 @@ module tb_lane_core
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    // no walker reads the band table here
+    assign walk_table[c].read = 1'b0;
+    assign walk_table[c].pass = '0;
+
     msw_pass_ctrl #(
         .NUM_CORES(NUM_CORES),
         .PES      (PES)
@@ -79,6 +84,7 @@ module tb_lane_core
         .band_valid      (band_valid),
         .band_lo_in      (band_lo),
         .band            (band[c]),
+        .walk_table      (walk_table[c]),
         .tb_overflow     (overflow),
         .ptr_space       (1'b1),
         .walk_start_valid(walk_valid[c]),

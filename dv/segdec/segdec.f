@@ -9,14 +9,12 @@ rtl/tb_store/msw_tb_active.sv
 rtl/tb_walk/msw_tb_deposit.sv
 rtl/tb_walk/msw_tb_rec_parse.sv
 rtl/tb_walk/msw_tb_rec_expand.sv
-rtl/tb_walk/msw_tb_band_table.sv
 rtl/tb_walk/msw_tb_seg_active.sv
 rtl/tb_walk/msw_tb_seg_dec.sv
 dv/ref/msw_ref_code_pkg.sv
 dv/checkers/msw_fifo_chk.sv
 dv/common/msw_common_bind.sv
 dv/checkers/msw_tb_seg_dec_chk.sv
-dv/checkers/msw_tb_band_chk.sv
 dv/segdec/tb_segdec.sv
 dv/segdec/tb_segdec_16.sv
 dv/segdec/tb_segdec_32.sv

@@ -36,7 +36,10 @@ module tb_segdec
   logic                           seg_done;
   logic                           seg_poisoned;
 
-  msw_band_if band ();
+  logic                     lookup;
+  logic [ACTIVE_PASS_W-1:0] lookup_pass;
+  band_off_t                lookup_lo;
+  band_off_t                lookup_prev;
 
   msw_tb_seg_dec #(
       .PES        (PES),
@@ -46,7 +49,10 @@ module tb_segdec
       .rst_n              (rst_n),
       .clear              (clear),
       .ctx                (ctx),
-      .band               (band),
+      .lookup             (lookup),
+      .lookup_pass        (lookup_pass),
+      .lookup_lo          (lookup_lo),
+      .lookup_prev        (lookup_prev),
       .seg_valid          (seg_valid),
       .seg_ready          (seg_ready),
       .seg_first_lane     (seg_first_lane),
@@ -66,6 +72,27 @@ module tb_segdec
       .seg_done           (seg_done),
       .seg_poisoned       (seg_poisoned)
   );
+
+  // The walker's offsets of the job's passes, in the cycle after a lookup. A pass at or past the
+  // last one reads the last pass, and pass 0 stands for the pass before it.
+  always @(posedge clk) begin
+    if (lookup) begin
+      int last;
+      int wanted;
+      last   = pass_lo.size() - 1;
+      wanted = int'(lookup_pass);
+      if (last < 0) begin
+        lookup_lo   <= 'x;
+        lookup_prev <= 'x;
+      end else if (wanted > last) begin
+        lookup_lo   <= band_off_t'(pass_lo[last]);
+        lookup_prev <= band_off_t'(pass_lo[last]);
+      end else begin
+        lookup_lo   <= band_off_t'(pass_lo[wanted]);
+        lookup_prev <= band_off_t'(pass_lo[(wanted == 0) ? 0 : wanted-1]);
+      end
+    end
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -570,7 +597,6 @@ module tb_segdec
   endtask
 
   initial begin
-    band.valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if (!$value$plusargs("name=%s", report_name)) report_name = {"segdec_", test_name};
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 60;
@@ -626,16 +652,6 @@ module tb_segdec
     place_errors();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
-
-    // every pass's offset reaches the decoder's shift table before the first segment
-    foreach (pass_lo[pass]) begin
-      band.valid <= 1'b1;
-      band.pass  <= pass_t'(pass);
-      band.lo    <= band_off_t'(pass_lo[pass]);
-      @(posedge clk);
-    end
-    band.valid <= 1'b0;
     @(posedge clk);
 
     for (int seg = 0; seg < segment_count; seg++) begin

@@ -36,6 +36,7 @@ module tb_walk #(
   msw_flit_stream_if ccw_rx[CORES] ();
   msw_sbuf_wr_if sbuf_wr[CORES] ();
   msw_band_if band[CORES] ();
+  msw_band_rd_if walk_table[CORES] ();
 
   for (genvar c = 0; c < CORES; c++) begin : gen_core
     logic                             index_req_valid;
@@ -98,7 +99,7 @@ module tb_walk #(
         .start              (start),
         .abort              (abort),
         .ctx                (ctx[c]),
-        .band               (band[c]),
+        .walk_table         (walk_table[c]),
         .core_id            (core_id_t'(c)),
         .walk_start_valid   (walk_start_valid[c]),
         .walk_start         (walk_start),

@@ -3,6 +3,7 @@ rtl/if/msw_ptr_if.sv
 rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_sbuf_wr_if.sv
 rtl/if/msw_band_if.sv
+rtl/if/msw_band_rd_if.sv
 rtl/common/msw_ram_sp.sv
 rtl/common/msw_ecc_enc.sv
 rtl/common/msw_ecc_dec.sv
@@ -16,7 +17,6 @@ rtl/tb_store/msw_tb_store.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_rr_arb.sv
 -f dv/models/models.f
-rtl/tb_walk/msw_tb_band_table.sv
 rtl/tb_walk/msw_tb_seg_active.sv
 rtl/tb_walk/msw_tb_deposit.sv
 rtl/tb_walk/msw_tb_rec_parse.sv
@@ -35,7 +35,6 @@ dv/checkers/msw_fifo_chk.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_tb_walk_chk.sv
 dv/checkers/msw_tb_seg_dec_chk.sv
-dv/checkers/msw_tb_band_chk.sv
 dv/checkers/msw_ram_1r1w_chk.sv
 dv/common/msw_common_bind.sv
 +incdir+dv/walk

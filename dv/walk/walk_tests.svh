@@ -1060,6 +1060,26 @@
     assign band[c].lo    = band_lo;
   end
 
+  // The pass controller's table of every announced pass, read by the walker with the data in the
+  // next cycle. Each entry holds the offset of its pass and of the pass before it.
+  for (genvar c = 0; c < CORES; c++) begin : gen_table
+    band_off_t table_lo  [int];
+
+    always @(posedge clk) begin
+      if (band[c].valid) table_lo[int'(band[c].pass)] = band[c].lo;
+      if (walk_table[c].read) begin
+        if (table_lo.exists(int'(walk_table[c].pass))) begin
+          walk_table[c].lo <= table_lo[int'(walk_table[c].pass)];
+          walk_table[c].prev <= (walk_table[c].pass == '0) ? table_lo[0] :
+              table_lo[int'(walk_table[c].pass)-1];
+        end else begin
+          walk_table[c].lo   <= 'x;
+          walk_table[c].prev <= 'x;
+        end
+      end
+    end
+  end
+
   // Pass p is announced once every core of the group has driven pass p-2, so an announcement
   // runs at most two passes ahead of a core's pointer words, as the decision lag allows.
   always @(posedge clk) begin

@@ -44,6 +44,7 @@ module msw_core
   msw_sbuf_wr_if spill_wr ();
   msw_sbuf_wr_if stage_wr ();
   msw_band_if band ();
+  msw_band_rd_if walk_table ();
 
   logic                             wave_busy;
   logic                             wave_evt_valid;
@@ -104,6 +105,7 @@ module msw_core
       .band_valid(job.band_valid),
       .band_lo_in(job.band_lo),
       .band(band),
+      .walk_table(walk_table),
       .tb_overflow(tb_overflow),
       .ptr_space(ptr_space),
       .walk_start_valid(walk_start_valid),
@@ -153,7 +155,7 @@ module msw_core
   ) u_tb_walk (
       .clk(clk),
       .rst_n(rst_n),
-      .band(band),
+      .walk_table(walk_table),
       .start(job.start),
       .abort(job.abort),
       .ctx(job.ctx),

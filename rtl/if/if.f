@@ -1,6 +1,7 @@
 rtl/if/msw_axi_if.sv
 rtl/if/msw_axil_if.sv
 rtl/if/msw_band_if.sv
+rtl/if/msw_band_rd_if.sv
 rtl/if/msw_desc_if.sv
 rtl/if/msw_dma_job_if.sv
 rtl/if/msw_fill_if.sv

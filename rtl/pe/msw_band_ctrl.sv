@@ -4,37 +4,38 @@ module msw_band_ctrl
     parameter int PES = 64,
     parameter int READERS = 4
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               start,
-    input  logic                               clear,
-    input  mode_e                              mode,
-    input  band_lo_t                           band_lo_start,
-    input  band_width_t                        width,
-    input  pass_t                              passes,
-    input  band_shift_t                        band_step,
-    input  band_off_t                          clip_lo,
-    input  band_off_t                          clip_hi,
-    input  logic                               last_core,
-    output logic                               adaptive,
-    input  logic                               cell_valid,
-    input  pass_t                              cell_pass,
-    input  band_width_t                        cell_step,
-    input  logic                               cell_computed,
-    input  score_t                             cell_h,
-    output logic                               evt_pending,
-    output band_off_t                          evt_lo,
-    input  logic                               evt_taken,
-    input  logic                               band_valid,
-    input  band_off_t                          band_lo,
-    input  pass_t                              read_pass    [READERS],
-    output logic                               read_known   [READERS],
-    output band_off_t                          read_lo      [READERS],
-    output logic signed       [BAND_SHIFT_W:0] read_shift   [READERS],
-    input  logic                               table_read,
-    input  pass_t                              table_pass,
-    output band_off_t                          table_lo,
-           msw_band_if.source                  band
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  start,
+    input  logic                                  clear,
+    input  mode_e                                 mode,
+    input  band_lo_t                              band_lo_start,
+    input  band_width_t                           width,
+    input  pass_t                                 passes,
+    input  band_shift_t                           band_step,
+    input  band_off_t                             clip_lo,
+    input  band_off_t                             clip_hi,
+    input  logic                                  last_core,
+    output logic                                  adaptive,
+    input  logic                                  cell_valid,
+    input  pass_t                                 cell_pass,
+    input  band_width_t                           cell_step,
+    input  logic                                  cell_computed,
+    input  score_t                                cell_h,
+    output logic                                  evt_pending,
+    output band_off_t                             evt_lo,
+    input  logic                                  evt_taken,
+    input  logic                                  band_valid,
+    input  band_off_t                             band_lo,
+    input  pass_t                                 read_pass    [READERS],
+    output logic                                  read_known   [READERS],
+    output band_off_t                             read_lo      [READERS],
+    output logic signed          [BAND_SHIFT_W:0] read_shift   [READERS],
+    input  logic                                  table_read,
+    input  pass_t                                 table_pass,
+    output band_off_t                             table_lo,
+           msw_band_if.source                     band,
+           msw_band_rd_if.server                  walk_table
 );
 
   localparam int SHIFT_W = BAND_SHIFT_W + 1;
@@ -123,27 +124,47 @@ module msw_band_ctrl
     end
   end
 
-  // offset of every pass for the result's column
-  logic                    table_en;
-  logic [TABLE_ADDR_W-1:0] table_addr;
-  assign table_en   = band.valid || table_read;
-  assign table_addr = band.valid ? TABLE_ADDR_W'(band.pass) : TABLE_ADDR_W'(table_pass);
+  // Offset of every pass and of the pass before it, for the result's column and the walk. The
+  // walk reads only after the job's passes are all announced and its result is reduced, so
+  // none of the three accesses meets another.
+  logic                         table_en;
+  logic      [TABLE_ADDR_W-1:0] table_addr;
+  band_off_t                    table_prev;
+  band_off_t                    last_lo;
+  logic      [2*BAND_OFF_W-1:0] table_data;
+
+  assign table_en   = band.valid || table_read || walk_table.read;
+  assign table_prev = (band.pass == '0) ? band.lo : last_lo;
+
+  always_comb begin
+    if (band.valid) table_addr = TABLE_ADDR_W'(band.pass);
+    else if (table_read) table_addr = TABLE_ADDR_W'(table_pass);
+    else table_addr = TABLE_ADDR_W'(walk_table.pass);
+  end
+
+  always_ff @(posedge clk) begin
+    if (band.valid) last_lo <= band.lo;
+  end
 
   // a job has at most TABLE_DEPTH passes
   logic unused_pass_bits;
-  assign unused_pass_bits = ^{band.pass, table_pass};
+  assign unused_pass_bits = ^{band.pass, table_pass, walk_table.pass};
 
   msw_ram_sp #(
       .DEPTH(TABLE_DEPTH),
-      .WIDTH(BAND_OFF_W)
+      .WIDTH(2 * BAND_OFF_W)
   ) u_table (
       .clk  (clk),
       .en   (table_en),
       .we   (band.valid),
       .addr (table_addr),
-      .wdata(band.lo),
-      .rdata(table_lo)
+      .wdata({band.lo, table_prev}),
+      .rdata(table_data)
   );
+
+  assign table_lo        = table_data[BAND_OFF_W+:BAND_OFF_W];
+  assign walk_table.lo   = table_data[BAND_OFF_W+:BAND_OFF_W];
+  assign walk_table.prev = table_data[BAND_OFF_W-1:0];
 
   // best cell of the row leaving the last PE, ties to the first column
   score_t      best_h;

@@ -27,6 +27,7 @@ module msw_pass_ctrl
     input  logic                                           band_valid,
     input  band_off_t                                      band_lo_in,
            msw_band_if.source                              band,
+           msw_band_rd_if.server                           walk_table,
     input  logic                                           tb_overflow,
     input  logic                                           ptr_space,
     output logic                                           walk_start_valid,
@@ -442,7 +443,8 @@ module msw_pass_ctrl
       .table_read   (adaptive && state == JOB_DRAIN && best.valid),
       .table_pass   (best.pass),
       .table_lo     (best_lo),
-      .band         (band)
+      .band         (band),
+      .walk_table   (walk_table)
   );
 
   // pointer words, one a step

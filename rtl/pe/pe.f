@@ -4,6 +4,7 @@ rtl/if/msw_sbuf_wr_if.sv
 rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_ptr_if.sv
 rtl/if/msw_band_if.sv
+rtl/if/msw_band_rd_if.sv
 rtl/common/msw_fifo.sv
 rtl/common/msw_ram_sp.sv
 rtl/pe/msw_wave_pkg.sv

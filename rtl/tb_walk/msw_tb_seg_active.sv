@@ -11,18 +11,21 @@ module msw_tb_seg_active
     input  logic                          rst_n,
     input  logic                          clear,
     input  job_ctx_t                      ctx,
-           msw_band_if.sink               band,
+    output logic                          lookup,
+    output logic      [ACTIVE_PASS_W-1:0] lookup_pass,
+    input  band_off_t                     lookup_lo,
+    input  band_off_t                     lookup_prev,
     input  logic                          start,
     input  step_t                         first_step,
-    input  logic            [        3:0] steps,
+    input  logic      [              3:0] steps,
     output logic                          busy,
     input  logic                          pop,
     output logic                          head_valid,
-    output logic            [COUNT_W-1:0] head_count,
-    output logic            [   PE_W-1:0] head_first_pe,
+    output logic      [      COUNT_W-1:0] head_count,
+    output logic      [         PE_W-1:0] head_first_pe,
     output logic                          head_row_step,
     output logic                          second_valid,
-    output logic            [COUNT_W-1:0] second_count
+    output logic      [      COUNT_W-1:0] second_count
 );
 
   localparam int LEVEL_W = $clog2(DEPTH + 1);
@@ -99,35 +102,16 @@ module msw_tb_seg_active
     end
   end
 
-  logic                          out_valid;
+  logic                out_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  step_t                         out_step;
-  logic      [          PES-1:0] out_mask;
-  logic      [          PES-1:0] out_start;
-  logic      [          PES-1:0] out_last_row;
+  step_t               out_step;
+  logic  [    PES-1:0] out_mask;
+  logic  [    PES-1:0] out_start;
+  logic  [    PES-1:0] out_last_row;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      COUNT_W-1:0] out_count;
-  logic      [         PE_W-1:0] out_first_pe;
-  logic                          out_row_step;
-
-  // offsets of the walked job's passes
-  logic                          lookup;
-  logic      [ACTIVE_PASS_W-1:0] lookup_pass;
-  band_off_t                     lookup_lo;
-  band_off_t                     lookup_prev;
-
-  msw_tb_band_table #(
-      .PES(PES)
-  ) u_band (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .band     (band),
-      .passes   (ctx.passes),
-      .read     (lookup),
-      .read_pass(lookup_pass),
-      .lo       (lookup_lo),
-      .prev     (lookup_prev)
-  );
+  logic  [COUNT_W-1:0] out_count;
+  logic  [   PE_W-1:0] out_first_pe;
+  logic                out_row_step;
 
   msw_tb_active #(
       .PES(PES)

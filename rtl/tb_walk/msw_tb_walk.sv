@@ -15,7 +15,7 @@ module msw_tb_walk
     input  logic                                         abort,
     /* verilator lint_on SYMRSVDWORD */
     input  job_ctx_t                                     ctx,
-           msw_band_if.sink                              band,
+           msw_band_rd_if.client                         walk_table,
     input  core_id_t                                     core_id,
     input  logic                                         walk_start_valid,
     input  walk_start_t                                  walk_start,
@@ -124,14 +124,21 @@ module msw_tb_walk
       (ccw_rx.hdr.ftype == FLIT_WALK_START || ccw_rx.hdr.ftype == FLIT_HANDOFF);
 
   // pass offsets and shifts around the walk
-  logic                     arrive;
-  qlen_t                    arriving_row;
-  col_t                     first_lo;
-  rel_step_t                walk_jump;
-  rel_step_t [LANDINGS-1:0] land_shift;
-  logic                     path_wrapped;
+  logic                                        arrive;
+  qlen_t                                       arriving_row;
+  col_t                                        first_lo;
+  rel_step_t                                   walk_jump;
+  rel_step_t [LANDINGS-1:0]                    land_shift;
+  logic                                        path_wrapped;
+  logic                                        arrive_match;
+  logic      [DECODERS-1:0]                    lookup;
+  logic      [DECODERS-1:0][ACTIVE_PASS_W-1:0] lookup_pass;
+  band_off_t [DECODERS-1:0]                    lookup_lo;
+  band_off_t [DECODERS-1:0]                    lookup_prev;
 
   assign arrive = phase == WALK_WAIT && job_valid && (walk_start_valid || rx_take);
+  assign arrive_match = (walk_start_valid && walk_start.slot == job.slot &&
+      walk_start.epoch == job.epoch) || (rx_take && rx_match);
 
   always_comb begin
     if (walk_start_valid && walk_start.slot == job.slot && walk_start.epoch == job.epoch)
@@ -144,20 +151,25 @@ module msw_tb_walk
       .PES     (PES),
       .LANDINGS(LANDINGS)
   ) u_offsets (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (start),
-      .ctx       (job),
-      .band      (band),
-      .arrive    (arrive),
-      .arrive_row(arriving_row),
-      .enter     (phase == WALK_BEGIN),
-      .row       (row),
-      .wrapped   (path_wrapped),
-      .jump      (jump),
-      .first_lo  (first_lo),
-      .walk_jump (walk_jump),
-      .land_shift(land_shift)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .ctx         (job),
+      .walk_table  (walk_table),
+      .arrive      (arrive),
+      .arrive_match(arrive_match),
+      .arrive_row  (arriving_row),
+      .enter       (phase == WALK_BEGIN),
+      .row         (row),
+      .wrapped     (path_wrapped),
+      .jump        (jump),
+      .first_lo    (first_lo),
+      .walk_jump   (walk_jump),
+      .land_shift  (land_shift),
+      .lookup      (lookup),
+      .lookup_pass (lookup_pass),
+      .lookup_lo   (lookup_lo),
+      .lookup_prev (lookup_prev)
   );
 
   // store fetch and path
@@ -206,7 +218,10 @@ module msw_tb_walk
       .single_core        (single_core),
       .jump               (jump),
       .land_shift         (land_shift),
-      .band               (band),
+      .lookup             (lookup),
+      .lookup_pass        (lookup_pass),
+      .lookup_lo          (lookup_lo),
+      .lookup_prev        (lookup_prev),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
       .index_req_addr     (index_req_addr),
