@@ -1041,9 +1041,8 @@ Their 4-core columns, and every other row, are from before it, and
 ``make synth-table`` was not run again. The README gives the later
 ``make synth-unit`` figures of the pass controller, the lane array, the PE,
 the scheduler and the ring stop. The walker
-held four pass shift tables behind the RAM wrapper when its columns were
-taken, which are macros at both sizes. It now reads the band controller's
-table and holds none.
+now holds four pass shift tables behind the RAM wrapper, which are macros at
+both sizes.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1

@@ -620,9 +620,10 @@ above its own pass and takes it down to five passes below, and every pass
 jump takes the copy one pass lower. An entry is therefore rewritten only with
 the offset it already holds, or once its pass lies far above the walk, so a
 decoder that still decodes a segment of an earlier visit finds its offsets
-unchanged. Each decoder's lookup reads the ring, with the data in the next
-cycle, and the walker's checker asserts that every lookup of an adaptive job
-finds both of its passes in the ring.
+unchanged. The ring is wired to the three decoders, and each decoder looks up
+its two offsets in it by pass number and registers them, as the store does
+from its recent offsets. The walker's checker asserts that every lookup of an
+adaptive job finds both of its passes in the ring.
 
 .. list-table:: Pass offsets of the walk
    :header-rows: 1
@@ -714,12 +715,9 @@ ports are the boundary between it and the rest of the walker.
    * - ``walk_table``
      - Client
      - Reads of the band table
-   * - ``lookup``, ``lookup_pass``
-     - In, one per decoder
-     - Lookup of a decoder's active set and its pass
-   * - ``lookup_lo``, ``lookup_prev``
-     - Out, one per decoder
-     - lo_p and lo_(p-1) of the lookup, in the next cycle
+   * - ``ring``
+     - Out
+     - The offset ring, entry p mod 16 holding lo_p, to every decoder
 
 The walk reads one row a cycle from the RAM that holds its next cell and takes
 its PE's nibble. Its loop is the row read, the nibble select, the affine state

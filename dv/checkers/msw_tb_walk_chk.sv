@@ -334,23 +334,21 @@ module msw_tb_walk_chk
     );
 
   // passes in the decoders' offset ring, as the fill writes them in the cycle after its read
-  localparam int RING = 16;
-
-  int   ring_pass       [    RING];
+  int   ring_pass       [OFFSET_RING];
   logic fill_write;
   int   fill_write_pass;
-  logic lookup_held     [DECODERS];
-  int   lookup_lo_pass  [DECODERS];
-  int   lookup_prev_pass[DECODERS];
+  logic lookup_held     [   DECODERS];
+  int   lookup_lo_pass  [   DECODERS];
+  int   lookup_prev_pass[   DECODERS];
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       fill_write <= 1'b0;
-      for (int entry = 0; entry < RING; entry++) ring_pass[entry] <= -1;
+      for (int entry = 0; entry < OFFSET_RING; entry++) ring_pass[entry] <= -1;
     end else begin
       fill_write <= fill_read;
       fill_write_pass <= int'(fill_pass);
-      if (fill_write) ring_pass[fill_write_pass%RING] <= fill_write_pass;
+      if (fill_write) ring_pass[fill_write_pass%OFFSET_RING] <= fill_write_pass;
     end
   end
 
@@ -365,8 +363,8 @@ module msw_tb_walk_chk
         lookup_lo_pass[decoder]   = wanted;
         lookup_prev_pass[decoder] = (wanted == 0) ? 0 : wanted - 1;
       end
-      lookup_held[decoder] = ring_pass[lookup_lo_pass[decoder]%RING] == lookup_lo_pass[decoder] &&
-          ring_pass[lookup_prev_pass[decoder]%RING] == lookup_prev_pass[decoder];
+      lookup_held[decoder] = ring_pass[lookup_lo_pass[decoder]%OFFSET_RING] == lookup_lo_pass[decoder] &&
+          ring_pass[lookup_prev_pass[decoder]%OFFSET_RING] == lookup_prev_pass[decoder];
     end
   end
 
@@ -464,6 +462,14 @@ bind msw_tb_walk msw_tb_walk_chk #(
     .passes(job.passes),
     .fill_read(u_offsets.fill_read),
     .fill_pass(u_offsets.fill_pass),
-    .lookup(lookup),
-    .lookup_pass(lookup_pass)
+    .lookup({
+      u_fetch.gen_decoder[2].u_dec.u_active.lookup,
+      u_fetch.gen_decoder[1].u_dec.u_active.lookup,
+      u_fetch.gen_decoder[0].u_dec.u_active.lookup
+    }),
+    .lookup_pass({
+      u_fetch.gen_decoder[2].u_dec.u_active.lookup_pass,
+      u_fetch.gen_decoder[1].u_dec.u_active.lookup_pass,
+      u_fetch.gen_decoder[0].u_dec.u_active.lookup_pass
+    })
 );

@@ -36,10 +36,7 @@ module tb_segdec
   logic                           seg_done;
   logic                           seg_poisoned;
 
-  logic                     lookup;
-  logic [ACTIVE_PASS_W-1:0] lookup_pass;
-  band_off_t                lookup_lo;
-  band_off_t                lookup_prev;
+  band_off_t [OFFSET_RING-1:0] ring;
 
   msw_tb_seg_dec #(
       .PES        (PES),
@@ -49,10 +46,7 @@ module tb_segdec
       .rst_n              (rst_n),
       .clear              (clear),
       .ctx                (ctx),
-      .lookup             (lookup),
-      .lookup_pass        (lookup_pass),
-      .lookup_lo          (lookup_lo),
-      .lookup_prev        (lookup_prev),
+      .ring               (ring),
       .seg_valid          (seg_valid),
       .seg_ready          (seg_ready),
       .seg_first_lane     (seg_first_lane),
@@ -73,24 +67,18 @@ module tb_segdec
       .seg_poisoned       (seg_poisoned)
   );
 
-  // The walker's offsets of the job's passes, in the cycle after a lookup. A pass at or past the
-  // last one reads the last pass, and pass 0 stands for the pass before it.
-  always @(posedge clk) begin
-    if (lookup) begin
-      int last;
-      int wanted;
-      last   = pass_lo.size() - 1;
-      wanted = int'(lookup_pass);
-      if (last < 0) begin
-        lookup_lo   <= 'x;
-        lookup_prev <= 'x;
-      end else if (wanted > last) begin
-        lookup_lo   <= band_off_t'(pass_lo[last]);
-        lookup_prev <= band_off_t'(pass_lo[last]);
-      end else begin
-        lookup_lo   <= band_off_t'(pass_lo[wanted]);
-        lookup_prev <= band_off_t'(pass_lo[(wanted == 0) ? 0 : wanted-1]);
-      end
+  // The walker's ring of pass offsets. The walker keeps the passes around its walk there, and the
+  // bench keeps the sixteen passes around the one that the decoder looks up, so any segment of the
+  // job finds its offsets.
+  always_comb begin
+    int center;
+    center = int'(u_dut.u_active.lookup_pass);
+    if (center > pass_lo.size() - 1) center = pass_lo.size() - 1;
+    for (int entry = 0; entry < OFFSET_RING; entry++) begin
+      int pass;
+      pass = center - OFFSET_RING / 2 + (entry - center + OFFSET_RING / 2) % OFFSET_RING;
+      if (pass < center - OFFSET_RING / 2) pass += OFFSET_RING;
+      ring[entry] = (pass >= 0 && pass < pass_lo.size()) ? band_off_t'(pass_lo[pass]) : 'x;
     end
   end
 

@@ -5,33 +5,28 @@ module msw_tb_offsets
     parameter int PES = 64,
     parameter int LANDINGS = 3
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   start,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   start,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t                                               ctx,
+    input  job_ctx_t                               ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-           msw_band_rd_if.client                                   walk_table,
-    input  logic                                                   arrive,
-    input  logic                                                   arrive_match,
-    input  qlen_t                                                  arrive_row,
-    input  logic                                                   enter,
-    input  row_t                                                   row,
-    input  logic                                                   wrapped,
-    input  rel_step_t                                              jump,
-    output col_t                                                   first_lo,
-    output rel_step_t                                              walk_jump,
-    output rel_step_t            [LANDINGS-1:0]                    land_shift,
-    input  logic                 [DECODERS-1:0]                    lookup,
-    input  logic                 [DECODERS-1:0][ACTIVE_PASS_W-1:0] lookup_pass,
-    output band_off_t            [DECODERS-1:0]                    lookup_lo,
-    output band_off_t            [DECODERS-1:0]                    lookup_prev
+           msw_band_rd_if.client                   walk_table,
+    input  logic                                   arrive,
+    input  logic                                   arrive_match,
+    input  qlen_t                                  arrive_row,
+    input  logic                                   enter,
+    input  row_t                                   row,
+    input  logic                                   wrapped,
+    input  rel_step_t                              jump,
+    output col_t                                   first_lo,
+    output rel_step_t                              walk_jump,
+    output rel_step_t            [   LANDINGS-1:0] land_shift,
+    output band_off_t            [OFFSET_RING-1:0] ring
 );
 
   localparam int PE_W = $clog2(PES);
   // passes held above and below the walk's own pass for the decoders
-  localparam int RING = 16;
-  localparam int RING_W = $clog2(RING);
   localparam int ABOVE = 3;
   localparam int BELOW = 5;
 
@@ -134,16 +129,15 @@ module msw_tb_offsets
   assign first_lo = !adaptive ? col_t'(ctx.band_lo) : enter ? col_t'(band_lo) : lo_here;
 
   // The decoders' passes are read into a ring by pass number while the walker's own reads leave
-  // the table free. An arrival of the walked job reads from three passes above its pass down to five below it,
-  // and every pass jump one more below, so an entry is rewritten only with the offset it holds
-  // or once its pass lies far above the walk.
-  logic signed [ACTIVE_PASS_W:0] fill_floor;
-  logic signed [ACTIVE_PASS_W:0] fill_top;
-  logic signed [ACTIVE_PASS_W:0] arrive_pass;
-  logic signed [ACTIVE_PASS_W:0] last_pass;
-  logic                          fill_write;
-  logic        [     RING_W-1:0] fill_slot;
-  band_off_t   [       RING-1:0] ring;
+  // the table free. An arrival of the walked job reads from three passes above its pass down to
+  // five below it, and every pass jump one more below, so an entry is rewritten only with the
+  // offset it holds or once its pass lies far above the walk.
+  logic signed [  ACTIVE_PASS_W:0] fill_floor;
+  logic signed [  ACTIVE_PASS_W:0] fill_top;
+  logic signed [  ACTIVE_PASS_W:0] arrive_pass;
+  logic signed [  ACTIVE_PASS_W:0] last_pass;
+  logic                            fill_write;
+  logic        [OFFSET_RING_W-1:0] fill_slot;
 
   assign arrive_pass = (ACTIVE_PASS_W + 1)'(arrive_row >> (PE_W + 32'(ctx.group_log2)));
   assign last_pass = (ACTIVE_PASS_W + 1)'(ctx.passes) - 1;
@@ -167,31 +161,8 @@ module msw_tb_offsets
   end
 
   always_ff @(posedge clk) begin
-    if (fill_read) fill_slot <= RING_W'(fill_pass);
+    if (fill_read) fill_slot <= OFFSET_RING_W'(fill_pass);
     if (fill_write) ring[fill_slot] <= walk_table.lo;
-  end
-
-  // lookups of the decoders' active sets, by the same rules as the table's reads
-  logic [RING_W-1:0] last_slot;
-
-  assign last_slot = RING_W'(last_pass);
-
-  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : gen_lookup
-    logic              lookup_past;
-    logic [RING_W-1:0] lo_slot;
-    logic [RING_W-1:0] prev_slot;
-
-    assign lookup_past = lookup_pass[decoder] >= ACTIVE_PASS_W'(ctx.passes);
-    assign lo_slot = lookup_past ? last_slot : RING_W'(lookup_pass[decoder]);
-    assign prev_slot = lookup_past ? last_slot : (lookup_pass[decoder] == '0) ? '0 :
-        RING_W'(lookup_pass[decoder] - 1'b1);
-
-    always_ff @(posedge clk) begin
-      if (lookup[decoder]) begin
-        lookup_lo[decoder]   <= ring[lo_slot];
-        lookup_prev[decoder] <= ring[prev_slot];
-      end
-    end
   end
 
 endmodule

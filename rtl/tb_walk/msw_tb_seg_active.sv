@@ -7,25 +7,22 @@ module msw_tb_seg_active
     localparam int COUNT_W = $clog2(PES + 1),
     localparam int PE_W = $clog2(PES)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          clear,
-    input  job_ctx_t                      ctx,
-    output logic                          lookup,
-    output logic      [ACTIVE_PASS_W-1:0] lookup_pass,
-    input  band_off_t                     lookup_lo,
-    input  band_off_t                     lookup_prev,
-    input  logic                          start,
-    input  step_t                         first_step,
-    input  logic      [              3:0] steps,
-    output logic                          busy,
-    input  logic                          pop,
-    output logic                          head_valid,
-    output logic      [      COUNT_W-1:0] head_count,
-    output logic      [         PE_W-1:0] head_first_pe,
-    output logic                          head_row_step,
-    output logic                          second_valid,
-    output logic      [      COUNT_W-1:0] second_count
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  job_ctx_t                    ctx,
+    input  band_off_t [OFFSET_RING-1:0] ring,
+    input  logic                        start,
+    input  step_t                       first_step,
+    input  logic      [            3:0] steps,
+    output logic                        busy,
+    input  logic                        pop,
+    output logic                        head_valid,
+    output logic      [    COUNT_W-1:0] head_count,
+    output logic      [       PE_W-1:0] head_first_pe,
+    output logic                        head_row_step,
+    output logic                        second_valid,
+    output logic      [    COUNT_W-1:0] second_count
 );
 
   localparam int LEVEL_W = $clog2(DEPTH + 1);
@@ -102,16 +99,40 @@ module msw_tb_seg_active
     end
   end
 
-  logic                out_valid;
+  logic                          out_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  step_t               out_step;
-  logic  [    PES-1:0] out_mask;
-  logic  [    PES-1:0] out_start;
-  logic  [    PES-1:0] out_last_row;
+  step_t                         out_step;
+  logic      [          PES-1:0] out_mask;
+  logic      [          PES-1:0] out_start;
+  logic      [          PES-1:0] out_last_row;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [COUNT_W-1:0] out_count;
-  logic  [   PE_W-1:0] out_first_pe;
-  logic                out_row_step;
+  logic      [      COUNT_W-1:0] out_count;
+  logic      [         PE_W-1:0] out_first_pe;
+  logic                          out_row_step;
+
+  // Offsets of the walked job's passes, looked up in the walker's ring by pass number. A pass at
+  // or past the last one reads the last pass, whose offset then stands for both.
+  logic                          lookup;
+  logic      [ACTIVE_PASS_W-1:0] lookup_pass;
+  band_off_t                     lookup_lo;
+  band_off_t                     lookup_prev;
+  logic                          lookup_past;
+  logic      [OFFSET_RING_W-1:0] last_slot;
+  logic      [OFFSET_RING_W-1:0] lo_slot;
+  logic      [OFFSET_RING_W-1:0] prev_slot;
+
+  assign last_slot = OFFSET_RING_W'(ctx.passes - 1'b1);
+  assign lookup_past = lookup_pass >= ACTIVE_PASS_W'(ctx.passes);
+  assign lo_slot = lookup_past ? last_slot : OFFSET_RING_W'(lookup_pass);
+  assign prev_slot = lookup_past ? last_slot : (lookup_pass == '0) ? '0 :
+      OFFSET_RING_W'(lookup_pass - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      lookup_lo   <= ring[lo_slot];
+      lookup_prev <= ring[prev_slot];
+    end
+  end
 
   msw_tb_active #(
       .PES(PES)

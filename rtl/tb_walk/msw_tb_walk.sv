@@ -124,17 +124,14 @@ module msw_tb_walk
       (ccw_rx.hdr.ftype == FLIT_WALK_START || ccw_rx.hdr.ftype == FLIT_HANDOFF);
 
   // pass offsets and shifts around the walk
-  logic                                        arrive;
-  qlen_t                                       arriving_row;
-  col_t                                        first_lo;
-  rel_step_t                                   walk_jump;
-  rel_step_t [LANDINGS-1:0]                    land_shift;
-  logic                                        path_wrapped;
-  logic                                        arrive_match;
-  logic      [DECODERS-1:0]                    lookup;
-  logic      [DECODERS-1:0][ACTIVE_PASS_W-1:0] lookup_pass;
-  band_off_t [DECODERS-1:0]                    lookup_lo;
-  band_off_t [DECODERS-1:0]                    lookup_prev;
+  logic                        arrive;
+  qlen_t                       arriving_row;
+  col_t                        first_lo;
+  rel_step_t                   walk_jump;
+  rel_step_t [   LANDINGS-1:0] land_shift;
+  logic                        path_wrapped;
+  logic                        arrive_match;
+  band_off_t [OFFSET_RING-1:0] ring;
 
   assign arrive = phase == WALK_WAIT && job_valid && (walk_start_valid || rx_take);
   assign arrive_match = (walk_start_valid && walk_start.slot == job.slot &&
@@ -166,10 +163,7 @@ module msw_tb_walk
       .first_lo    (first_lo),
       .walk_jump   (walk_jump),
       .land_shift  (land_shift),
-      .lookup      (lookup),
-      .lookup_pass (lookup_pass),
-      .lookup_lo   (lookup_lo),
-      .lookup_prev (lookup_prev)
+      .ring        (ring)
   );
 
   // store fetch and path
@@ -218,10 +212,7 @@ module msw_tb_walk
       .single_core        (single_core),
       .jump               (jump),
       .land_shift         (land_shift),
-      .lookup             (lookup),
-      .lookup_pass        (lookup_pass),
-      .lookup_lo          (lookup_lo),
-      .lookup_prev        (lookup_prev),
+      .ring               (ring),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
       .index_req_addr     (index_req_addr),

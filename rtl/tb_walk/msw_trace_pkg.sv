@@ -70,6 +70,9 @@ package msw_trace_pkg;
   // active set of a step, and the width of the pass that it looks offsets up for
   localparam int ACTIVE_LATENCY = 8;
   localparam int ACTIVE_PASS_W = PASS_W + 1;
+  // passes in the walker's offset ring
+  localparam int OFFSET_RING = 16;
+  localparam int OFFSET_RING_W = $clog2(OFFSET_RING);
   // cycles that msw_tb_active needs a new ctx before its first step, not read by the RTL itself
   /* verilator lint_off UNUSEDPARAM */
   localparam int ACTIVE_SETUP = 2;
