@@ -286,8 +286,8 @@ in order, and the k-th pulse after a start is the offset of pass k+2.
        ``ceil(16384 / PES_PER_CORE)`` entries of 36 bits in ``msw_ram_sp``,
        written as each pass is announced. It is read once at the end of the
        job for the column of the best cell, and by the walker during the
-       walk through ``msw_band_rd_if``. It is the core's only copy of the
-       offsets.
+       walk through ``msw_band_rd_if``. It is the only table of every
+       pass's offset in the core.
    * - ``msw_band_if``
      - One pulse per pass, in pass order from pass 0 after every start, with
        the pass and its offset. A static job announces every pass at once,
@@ -620,8 +620,8 @@ passes in flops. The walker reads the band controller's table, which holds
 every pass's offset, once the job has announced all its passes. Its offset
 unit (``msw_tb_offsets``) translates band steps by the shift Δ at a pass jump,
 reads the offset of a handed-off cell's own pass, and copies the offsets of
-the passes around the walk into a 16-entry flop ring that answers the
-decoders. A core takes its next job only after its group's walk has
+the passes around the walk into a 16-entry flop ring, in which the decoders
+look up their passes. A core takes its next job only after its group's walk has
 completed, so the walk never shares the table with the passes of another
 job, and a core keeps one table. A static job uses the descriptor's offset
 throughout, so its stream, its decode and its cycles are those of a static

@@ -690,7 +690,8 @@ ports are the boundary between it and the rest of the walker.
      - Meaning
    * - ``arrive``, ``arrive_row``
      - In
-     - A walk start or handoff taken while the walker waits, and its row
+     - A walk start or flit received while the walker waits, and the row
+       it carries
    * - ``arrive_match``
      - In
      - The arrival carries the walked job's slot and epoch
