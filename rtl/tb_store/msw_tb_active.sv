@@ -146,21 +146,15 @@ module msw_tb_active
       // two bits, the largest of three periods that fits
       for (int bit_n = HIGH - 1; bit_n > HIGH - 1 - 2 * PAIRS; bit_n -= 2) begin
         logic [DIGIT_W-1:0] window;
-        logic [  DIGIT_W:0] less_one;
-        logic [  DIGIT_W:0] less_two;
-        logic [  DIGIT_W:0] less_three;
         window = next.remainder[bit_n+:DIGIT_W];
-        less_one = {1'b0, window} - {3'b0, period};
-        less_two = {1'b0, window} - {2'b0, period, 1'b0};
-        less_three = {1'b0, window} - {1'b0, three_period};
-        if (!less_three[DIGIT_W]) begin
-          next.remainder[bit_n+:DIGIT_W] = less_three[DIGIT_W-1:0];
+        if (window >= three_period) begin
+          next.remainder[bit_n+:DIGIT_W] = window - three_period;
           next.quotient[bit_n+:2] = 2'd3;
-        end else if (!less_two[DIGIT_W]) begin
-          next.remainder[bit_n+:DIGIT_W] = less_two[DIGIT_W-1:0];
+        end else if (window >= {1'b0, period, 1'b0}) begin
+          next.remainder[bit_n+:DIGIT_W] = window - {1'b0, period, 1'b0};
           next.quotient[bit_n+:2] = 2'd2;
-        end else if (!less_one[DIGIT_W]) begin
-          next.remainder[bit_n+:DIGIT_W] = less_one[DIGIT_W-1:0];
+        end else if (window >= {2'b0, period}) begin
+          next.remainder[bit_n+:DIGIT_W] = window - {2'b0, period};
           next.quotient[bit_n+:2] = 2'd1;
         end
       end
