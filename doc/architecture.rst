@@ -1341,22 +1341,20 @@ register bits and RAM macros for the default build (16 cores of 64 PEs with
 lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
-By the synthesis tool's layout estimate every unit but the 64-PE walker
-meets the clock at both sizes. The 64-PE walker misses by 83 ps and the 16-PE
-walker meets with +75 ps. The 64-PE miss is in the parse loop of a segment
-decoder (``mask_at`` to ``mask_at``), which met with +53 ps before the
-active set's division took two compares a stage. That change leaves the loop
-alone, and the loop's figure moves with any change of the decoders
-(Traceback code, Walker decode). The loop missed by 19 ps at 64 PEs
-(``mask_at`` to ``cells_at``) until the record parser formed the next miss
-field and literal mask offsets of every miss count before the count picks
-one. The 64-PE lane
+By the synthesis tool's layout estimate every unit meets the clock at both
+sizes. The 64-PE walker meets with +59 ps and the 16-PE walker with +24 ps.
+The 64-PE walker's latest path is the parse loop of a segment decoder, whose
+figure moves with changes elsewhere in the decoders (Traceback code, Walker
+decode). It missed by 19 ps at 64 PEs (``mask_at`` to ``cells_at``) until the
+record parser formed the next miss field and literal mask offsets of every
+miss count before the count picks one. The 64-PE lane
 array on its own, which missed by 6 ps from its ``head_f`` input port
 before PE 0 took the edge F input, meets with +30 ps.
 
 The walker and traceback store columns of the default build were taken
 again with ``make synth-unit`` at the default size after the active set's
-division change.
+division took two compares a stage and the decoders took their offsets from
+the walker's ring.
 Their 4-core columns, and every other row, are from before it, and
 ``make synth-table`` was not run again. The README gives the later
 ``make synth-unit`` figures of the pass controller, the lane array, the PE,
@@ -1397,16 +1395,16 @@ both sizes.
      - 11,773
      - 0
    * - Traceback store
-     - 107,157
+     - 107,033
      - 21,400
      - 17
      - 25,928
      - 5,783
      - 5
    * - Walker
-     - 168,683
-     - 20,552
-     - 16
+     - 171,445
+     - 20,796
+     - 12
      - 110,786
      - 21,762
      - 0
@@ -1542,11 +1540,11 @@ traceback store was laid out again after the active set's division change.
      - +151 ps
      - +12 ps
    * - Traceback store (``make pnr-tb_store``)
-     - 37,115
-     - 4,254
+     - 37,448
+     - 4,264
      - 5
-     - +464 ps
-     - +12 ps
+     - +506 ps
+     - +9 ps
    * - Walker (``make pnr-tb_walk``)
      - 128,208
      - 16,654

@@ -840,21 +840,19 @@ walk enters it at its last row.
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
-same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate at 16
-PEs, with 75 ps to spare and 138,048 cells, on a path of the fetch's run
-ahead. At 64 PEs it misses by 83 ps (168,683 cells) in a segment decoder's
-record parse, from the offset of the miss mask to the same register in the
-next record. That loop met with 53 ps to spare before the active set's
-division took two compares a stage, a change that leaves the loop's logic
-alone, and two other codings of the division gave -46 ps and -133 ps on the
-same loop, so the loop's figure moves with any change of the decoders. The
-synthesis trades spare time for area, and by its own estimate a build for
-speed would have about 569 ps to spare at 16 PEs. The store alone (``make
+same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
+59 ps to spare and 171,445 cells at 64 PEs, on a segment decoder's record
+parse from the offset of the miss mask to the next record's offset, and with
+24 ps and 139,400 cells at 16 PEs, on a path of the fetch's run ahead. The
+record parse has little margin at 64 PEs, and its figure moves with changes
+elsewhere in the decoders. With the same division written with explicit
+borrows in place of compares it missed by 141 ps. The store alone (``make
 synth-unit UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the
-same with ``PES=16``) meets the clock with 6 ps to spare and 107,157 cells at
-64 PEs, on a path of the record assembly's miss counts, and with 101 ps and
-32,127 cells at 16 PEs, on a path of the active set's PE ranges. Before the
-division change the store's latest path at 16 PEs ran into the divider.
+same with ``PES=16``) meets the clock with 11 ps to spare and 107,033 cells at
+64 PEs, on a path of the encoder's record choice, and with 95 ps and 32,211
+cells at 16 PEs, on a path of the active set's PE ranges. Before the active
+set's division took two compares a stage, the store's latest path at 16 PEs
+ran into the divider.
 
 Walker messages
 ---------------
