@@ -175,6 +175,8 @@ module lane_harness
     values.row_valid = i < rows;
     values.row_last  = i == rows - 1;
     values.row_final = (i <= last_row) && (i + PES > last_row);
+    values.row_cells = 1'b0;
+    values.row_end   = 1'b0;
     return values;
   endfunction
 

@@ -646,6 +646,8 @@ module msw_pass_ctrl
       .query_len(job.query_len),
       .target_len(job.target_len),
       .passes(job.passes),
+      .band_width(job.band_width),
+      .band_step(job.band_step),
       .load_pass(load_pass),
       .next_known(read_known[READ_LOAD]),
       .next_shift(read_shift[READ_LOAD]),

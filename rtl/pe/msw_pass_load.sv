@@ -14,6 +14,8 @@ module msw_pass_load
     input  qlen_t                         query_len,
     input  tlen_t                         target_len,
     input  pass_t                         passes,
+    input  band_width_t                   band_width,
+    input  band_shift_t                   band_step,
     output pass_t                         load_pass,
     input  logic                          next_known,
     input  logic signed [ BAND_SHIFT_W:0] next_shift,
@@ -139,6 +141,32 @@ module msw_pass_load
   assign edge_lane_poisoned = edge_second ? edge_poison[1][edge_nibble[5:3]] :
       edge_poison[0][edge_nibble[5:3]];
 
+  // columns past which a row's band start leaves the target, for this pass and for good
+  localparam int EDGE_W = 19;
+  typedef logic signed [EDGE_W-1:0] edge_wide_t;
+
+  logic       adaptive;
+  logic       local_mode;
+  logic       narrow_step;
+  edge_wide_t past_col;
+  edge_wide_t gone_col;
+  edge_wide_t above_col;
+  edge_wide_t edge_wide;
+  row_t       group_rows;
+  edge_wide_t gone_margin;
+  logic       row_in;
+  logic       row_cells;
+  logic       row_later;
+  assign adaptive    = band_step != '0;
+  assign local_mode  = mode == MODE_LOCAL;
+  assign group_rows  = row_t'(1) <<< group_rows_log2;
+  assign narrow_step = row_t'({1'b0, band_step}) <= group_rows;
+  assign edge_wide   = EDGE_W'(edge_j);
+  assign gone_margin = narrow_step ? '0 : EDGE_W'(band_step) - EDGE_W'(group_rows);
+  assign row_in      = row < $signed({1'b0, query_len});
+  assign row_cells   = row_in && (edge_wide >= 0) && (edge_wide < past_col);
+  assign row_later   = row + group_rows < $signed({1'b0, query_len});
+
   row_load_t row_values;
   always_comb begin
     for (int t = 0; t < NUM_SYMBOLS; t++) begin
@@ -151,10 +179,19 @@ module msw_pass_load
       endcase
     end
     row_values.edge_col  = wave_column(edge_j, target_len, edge_base);
-    row_values.row_valid = row < $signed({1'b0, query_len});
+    row_values.row_valid = row_in;
     row_values.row_last  = row == $signed({1'b0, query_len}) - 1;
     row_values.row_final = (row <= last_row) && (row + (row_t'(1) <<< group_rows_log2) > last_row);
     row_values.column_h  = row_values.row_valid ? row_column_h : SCORE_NEG_INF;
+    row_values.row_cells = 1'b0;
+    row_values.row_end   = 1'b0;
+    if (adaptive) begin
+      row_values.row_final = row_cells && !row_later;
+      row_values.row_cells = row_cells;
+      row_values.row_end   = !row_cells && (!row_later ||
+          ((edge_wide >= gone_col) && (narrow_step || local_mode)) ||
+          (local_mode && (edge_wide >= past_col) && (edge_wide >= above_col)));
+    end
   end
 
   // never-written lanes past Nq or Nt read as poisoned, so only lanes of used bases count
@@ -258,10 +295,14 @@ module msw_pass_load
       pass_row      <= core_row;
       pass_edge     <= edge_col;
       pass_column_h <= column_h;
+      past_col      <= EDGE_W'(target_len) + EDGE_W'(band_width) - 1;
+      gone_col      <= EDGE_W'(target_len) + EDGE_W'(band_width) - 1 + gone_margin;
+      above_col     <= {1'b0, {(EDGE_W - 1) {1'b1}}};
     end else if (pass_moves) begin
       pass_row      <= pass_row + (row_t'(1) <<< group_rows_log2);
       pass_edge     <= pass_edge + (col_t'(1) <<< group_rows_log2) + col_t'(next_shift);
       pass_column_h <= step_down(pass_column_h, column_h_pass_step);
+      above_col     <= past_col + EDGE_W'(group_rows) + EDGE_W'(next_shift);
     end
 
     if (state == LOAD_FETCH && rd_rsp_valid) begin

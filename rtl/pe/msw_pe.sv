@@ -288,16 +288,40 @@ module msw_pe
     end
   end
 
-  // first to last cell of the job
+  // first to last cell of the job. an adaptive row's flags of the next pass arrive with the
+  // shadow, which can be after the row's last cell, so the PE waits counted until they say
+  // whether a later row has a cell.
   logic started;
   logic finished;
+  logic waiting;
+  logic row_done;
+  logic next_loaded;
+  logic next_cells;
+  logic next_end;
+  logic unused_active_flags;
+  assign unused_active_flags = row_active.row_cells ^ row_active.row_end;
+  assign row_done    = advance && cell_computed && (token_current.last || col_current.last);
+  assign next_loaded = shadow_full || load_shadow;
+  assign next_cells  = shadow_full ? row_shadow.row_cells : load_data.row_cells;
+  assign next_end    = shadow_full ? row_shadow.row_end : load_data.row_end;
+
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       started  <= 1'b0;
       finished <= 1'b0;
-    end else if (advance && cell_computed) begin
-      started <= 1'b1;
-      if (row_active.row_final && (token_current.last || col_current.last)) finished <= 1'b1;
+      waiting  <= 1'b0;
+    end else begin
+      if (advance && cell_computed) begin
+        started <= 1'b1;
+        waiting <= 1'b0;
+      end
+      if (row_done) begin
+        if (row_active.row_final || (next_loaded && next_end)) finished <= 1'b1;
+        else if (!next_loaded || !next_cells) waiting <= 1'b1;
+      end else if (waiting && load_shadow) begin
+        if (load_data.row_end) finished <= 1'b1;
+        else if (load_data.row_cells) waiting <= 1'b0;
+      end
     end
   end
   assign active = (cell_computed || started) && !finished;

@@ -27,6 +27,8 @@ package msw_wave_pkg;
     logic      row_valid;
     logic      row_last;
     logic      row_final;
+    logic      row_cells;
+    logic      row_end;
   } row_load_t;
 
   typedef struct packed {
