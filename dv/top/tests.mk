@@ -56,10 +56,6 @@ $(foreach t,$(TOP_BAND_CODE_TESTS), \
 $(call msw_test,top_band_drift16,dv/top/top_tb.f,tb_top,+test=band_drift16,1,msw_top)
 $(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill +name=c4p32s64_band_spill $(TOP_BUILD_c4p32s64),1,msw_top)
 
-# PERF_ACTIVE leaves out a PE's last cells where its last row has a cell only at its pass's
-# offset, and counts too long where that row has one only at the descriptor's offset
-KNOWN_ISSUES += top_band_step_count top_c4p16s32_band_step_count
-
 # adaptive jobs that end UNREACHED, then jobs on the same cores
 $(call msw_test,top_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached,1,msw_top)
 $(call msw_test,top_c4p16s32_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached +name=c4p16s32_band_unreached $(TOP_BUILD_c4p16s32),1,msw_top)
