@@ -331,6 +331,25 @@ After a left shift the row source puts H and F of band step W+Δ of the
 spill row on PE 0's edge inputs, and the step sequence holds PE 0's last step
 of a pass until they are present.
 
+Each PE counts for ``PERF_ACTIVE`` from its first cell of the job until it
+ends its last row with a cell. The load gives every row two flags at its own
+pass's offset, one for a cell in the row and one for no cell in the row or in
+any later row of the PE. A static job marks the last row from the
+descriptor's offset instead. In an adaptive job the next pass's row tells
+whether a row was the PE's last, and that row is loaded only once
+lo_(p+1) is known, which can be after the row's last cell. A PE that has
+ended a row is therefore counted until its next row is loaded, and it stops
+in that cycle when the row's flags rule out a later cell. The count then
+exceeds the schedule's by the cycles from the PE's last cell to that load.
+
+With D above N a row of a PE can lie past column Nt-1 or before column 0
+while a later row of the same PE has cells again, so a row without a cell
+does not end the count on its own. Such a PE stays counted until one of its
+rows has a cell or it has no row left. In local mode the count also ends when
+the row lies past column Nt-1 and either the row before it did too or no step
+of D can bring the next row back, because the decision then holds for every
+later pass.
+
 Z-drop
 ~~~~~~
 
