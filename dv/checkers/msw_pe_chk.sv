@@ -15,7 +15,12 @@ module msw_pe_chk
     input ptr_t   ptr,
     input score_t h_out,
     input score_t edge_h,
-    input score_t edge_f
+    input score_t edge_f,
+    input logic   init,
+    input logic   started,
+    input logic   finished,
+    input logic   waiting,
+    input logic   load_end
 );
 
   // cell outputs are checked in the cycle after their step, while the job settings still hold
@@ -57,5 +62,17 @@ module msw_pe_chk
   edge_f_below_h :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> edge_ordered)
   else $error("%m: edge F above edge H");
+
+  // activity count
+  count_after_first_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) (finished || waiting) |-> started)
+  else $error("%m: activity ended or waiting before the first cell");
+
+  count_ends_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (finished && !init) |=> finished)
+  else $error("%m: PE counted again after its last cell");
+
+  late_end :
+  cover property (@(posedge clk) rst_n && waiting && !finished && load_shadow && load_end);
 
 endmodule

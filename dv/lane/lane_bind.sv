@@ -12,7 +12,12 @@ bind msw_pe msw_pe_chk u_pe_chk (
     .ptr          (ptr),
     .h_out        (h_out),
     .edge_h       (edge_h),
-    .edge_f       (edge_f)
+    .edge_f       (edge_f),
+    .init         (init),
+    .started      (started),
+    .finished     (finished),
+    .waiting      (waiting),
+    .load_end     (load_data.row_end)
 );
 
 bind msw_pass_ctrl msw_pass_ctrl_chk #(
