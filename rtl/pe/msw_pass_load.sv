@@ -157,6 +157,7 @@ module msw_pass_load
   logic       row_in;
   logic       row_cells;
   logic       row_later;
+  logic       next_past;
   assign adaptive    = band_step != '0;
   assign local_mode  = mode == MODE_LOCAL;
   assign group_rows  = row_t'(1) <<< group_rows_log2;
@@ -166,6 +167,7 @@ module msw_pass_load
   assign row_in      = row < $signed({1'b0, query_len});
   assign row_cells   = row_in && (edge_wide >= 0) && (edge_wide < past_col);
   assign row_later   = row + group_rows < $signed({1'b0, query_len});
+  assign next_past   = edge_wide + EDGE_W'(group_rows) + EDGE_W'(next_shift) >= past_col;
 
   row_load_t row_values;
   always_comb begin
@@ -186,7 +188,7 @@ module msw_pass_load
     row_values.row_cells = 1'b0;
     row_values.row_end   = 1'b0;
     if (adaptive) begin
-      row_values.row_final = row_cells && !row_later;
+      row_values.row_final = row_cells && (!row_later || (next_known && narrow_step && next_past));
       row_values.row_cells = row_cells;
       row_values.row_end   = !row_cells && (!row_later ||
           ((edge_wide >= gone_col) && (narrow_step || local_mode)) ||
