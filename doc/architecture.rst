@@ -336,9 +336,9 @@ ends its last row with a cell. The load gives every row two flags at its own
 pass's offset, one for a cell in the row and one for no cell in the row or in
 any later row of the PE. A static job marks the last row from the
 descriptor's offset instead. In an adaptive job lo_(p+1) tells whether a
-row of pass p is the PE's last. The load marks the row as the last when
-lo_(p+1) is already known as the row is written, which always holds in pass
-0. Otherwise the PE learns it from its row of pass p+1, which is loaded only
+row of pass p is the PE's last. With D at most N the load marks the row as
+the last when lo_(p+1) is already known as the row is written, which always
+holds in pass 0. Otherwise the PE learns it from its row of pass p+1, which is loaded only
 once lo_(p+1) is known and can arrive after the row's last cell. A PE that
 has ended a row is therefore counted until its next row is loaded, and it
 stops in that cycle when the row's flags rule out a later cell. The count
