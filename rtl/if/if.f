@@ -6,6 +6,7 @@ rtl/if/msw_dma_job_if.sv
 rtl/if/msw_fill_if.sv
 rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_job_if.sv
+rtl/if/msw_pass_plan_if.sv
 rtl/if/msw_ptr_if.sv
 rtl/if/msw_sbuf_rd_if.sv
 rtl/if/msw_sbuf_wr_if.sv

@@ -36,9 +36,7 @@ module msw_pass_ctrl
 );
 
   localparam int PES_LOG2 = $clog2(PES);
-  localparam int SLOT_WORDS_LOG2 = $clog2(SBUF_WORDS) - $clog2(NUM_CORES);
   localparam int STEP_SW = STEP_W + 1;
-  localparam int LOAD_MARGIN = 8;
   localparam logic [PES_LOG2:0] PES_COUNT = (PES_LOG2 + 1)'(PES);
 
   typedef enum logic [2:0] {
@@ -51,125 +49,34 @@ module msw_pass_ctrl
     JOB_REDUCE
   } job_state_e;
 
-  job_state_e       state;
-  job_ctx_t         job;
-  core_id_t         core;
-  logic       [3:0] tag_level;
-  core_id_t         unused_first_core;
-  logic             clear;
+  job_state_e state;
+  job_ctx_t   job;
+  logic       clear;
   assign clear = job_abort;
   logic traffic;
-  assign unused_first_core = job.first_core;
   assign busy = (state != JOB_IDLE) || traffic || evt_valid;
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      job  <= ctx;
-      core <= core_id;
-    end
+    if (start) job <= ctx;
   end
 
-  // job geometry
-  logic             first_core;
-  logic             last_core;
-  logic       [4:0] rows_log2;
-  row_t             core_row;
-  row_t             band_lo;
-  row_t             width;
-  row_t             query_rows;
-  row_t             target_cols;
-  sbuf_addr_t       region_base;
-  assign first_core = (job.group_pos == '0);
-  assign last_core = (job.group_pos == core_id_t'((1 << job.group_log2) - 1));
-  assign rows_log2 = 5'(PES_LOG2) + 5'(job.group_log2);
-  assign core_row = row_t'(job.group_pos) <<< PES_LOG2;
-  assign band_lo = row_t'(job.band_lo);
-  assign width = row_t'({1'b0, job.band_width});
-  assign query_rows = row_t'({1'b0, job.query_len});
-  assign target_cols = row_t'({1'b0, job.target_len});
-  assign region_base = sbuf_addr_t'(job.slot) << SLOT_WORDS_LOG2;
-
-  // first step of this core with a computed cell, capped at the band width
-  row_t last_row;
-  row_t top_row;
-  row_t lead_row;
-  row_t lead_offset;
-  row_t first_band_step;
-  logic has_rows;
-  assign top_row = (-band_lo - width + 1 > 0) ? -band_lo - width + 1 : '0;
-  assign last_row = (query_rows - 1 < target_cols - 1 - band_lo) ? query_rows - 1 :
-                                                                  target_cols - 1 - band_lo;
-  assign lead_row = (core_row > top_row) ? core_row : top_row;
-  assign lead_offset = (-lead_row - band_lo > 0) ? -lead_row - band_lo : '0;
-  assign has_rows = (lead_row <= last_row) && (lead_row <= core_row + row_t'(PES - 1));
-  assign first_band_step = has_rows ? ((lead_row - core_row) <<< 1) + lead_offset : width;
-
-  logic signed [STEP_W:0] step_begin;
-  logic signed [STEP_W:0] load_gate_step;
-  logic signed [STEP_W:0] edge_gate_step;
-  logic                   load_gated;
+  // job geometry and step plan
+  msw_pass_plan_if plan ();
+  logic                   last_core;
   logic signed [STEP_W:0] step_end;
-  logic signed [STEP_W:0] pass_span;
-  row_t                   element_first;
-  logic        [    21:0] spill_total;
-  logic signed [    25:0] gap_column;
-  logic signed [    25:0] gap_row;
-  logic signed [    25:0] gap_edge;
-  score_t                 column_h;
-  score_t                 boundary_h;
-  score_t                 edge_h;
-  col_t                   edge_j;
-  col_t                   boundary_col;
+  assign last_core = plan.last_core;
+  assign step_end  = plan.step_end;
 
-  function automatic score_t clamp_gap(input logic signed [25:0] value);
-    if (value < -26'sd524287) return SCORE_FLOOR;
-    if (value > 26'sd524287) return SCORE_CEIL;
-    return value[SCORE_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (state == JOB_SETUP) begin
-      step_begin <= STEP_SW'((first_band_step < width) ? first_band_step : width) - STEP_SW'(5);
-      load_gate_step <= STEP_SW'(first_band_step) - STEP_SW'(lead_row - core_row) -
-          STEP_SW'(LOAD_MARGIN);
-      edge_gate_step <= STEP_SW'(width) - STEP_SW'(1 + LOAD_MARGIN);
-      load_gated <= has_rows;
-      pass_span <= STEP_SW'(job.passes - 1'b1) * STEP_SW'(job.period);
-      spill_total <= 22'(job.passes - 1'b1) * 22'(job.band_width);
-      gap_column <= -(26'(job.gap_open) + 26'(core_row + 1) * 26'(job.gap_extend));
-      edge_j <= band_lo + width - 1;
-    end
-    if (state == JOB_PLAN) begin
-      step_end <= pass_span + STEP_SW'(2 * (PES - 1)) + STEP_SW'(width) - 1;
-      element_first <= (step_begin + STEP_SW'(2) > 0) ? row_t'(step_begin + STEP_SW'(2)) : '0;
-      gap_edge <= -(26'(job.gap_open) + 26'(edge_j + 1) * 26'(job.gap_extend));
-    end
-  end
-
-  // column -1 of the row above a pass, which the first core generates after a left shift
-  logic signed [       25:0] gap_pass_column;
-  score_t                    column_pass_h;
-  logic        [SCORE_W+1:0] column_pass_step;
-  always_ff @(posedge clk) begin
-    if (state == JOB_SETUP) begin
-      gap_pass_column <= -(26'(job.gap_open) + (26'(job.gap_extend) << rows_log2));
-    end
-  end
-  assign column_pass_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_pass_column);
-  assign column_pass_step = (job.mode == MODE_LOCAL) ? '0 :
-      (SCORE_W + 2)'(job.gap_extend) << rows_log2;
-
-  assign boundary_col = band_lo - 1 + element_first;
-  assign gap_row = -(26'(job.gap_open) +
-      (26'((boundary_col > 0) ? boundary_col : col_t'(0)) + 26'd1) * 26'(job.gap_extend));
-  assign boundary_h = clamp_gap(gap_row);
-  assign column_h = (job.mode == MODE_LOCAL) ? '0 : clamp_gap(gap_column);
-  always_comb begin
-    if (edge_j == -1) edge_h = '0;
-    else if (edge_j < 0 || edge_j >= target_cols) edge_h = SCORE_NEG_INF;
-    else if (job.mode == MODE_GLOBAL) edge_h = clamp_gap(gap_edge);
-    else edge_h = '0;
-  end
+  msw_pass_plan #(
+      .NUM_CORES(NUM_CORES),
+      .PES      (PES)
+  ) u_plan (
+      .clk     (clk),
+      .setup   (state == JOB_SETUP),
+      .planning(state == JOB_PLAN),
+      .job     (job),
+      .plan    (plan)
+  );
 
   // step counters for the step issued next (x) and the phases of x+2 and x+1.
   // element e of the row above enters the head at the end of step pT+e-2 together with the
@@ -259,7 +166,7 @@ module msw_pass_ctrl
       element_ready && sink_ready && rows_ready && ptr_space && offset_ready && edge_ready;
 
   // after a left shift PE 0's last step of a pass reads one cell past the band, from the spill row
-  assign edge_ready = !(adaptive && first_core && (phase1 == width_phase - 1) && (pass1 != '0) &&
+  assign edge_ready = !(adaptive && plan.first_core && (phase1 == width_phase - 1) && (pass1 != '0) &&
       (pass1 < job.passes) && (source_edge_pass != pass1));
 
   // the first pass loads one row a cycle while the core already runs. PE k reads its row
@@ -276,10 +183,10 @@ module msw_pass_ctrl
     if (!rst_n || clear) begin
       rows_ready <= 1'b0;
     end else begin
-      rows_ready <= (passes_loaded != '0) || (load_gated && (rows_all ||
-          (step + 1 < load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
+      rows_ready <= (passes_loaded != '0) || (plan.load_gated && (rows_all ||
+          (step + 1 < plan.load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
           (edges_all ||
-           (step + 1 < edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
+           (step + 1 < plan.edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
     end
   end
 
@@ -290,20 +197,20 @@ module msw_pass_ctrl
 
   always_ff @(posedge clk) begin
     if (state == JOB_PLAN) begin
-      step           <= step_begin;
-      phase2         <= (PERIOD_W + 1)'(step_begin + STEP_SW'(2));
-      phase1         <= (PERIOD_W + 1)'(step_begin + STEP_SW'(1));
+      step           <= plan.step_begin;
+      phase2         <= (PERIOD_W + 1)'(plan.step_begin + STEP_SW'(2));
+      phase1         <= (PERIOD_W + 1)'(plan.step_begin + STEP_SW'(1));
       pass2          <= '0;
       pass1          <= '0;
-      element_pass_j <= core_row + band_lo;
-      element_j      <= core_row + band_lo + col_t'(step_begin + STEP_SW'(2));
+      element_pass_j <= plan.core_row + plan.band_lo;
+      element_j      <= plan.core_row + plan.band_lo + col_t'(plan.step_begin + STEP_SW'(2));
     end else if (advance_next) begin
       step   <= step + 1'b1;
       phase2 <= phase_step(phase2, period_last);
       phase1 <= phase_step(phase1, period_last);
       if (phase2 == period_last) begin
-        element_pass_j <= element_pass_j + (col_t'(1) <<< rows_log2) + col_t'(next_shift);
-        element_j      <= element_pass_j + (col_t'(1) <<< rows_log2) + col_t'(next_shift);
+        element_pass_j <= element_pass_j + (col_t'(1) <<< plan.rows_log2) + col_t'(next_shift);
+        element_j      <= element_pass_j + (col_t'(1) <<< plan.rows_log2) + col_t'(next_shift);
       end else begin
         element_j <= element_j + 1'b1;
       end
@@ -327,10 +234,10 @@ module msw_pass_ctrl
     if (advance_next) begin
       pop_col    <= element_j;
       head_token <= token_next;
-      if (first_core && pass1 == '0) begin
-        head_edge_h <= edge_h;
+      if (plan.first_core && pass1 == '0) begin
+        head_edge_h <= plan.edge_h;
         head_edge_f <= SCORE_NEG_INF;
-      end else if (first_core && adaptive && pass1 == source_edge_pass) begin
+      end else if (plan.first_core && adaptive && pass1 == source_edge_pass) begin
         head_edge_h <= source_edge_h;
         head_edge_f <= source_edge_f;
       end else begin
@@ -342,7 +249,6 @@ module msw_pass_ctrl
   end
 
   // lane array
-  logic                       init;
   score_t                     head_h;
   score_t                     head_f;
   wave_col_t                  head_col;
@@ -360,16 +266,14 @@ module msw_pass_ctrl
   pe_best_t                   best;
   logic       [ PES_LOG2-1:0] best_index;
 
-  assign init = (state == JOB_PLAN);
-
   msw_lane_array #(
       .PES(PES)
   ) u_lanes (
       .clk            (clk),
       .rst_n          (rst_n),
       .advance_next   (advance_next),
-      .init           (init),
-      .init_step      (step_begin),
+      .init           (state == JOB_PLAN),
+      .init_step      (plan.step_begin),
       .band_width     (job.band_width),
       .mode           (job.mode),
       .gap_open_extend(job.gap_open_extend),
@@ -405,8 +309,6 @@ module msw_pass_ctrl
   band_off_t   band_evt_lo;
   logic        band_evt_taken;
   band_off_t   best_lo;
-  logic        unused_best_lo_sign;
-  assign unused_best_lo_sign = best_lo[BAND_OFF_W-1];
 
   msw_band_ctrl #(
       .PES    (PES),
@@ -464,112 +366,25 @@ module msw_pass_ctrl
   assign ptr.mask = ptr_mask;
 
   // shared buffer reads, tagged by requester and job
-  logic       source_req_valid;
-  logic       source_req_ready;
-  sbuf_addr_t source_req_addr;
-  logic       load_req_valid;
-  logic       load_req_ready;
-  sbuf_addr_t load_req_addr;
-  logic       tag_in_ready;
-  logic       tag_valid;
-  logic       tag_head;
-  logic       source_rsp_valid;
-  logic       load_rsp_valid;
+  msw_sbuf_rd_if source_rd ();
+  msw_sbuf_rd_if load_rd ();
+  logic tag_valid;
+  logic read_hold;
 
-  logic       read_hold;
-  sbuf_addr_t read_hold_addr;
-  logic       read_pending;
-  logic       read_waiting;
-  logic       read_waiting_load;
-  logic       pick_load;
-
-  // a request left waiting keeps its requester, so the address never changes under it
-  assign pick_load = read_waiting ? read_waiting_load : !source_req_valid;
-  assign read_pending = tag_in_ready && !read_hold &&
-      (pick_load ? load_req_valid : source_req_valid);
-  assign sbuf_rd.req_valid = read_hold || read_pending;
-  assign sbuf_rd.req_addr = read_hold ? read_hold_addr : (pick_load ? load_req_addr : source_req_addr);
-  assign source_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold && !pick_load;
-  assign load_req_ready = tag_in_ready && sbuf_rd.req_ready && !read_hold && pick_load;
-  assign sbuf_rd.rsp_ready = rst_n;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      read_waiting <= 1'b0;
-    end else begin
-      read_waiting      <= read_pending && !sbuf_rd.req_ready;
-      read_waiting_load <= pick_load;
-    end
-  end
-
-  // a read offered when the job stops is kept until taken, its data then dropped
-  always_ff @(posedge clk) begin
-    if (!rst_n) read_hold <= 1'b0;
-    else if (read_hold && sbuf_rd.req_ready) read_hold <= 1'b0;
-    else if (clear && read_pending && !sbuf_rd.req_ready) read_hold <= 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (clear && read_pending && !read_hold) read_hold_addr <= sbuf_rd.req_addr;
-  end
-
-  msw_fifo #(
-      .WIDTH(1),
-      .DEPTH(8)
-  ) u_read_tags (
+  msw_pass_read u_read (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sbuf_rd.req_valid && sbuf_rd.req_ready),
-      .in_ready (tag_in_ready),
-      .in_data  (read_hold || pick_load),
-      .out_valid(tag_valid),
-      .out_ready(sbuf_rd.rsp_valid),
-      .out_data (tag_head),
-      .level    (tag_level)
+      .clear    (clear),
+      .source   (source_rd),
+      .load     (load_rd),
+      .sbuf_rd  (sbuf_rd),
+      .tag_valid(tag_valid),
+      .read_hold(read_hold)
   );
 
-  // every read open or held at an abort is stale, and responses come back in order, so the
-  // next stale_reads responses are dropped whatever jobs start in the meantime
-  logic [3:0] stale_reads;
-  logic [3:0] reads_after;
-  logic       hold_after;
-
-  assign reads_after = tag_level + 4'(sbuf_rd.req_valid && sbuf_rd.req_ready) -
-      4'(sbuf_rd.rsp_valid && tag_valid);
-  assign hold_after = (read_hold && !sbuf_rd.req_ready) || (clear && read_pending && !sbuf_rd.req_ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) stale_reads <= '0;
-    else if (clear) stale_reads <= reads_after + 4'(hold_after);
-    else if (sbuf_rd.rsp_valid && tag_valid && stale_reads != '0) stale_reads <= stale_reads - 1'b1;
-  end
-
-  assign source_rsp_valid = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && !tag_head;
-  assign load_rsp_valid   = sbuf_rd.rsp_valid && tag_valid && (stale_reads == '0) && tag_head;
-
-  // clockwise receive: rows to the stream, the reduction to its holder
-  logic         flit_ours;
-  logic         ring_ready;
-  logic         reduce_hold;
-  reduce_flit_t reduce_in;
-  logic         reduce_taken;
-  assign flit_ours = (state != JOB_IDLE) && (cw_rx.hdr.slot == job.slot) && (cw_rx.hdr.epoch == job.epoch);
-  always_comb begin
-    cw_rx.ready = rst_n;
-    if (flit_ours && cw_rx.hdr.ftype == FLIT_ROW) cw_rx.ready = ring_ready;
-    if (flit_ours && cw_rx.hdr.ftype == FLIT_REDUCE) cw_rx.ready = rst_n && !reduce_hold;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear || start) reduce_hold <= 1'b0;
-    else if (cw_rx.valid && cw_rx.ready && flit_ours && cw_rx.hdr.ftype == FLIT_REDUCE)
-      reduce_hold <= 1'b1;
-    else if (reduce_taken) reduce_hold <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (cw_rx.valid && cw_rx.ready && cw_rx.hdr.ftype == FLIT_REDUCE) reduce_in <= cw_rx.payload;
-  end
+  // rows in from the ring
+  logic  ring_valid;
+  logic  ring_ready;
 
   logic  source_poisoned;
   logic  load_poisoned;
@@ -583,22 +398,22 @@ module msw_pass_ctrl
       .rst_n           (rst_n),
       .clear           (clear || start),
       .enable          (state == JOB_RUN || state == JOB_LOAD || state == JOB_DRAIN),
-      .first_core      (first_core),
+      .first_core      (plan.first_core),
       .mode            (job.mode),
       .gap_extend      (job.gap_extend),
       .target_len      (job.target_len),
-      .region_base     (region_base),
-      .boundary_col    (boundary_col),
-      .boundary_count  (band_width_t'(width - element_first)),
-      .boundary_gap_h  (boundary_h),
-      .spill_total     (spill_total),
+      .region_base     (plan.region_base),
+      .boundary_col    (plan.boundary_col),
+      .boundary_count  (plan.boundary_count),
+      .boundary_gap_h  (plan.boundary_h),
+      .spill_total     (plan.spill_total),
       .band_width      (job.band_width),
-      .ring_first_step (band_width_t'(element_first)),
+      .ring_first_step (band_width_t'(plan.element_first)),
       .adaptive        (adaptive),
-      .rows_log2       (rows_log2),
+      .rows_log2       (plan.rows_log2),
       .passes          (job.passes),
-      .column_pass_h   (column_pass_h),
-      .column_pass_step(column_pass_step),
+      .column_pass_h   (plan.column_pass_h),
+      .column_pass_step(plan.column_pass_step),
       .band_pass       (source_pass),
       .fetch_pass      (fetch_pass),
       .fetch_known     (read_known[READ_FETCH]),
@@ -613,13 +428,13 @@ module msw_pass_ctrl
       .target_ready    (target_ready),
       .target_words    (target_words),
       .spill_commit    (spill_commit),
-      .rd_req_valid    (source_req_valid),
-      .rd_req_ready    (source_req_ready),
-      .rd_req_addr     (source_req_addr),
-      .rd_rsp_valid    (source_rsp_valid),
-      .rd_rsp_data     (sbuf_rd.rsp_data),
-      .rd_rsp_poison   (sbuf_rd.rsp_poison),
-      .ring_valid      (cw_rx.valid && flit_ours && cw_rx.hdr.ftype == FLIT_ROW),
+      .rd_req_valid    (source_rd.req_valid),
+      .rd_req_ready    (source_rd.req_ready),
+      .rd_req_addr     (source_rd.req_addr),
+      .rd_rsp_valid    (source_rd.rsp_valid),
+      .rd_rsp_data     (source_rd.rsp_data),
+      .rd_rsp_poison   (source_rd.rsp_poison),
+      .ring_valid      (ring_valid),
       .ring_ready      (ring_ready),
       .ring_row        (cw_rx.payload),
       .advance         (advance),
@@ -649,23 +464,23 @@ module msw_pass_ctrl
       .load_pass(load_pass),
       .next_known(read_known[READ_LOAD]),
       .next_shift(read_shift[READ_LOAD]),
-      .region_base(region_base),
-      .group_rows_log2(rows_log2),
-      .core_row(core_row),
-      .last_row(last_row),
-      .edge_col(core_row + band_lo + width - 1),
-      .column_h(column_h),
-      .column_h_pass_step(column_pass_step),
+      .region_base(plan.region_base),
+      .group_rows_log2(plan.rows_log2),
+      .core_row(plan.core_row),
+      .last_row(plan.last_row),
+      .edge_col(plan.edge_col),
+      .column_h(plan.column_h),
+      .column_h_pass_step(plan.column_pass_step),
       .target_ready(target_ready),
       .target_words(target_words),
       .query_ready(query_ready),
       .query_taken(query_taken),
-      .rd_req_valid(load_req_valid),
-      .rd_req_ready(load_req_ready),
-      .rd_req_addr(load_req_addr),
-      .rd_rsp_valid(load_rsp_valid),
-      .rd_rsp_data(sbuf_rd.rsp_data),
-      .rd_rsp_poison(sbuf_rd.rsp_poison),
+      .rd_req_valid(load_rd.req_valid),
+      .rd_req_ready(load_rd.req_ready),
+      .rd_req_addr(load_rd.req_addr),
+      .rd_rsp_valid(load_rd.rsp_valid),
+      .rd_rsp_data(load_rd.rsp_data),
+      .rd_rsp_poison(load_rd.rsp_poison),
       .load_valid(load_valid),
       .load_active(load_active),
       .load_index(load_index),
@@ -709,8 +524,8 @@ module msw_pass_ctrl
       .last_core     (last_core),
       .band_width    (job.band_width),
       .passes        (job.passes),
-      .region_base   (region_base),
-      .first_step    ((BAND_W_W + 1)'(step_begin - STEP_SW'(2 * (PES - 1)))),
+      .region_base   (plan.region_base),
+      .first_step    ((BAND_W_W + 1)'(plan.step_begin - STEP_SW'(2 * (PES - 1)))),
       .tail_valid    (tail_valid),
       .tail_cell     (tail_cell),
       .tail_token    (tail_token),
@@ -737,106 +552,48 @@ module msw_pass_ctrl
   );
   assign sbuf_wr.req_spill = 1'b1;
 
-  // group best cell
-  logic         reduce_start;
-  logic         reduce_tx_valid;
-  reduce_flit_t reduce_tx;
-  logic         reduce_done;
-  logic         result_valid;
-  core_evt_t    result_evt;
-  qlen_t        best_row;
-  tlen_t        best_col;
-  logic         poisoned;
-  logic         poison_reported;
+  // best cell, events and clockwise send
+  logic reduce_start;
+  logic reduce_done;
+  logic poisoned;
   assign poisoned = source_poisoned || load_poisoned;
 
-  always_ff @(posedge clk) begin
-    if (state == JOB_DRAIN) begin
-      best_row <= qlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index));
-      best_col <= tlen_t'((row_t'(best.pass) <<< rows_log2) + core_row + row_t'(best_index) +
-                          (adaptive ? row_t'(best_lo) : band_lo) + row_t'(best.step));
-    end
-  end
-
-  msw_best_reduce u_reduce (
+  msw_pass_result #(
+      .PES(PES)
+  ) u_result (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (clear || start),
-      .start           (reduce_start),
-      .first_position  (first_core),
-      .last_position   (last_core),
-      .mode            (job.mode),
-      .score_only      (job.score_only),
-      .slot            (job.slot),
-      .epoch           (job.epoch),
-      .found           (best.valid),
-      .score           (best.score),
-      .row             (best_row),
-      .col             (best_col),
-      .tb_overflow     (tb_overflow && !job.score_only),
+      .clear           (clear),
+      .start           (start),
+      .active          (state != JOB_IDLE),
+      .drain           (state == JOB_DRAIN),
+      .reduce_start    (reduce_start),
+      .busy            (busy),
+      .job             (job),
+      .core_id         (core_id),
+      .plan            (plan),
+      .adaptive        (adaptive),
+      .best            (best),
+      .best_index      (best_index),
+      .best_lo         (best_lo),
       .poisoned        (poisoned),
-      .reduce_valid    (reduce_hold),
-      .reduce_in       (reduce_in),
-      .reduce_taken    (reduce_taken),
-      .tx_valid        (reduce_tx_valid),
-      .tx_ready        (cw_tx.ready && !row_tx_valid),
-      .tx_payload      (reduce_tx),
-      .evt_valid       (result_valid),
-      .evt             (result_evt),
+      .tb_overflow     (tb_overflow),
+      .cw_rx           (cw_rx),
+      .cw_tx           (cw_tx),
+      .ring_valid      (ring_valid),
+      .ring_ready      (ring_ready),
+      .row_tx_valid    (row_tx_valid),
+      .row_tx_ready    (row_tx_ready),
+      .row_tx_flit     (row_tx_flit),
+      .band_evt_pending(band_evt_pending),
+      .band_evt_lo     (band_evt_lo),
+      .band_evt_taken  (band_evt_taken),
+      .evt_valid       (evt_valid),
+      .evt             (evt),
       .walk_start_valid(walk_start_valid),
       .walk_start      (walk_start),
-      .done            (reduce_done)
+      .reduce_done     (reduce_done)
   );
-
-  // clockwise send
-  assign cw_tx.valid  = row_tx_valid || reduce_tx_valid;
-  assign row_tx_ready = cw_tx.ready;
-  always_comb begin
-    cw_tx.hdr       = '0;
-    cw_tx.hdr.ftype = row_tx_valid ? FLIT_ROW : FLIT_REDUCE;
-    cw_tx.hdr.dest  = core + 1'b1;
-    cw_tx.hdr.slot  = job.slot;
-    cw_tx.hdr.epoch = job.epoch;
-    cw_tx.payload   = row_tx_valid ? FLIT_PAYLOAD_W'(row_tx_flit) : FLIT_PAYLOAD_W'(reduce_tx);
-  end
-
-  // events: poison at once, the result at the end
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      evt_valid       <= 1'b0;
-      poison_reported <= 1'b0;
-    end else begin
-      evt_valid <= 1'b0;
-      if (start) poison_reported <= 1'b0;
-      if (busy && poisoned && !poison_reported) begin
-        evt_valid       <= 1'b1;
-        poison_reported <= 1'b1;
-      end else if (result_valid || band_evt_pending) begin
-        evt_valid <= 1'b1;
-      end
-    end
-  end
-
-  assign band_evt_taken = band_evt_pending && !(busy && poisoned && !poison_reported) &&
-      !result_valid;
-
-  always_ff @(posedge clk) begin
-    if (busy && poisoned && !poison_reported) begin
-      evt          <= '0;
-      evt.kind     <= CORE_EVT_ERROR;
-      evt.slot     <= job.slot;
-      evt.epoch    <= job.epoch;
-      evt.poisoned <= 1'b1;
-    end else if (result_valid) begin
-      evt <= result_evt;
-    end else if (band_evt_pending) begin
-      evt         <= '0;
-      evt.kind    <= CORE_EVT_BAND;
-      evt.slot    <= job.slot;
-      evt.epoch   <= job.epoch;
-      evt.band_lo <= band_evt_lo;
-    end
-  end
 
   // stopped jobs wait for their reads, writes and flits to leave
   logic [5:0] writes_open;

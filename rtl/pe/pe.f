@@ -4,6 +4,7 @@ rtl/if/msw_sbuf_wr_if.sv
 rtl/if/msw_flit_stream_if.sv
 rtl/if/msw_ptr_if.sv
 rtl/if/msw_band_if.sv
+rtl/if/msw_pass_plan_if.sv
 rtl/common/msw_fifo.sv
 rtl/common/msw_ram_sp.sv
 rtl/pe/msw_wave_pkg.sv
@@ -14,4 +15,7 @@ rtl/pe/msw_row_sink.sv
 rtl/pe/msw_pass_load.sv
 rtl/pe/msw_band_ctrl.sv
 rtl/pe/msw_best_reduce.sv
+rtl/pe/msw_pass_plan.sv
+rtl/pe/msw_pass_read.sv
+rtl/pe/msw_pass_result.sv
 rtl/pe/msw_pass_ctrl.sv
