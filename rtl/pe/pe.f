@@ -10,6 +10,8 @@ rtl/common/msw_ram_sp.sv
 rtl/pe/msw_wave_pkg.sv
 rtl/pe/msw_pe.sv
 rtl/pe/msw_lane_array.sv
+rtl/pe/msw_row_segment_if.sv
+rtl/pe/msw_row_segment.sv
 rtl/pe/msw_row_source.sv
 rtl/pe/msw_row_sink.sv
 rtl/pe/msw_pass_load.sv
