@@ -48,7 +48,7 @@ TEST_ORDER := $(foreach t,$(TEST_LONG),$(filter $(t),$(TESTS))) $(filter-out $(T
   $(filter-out $(TEST_LONG) $(test_top),$(TESTS))
 
 # coverage and formal targets
-include $(wildcard coverage/coverage.mk formal/formal.mk)
+include $(wildcard coverage/coverage.mk formal/formal.mk mutants/proofs/proofs.mk)
 
 # place and route, outside CI
 include pnr/pnr.mk
