@@ -121,6 +121,47 @@ its upstream neighbour used at band step m+1. The one base that the row above
 never held (column i+lo+W-1) is loaded into the PE as its edge base at pass
 load, together with its query base and profile.
 
+Pass controller
+~~~~~~~~~~~~~~~
+
+``msw_pass_ctrl`` keeps the job sequence, the step counters and the issue of
+each step to the lane array, and leaves the rest of a core's job to the units
+in the table. The job plan reaches the units that use it over
+``msw_pass_plan_if``, the row source and the pass load reach the read arbiter
+over one ``msw_sbuf_rd_if`` each, and the row source and its segment planner
+share ``msw_row_segment_if``.
+
+.. list-table:: Units of the pass controller
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``msw_pass_plan``
+     - Geometry of the job on this core, its first and last steps, the load
+       gates and the boundary values, registered in the setup and plan
+       cycles of each job
+   * - ``msw_pass_read``
+     - Arbiter of the row source's and the pass load's reads on the core's
+       read client, with a requester tag per read and the drop of the reads
+       that an abort leaves open
+   * - ``msw_pass_load``
+     - Query rows, profiles, column -1 values and edge bases into the PEs
+   * - ``msw_row_source``
+     - PE 0's input stream from the boundary row, the spill row or the ring
+   * - ``msw_row_segment``
+     - Segment plan of an adaptive pass for the row source, with its window
+       reads and the elements that it generates or skips
+   * - ``msw_row_sink``
+     - The last PE's row to the ring or to the spill row
+   * - ``msw_band_ctrl``
+     - Band decisions, the offset ring and the band table
+   * - ``msw_pass_result``
+     - Clockwise receive and send, the group's best cell reduction
+       (``msw_best_reduce``) and the core's events
+   * - ``msw_lane_array``
+     - The core's PEs
+
 Loop latency and R
 ~~~~~~~~~~~~~~~~~~
 
@@ -322,10 +363,11 @@ whose base field describes a column outside the band above, take their bases
 from the target window instead. The source requests the window words of a
 pass in the order its elements use them (the words of the left run, the spill
 words of the row, then the words of the right run), so all of them share the
-source's response queue. The requests follow a plan of their own, which moves
-to the next pass as soon as the last request of a pass is sent, so the reads
-of a pass start while PE 0 still takes the elements of the one before. A
-right shift skips the cells of a spill word in one cycle.
+source's response queue. The requests follow a plan of their own in
+``msw_row_segment``, which moves to the next pass as soon as the last request
+of a pass is sent, so the reads of a pass start while PE 0 still takes the
+elements of the one before. A right shift skips the cells of a spill word in
+one cycle.
 
 After a left shift the row source puts H and F of band step W+Δ of the
 spill row on PE 0's edge inputs, and the step sequence holds PE 0's last step
