@@ -14,7 +14,7 @@ interface msw_pass_plan_if;
   logic signed [   STEP_W:0] load_gate_step;
   logic signed [   STEP_W:0] edge_gate_step;
   logic                      load_gated;
-  row_t                      element_first;
+  band_width_t               ring_first_step;
   logic        [       21:0] spill_total;
   col_t                      boundary_col;
   band_width_t               boundary_count;
@@ -38,7 +38,7 @@ interface msw_pass_plan_if;
       output load_gate_step,
       output edge_gate_step,
       output load_gated,
-      output element_first,
+      output ring_first_step,
       output spill_total,
       output boundary_col,
       output boundary_count,
@@ -63,7 +63,7 @@ interface msw_pass_plan_if;
       input load_gate_step,
       input edge_gate_step,
       input load_gated,
-      input element_first,
+      input ring_first_step,
       input spill_total,
       input boundary_col,
       input boundary_count,

@@ -382,10 +382,9 @@ module msw_pass_ctrl
       .read_hold(read_hold)
   );
 
-  // rows in from the ring
+  // PE 0's stream and the pass load
   logic  ring_valid;
   logic  ring_ready;
-
   logic  source_poisoned;
   logic  load_poisoned;
   pass_t load_pass;
@@ -408,7 +407,7 @@ module msw_pass_ctrl
       .boundary_gap_h  (plan.boundary_h),
       .spill_total     (plan.spill_total),
       .band_width      (job.band_width),
-      .ring_first_step (band_width_t'(plan.element_first)),
+      .ring_first_step (plan.ring_first_step),
       .adaptive        (adaptive),
       .rows_log2       (plan.rows_log2),
       .passes          (job.passes),

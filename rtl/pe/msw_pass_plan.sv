@@ -91,7 +91,7 @@ module msw_pass_plan
     end
   end
   assign plan.step_begin = step_begin;
-  assign plan.element_first = element_first;
+  assign plan.ring_first_step = band_width_t'(element_first);
 
   // column -1 of the row above a pass, which the first core generates after a left shift
   logic signed [25:0] gap_pass_column;
