@@ -7,6 +7,7 @@ rtl/if/msw_band_if.sv
 rtl/if/msw_pass_plan_if.sv
 rtl/common/msw_fifo.sv
 rtl/common/msw_ram_sp.sv
+rtl/common/msw_ram_1r1w.sv
 rtl/pe/msw_wave_pkg.sv
 rtl/pe/msw_pe.sv
 rtl/pe/msw_lane_array.sv
@@ -21,3 +22,5 @@ rtl/pe/msw_pass_plan.sv
 rtl/pe/msw_pass_read.sv
 rtl/pe/msw_pass_result.sv
 rtl/pe/msw_pass_ctrl.sv
+rtl/pe/msw_zdrop_sel.sv
+rtl/pe/msw_zdrop_unit.sv
