@@ -227,17 +227,24 @@ module tb_band_ctrl
     end
   end
 
+  task automatic cell_gap();
+    cell_valid <= 1'b0;
+    @(negedge clk);
+  endtask
+
   task automatic send_row(input int pass);
+    // Drop cell_valid only in a gap, so that it is written once a step. Verilator keeps the
+    // first of two nonblocking writes in one step and lost every cell sent right after another.
     for (int m = 0; m < job.width; m++) begin
-      while ($urandom_range(0, 3) == 0) @(negedge clk);
+      while ($urandom_range(0, 3) == 0) cell_gap();
       cell_valid    <= 1'b1;
       cell_pass     <= pass_t'(pass);
       cell_step     <= band_width_t'(m);
       cell_computed <= row_computed[pass][m];
       cell_h        <= score_t'(row_h[pass][m]);
       @(negedge clk);
-      cell_valid <= 1'b0;
     end
+    cell_valid <= 1'b0;
   endtask
 
   // rows of the job: a peak at a chosen column, or none in the held cases
