@@ -33,11 +33,17 @@ module tb_tb_active #(
   // offsets of the job's passes, read a cycle after the lookup like the walker's table
   int pass_lo[$];
 
+  // Index the queue by a plain int. Verilator 5.052 stops with an internal error on a cast in
+  // the index of a queue read.
   function automatic int lo_of(input longint pass);
-    if (pass_lo.size() == 0) return 0;
-    if (pass < 0) return pass_lo[0];
-    if (pass >= pass_lo.size()) return pass_lo[pass_lo.size()-1];
-    return pass_lo[int'(pass)];
+    int last;
+    int index;
+    last = pass_lo.size() - 1;
+    if (last < 0) return 0;
+    index = last;
+    if (pass < 0) index = 0;
+    else if (pass < last) index = int'(pass);
+    return pass_lo[index];
   endfunction
 
   always @(posedge clk) begin
