@@ -35,6 +35,11 @@ module tb_band_ctrl
   band_off_t                    table_lo;
 
   msw_band_if band ();
+  msw_band_rd_if walk_table ();
+
+  // no walker reads the band table here
+  assign walk_table.read = 1'b0;
+  assign walk_table.pass = '0;
 
   always_ff @(posedge clk) if (start) job_ctx <= ctx;
 
@@ -72,7 +77,8 @@ module tb_band_ctrl
       .table_read   (table_read),
       .table_pass   (table_pass),
       .table_lo     (table_lo),
-      .band         (band)
+      .band         (band),
+      .walk_table   (walk_table)
   );
 
   // one job of the bench: its rows and the offsets the rule gives
