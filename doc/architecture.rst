@@ -121,6 +121,47 @@ its upstream neighbour used at band step m+1. The one base that the row above
 never held (column i+lo+W-1) is loaded into the PE as its edge base at pass
 load, together with its query base and profile.
 
+Pass controller
+~~~~~~~~~~~~~~~
+
+``msw_pass_ctrl`` keeps the job sequence, the step counters and the issue of
+each step to the lane array, and leaves the rest of a core's job to the units
+in the table. The job plan reaches the units that use it over
+``msw_pass_plan_if``, the row source and the pass load reach the read arbiter
+over one ``msw_sbuf_rd_if`` each, and the row source and its segment planner
+share ``msw_row_segment_if``.
+
+.. list-table:: Units of the pass controller
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``msw_pass_plan``
+     - Geometry of the job on this core, its first and last steps, the load
+       gates and the boundary values, registered in the setup and plan
+       cycles of each job
+   * - ``msw_pass_read``
+     - Arbiter of the row source's and the pass load's reads on the core's
+       read client, with a requester tag per read and the drop of the reads
+       that an abort leaves open
+   * - ``msw_pass_load``
+     - Query rows, profiles, column -1 values and edge bases into the PEs
+   * - ``msw_row_source``
+     - PE 0's input stream from the boundary row, the spill row or the ring
+   * - ``msw_row_segment``
+     - Segment plan of an adaptive pass for the row source, with its window
+       reads and the elements that it generates or skips
+   * - ``msw_row_sink``
+     - The last PE's row to the ring or to the spill row
+   * - ``msw_band_ctrl``
+     - Band decisions, the offset ring and the band table
+   * - ``msw_pass_result``
+     - Clockwise receive and send, the group's best cell reduction
+       (``msw_best_reduce``) and the core's events
+   * - ``msw_lane_array``
+     - The core's PEs
+
 Loop latency and R
 ~~~~~~~~~~~~~~~~~~
 
@@ -282,9 +323,12 @@ in order, and the k-th pulse after a start is the offset of pass k+2.
        core's row source and the last core's spill writer each read their
        own pass.
    * - Band table
-     - The offset of every pass, ``ceil(16384 / PES_PER_CORE)`` entries of
-       18 bits in ``msw_ram_sp``, written as each pass is announced and read
-       once at the end of the job for the column of the best cell.
+     - The offset of every pass and of the pass before it,
+       ``ceil(16384 / PES_PER_CORE)`` entries of 36 bits in ``msw_ram_sp``,
+       written as each pass is announced. It is read once at the end of the
+       job for the column of the best cell, and by the walker during the
+       walk through ``msw_band_rd_if``. It is the only table of every
+       pass's offset in the core.
    * - ``msw_band_if``
      - One pulse per pass, in pass order from pass 0 after every start, with
        the pass and its offset. A static job announces every pass at once,
@@ -322,10 +366,11 @@ whose base field describes a column outside the band above, take their bases
 from the target window instead. The source requests the window words of a
 pass in the order its elements use them (the words of the left run, the spill
 words of the row, then the words of the right run), so all of them share the
-source's response queue. The requests follow a plan of their own, which moves
-to the next pass as soon as the last request of a pass is sent, so the reads
-of a pass start while PE 0 still takes the elements of the one before. A
-right shift skips the cells of a spill word in one cycle.
+source's response queue. The requests follow a plan of their own in
+``msw_row_segment``, which moves to the next pass as soon as the last request
+of a pass is sent, so the reads of a pass start while PE 0 still takes the
+elements of the one before. A right shift skips the cells of a spill word in
+one cycle.
 
 After a left shift the row source puts H and F of band step W+Δ of the
 spill row on PE 0's edge inputs, and the step sequence holds PE 0's last step
@@ -635,13 +680,17 @@ from the pass controller's announcements (``msw_band_if``), one a pass in pass
 order. The encoder and the walker's decoders derive the active PEs of a step
 from the offset of each PE's own pass, because the PEs of one step can belong
 to two passes at the wrap. The store keeps the offsets of the last eight
-passes in flops. The walker keeps every pass's offset of its job in shift
-tables of ceil(16,384 / ``PES_PER_CORE``) entries behind ``msw_ram_sp``, one
-copy for each decoder and one for the walker itself, which translates band
-steps by the shift Δ at a pass jump and reads the offset of a handed-off
-cell's own pass. A static job uses the descriptor's offset throughout, so its
-stream, its decode and its cycles are those of a static band. The tables are
-described in the Pass offsets section of Traceback code.
+passes in flops. The walker reads the band controller's table, which holds
+every pass's offset, once the job has announced all its passes. Its offset
+unit (``msw_tb_offsets``) translates band steps by the shift Δ at a pass jump,
+reads the offset of a handed-off cell's own pass, and copies the offsets of
+the passes around the walk into a 16-entry flop ring, in which the decoders
+look up their passes. A core takes its next job only after its group's walk has
+completed, so the walk never shares the table with the passes of another
+job, and a core keeps one table. A static job uses the descriptor's offset
+throughout, so its stream, its decode and its cycles are those of a static
+band. The reads are described in the Pass offsets section of Traceback
+code.
 
 CIGAR staging
 ~~~~~~~~~~~~~
@@ -1086,14 +1135,27 @@ which its enable is known. A macro is reached at
      - 2048 × 32 bits, SECDED
      - 1 fakeram7_2048x39
      - 1 per core, 16
+   * - Band table
+     - ceil(16,384 / ``PES_PER_CORE``) × 36 bits, 256 × 36 at 64 PEs
+     - 1 fakeram_256x64
+     - 1 per core, 16
+   * - Walker's decoded rows
+     - 3 RAMs of 64 × (``PES_PER_CORE`` × 4) bits
+     - 4 fakeregfile_64x64 per RAM at 64 PEs
+     - 12 per core, 192
    * - Descriptor queue
      - 16 × 528 bits
      - 9 fakeregfile_64x64
      - 9
    * - Scheduler job records
-     - 16 × 438 bits
-     - 7 fakeregfile_64x64
-     - 7
+     - 16 × 481 bits
+     - 8 fakeregfile_64x64
+     - 8
+
+A core of the default build holds 30 macros (17 fakeram7_2048x39, 12
+fakeregfile_64x64 and one fakeram_256x64), 480 in all, and the build holds
+561: 336 fakeram7_2048x39, 209 fakeregfile_64x64 and 16 fakeram_256x64. The
+counts are those of the tree that ``make ram-audit`` elaborates.
 
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.

@@ -35,6 +35,11 @@ module tb_band_ctrl
   band_off_t                    table_lo;
 
   msw_band_if band ();
+  msw_band_rd_if walk_table ();
+
+  // no walker reads the band table here
+  assign walk_table.read = 1'b0;
+  assign walk_table.pass = '0;
 
   always_ff @(posedge clk) if (start) job_ctx <= ctx;
 
@@ -72,7 +77,8 @@ module tb_band_ctrl
       .table_read   (table_read),
       .table_pass   (table_pass),
       .table_lo     (table_lo),
-      .band         (band)
+      .band         (band),
+      .walk_table   (walk_table)
   );
 
   // one job of the bench: its rows and the offsets the rule gives
@@ -227,17 +233,24 @@ module tb_band_ctrl
     end
   end
 
+  task automatic cell_gap();
+    cell_valid <= 1'b0;
+    @(negedge clk);
+  endtask
+
   task automatic send_row(input int pass);
+    // Drop cell_valid only in a gap, so that it is written once a step. Verilator keeps the
+    // first of two nonblocking writes in one step and lost every cell sent right after another.
     for (int m = 0; m < job.width; m++) begin
-      while ($urandom_range(0, 3) == 0) @(negedge clk);
+      while ($urandom_range(0, 3) == 0) cell_gap();
       cell_valid    <= 1'b1;
       cell_pass     <= pass_t'(pass);
       cell_step     <= band_width_t'(m);
       cell_computed <= row_computed[pass][m];
       cell_h        <= score_t'(row_h[pass][m]);
       @(negedge clk);
-      cell_valid <= 1'b0;
     end
+    cell_valid <= 1'b0;
   endtask
 
   // rows of the job: a peak at a chosen column, or none in the held cases

@@ -36,7 +36,7 @@ module tb_segdec
   logic                           seg_done;
   logic                           seg_poisoned;
 
-  msw_band_if band ();
+  band_off_t [OFFSET_RING-1:0] ring;
 
   msw_tb_seg_dec #(
       .PES        (PES),
@@ -46,7 +46,7 @@ module tb_segdec
       .rst_n              (rst_n),
       .clear              (clear),
       .ctx                (ctx),
-      .band               (band),
+      .ring               (ring),
       .seg_valid          (seg_valid),
       .seg_ready          (seg_ready),
       .seg_first_lane     (seg_first_lane),
@@ -66,6 +66,21 @@ module tb_segdec
       .seg_done           (seg_done),
       .seg_poisoned       (seg_poisoned)
   );
+
+  // The walker's ring of pass offsets. The walker keeps the passes around its walk there, and the
+  // bench keeps the sixteen passes around the one that the decoder looks up, so any segment of the
+  // job finds its offsets.
+  always_comb begin
+    int center;
+    center = int'(u_dut.u_active.lookup_pass);
+    if (center > pass_lo.size() - 1) center = pass_lo.size() - 1;
+    for (int entry = 0; entry < OFFSET_RING; entry++) begin
+      int pass;
+      pass = center - OFFSET_RING / 2 + (entry - center + OFFSET_RING / 2) % OFFSET_RING;
+      if (pass < center - OFFSET_RING / 2) pass += OFFSET_RING;
+      ring[entry] = (pass >= 0 && pass < pass_lo.size()) ? band_off_t'(pass_lo[pass]) : 'x;
+    end
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -570,7 +585,6 @@ module tb_segdec
   endtask
 
   initial begin
-    band.valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if (!$value$plusargs("name=%s", report_name)) report_name = {"segdec_", test_name};
     if (!$value$plusargs("segments=%d", segment_count)) segment_count = 60;
@@ -626,16 +640,6 @@ module tb_segdec
     place_errors();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
-
-    // every pass's offset reaches the decoder's shift table before the first segment
-    foreach (pass_lo[pass]) begin
-      band.valid <= 1'b1;
-      band.pass  <= pass_t'(pass);
-      band.lo    <= band_off_t'(pass_lo[pass]);
-      @(posedge clk);
-    end
-    band.valid <= 1'b0;
     @(posedge clk);
 
     for (int seg = 0; seg < segment_count; seg++) begin
