@@ -383,12 +383,12 @@ any later row of the PE. A static job marks the last row from the
 descriptor's offset instead. In an adaptive job lo_(p+1) tells whether a
 row of pass p is the PE's last. With D at most N the load marks the row as
 the last when lo_(p+1) is already known as the row is written, which always
-holds in pass 0. Otherwise the PE learns it from its row of pass p+1, which is loaded only
-once lo_(p+1) is known and can arrive after the row's last cell. A PE that
-has ended a row is therefore counted until its next row is loaded, and it
-stops in that cycle when the row's flags rule out a later cell. The count
-then exceeds the schedule's by the cycles from the PE's last cell to that
-load.
+holds in pass 0. Otherwise the PE learns it from its row of pass p+1,
+which is loaded only once lo_(p+1) is known and can arrive after the row's
+last cell. A PE that has ended a row is therefore counted until its next
+row is loaded, and it stops in that cycle when the row's flags rule out a
+later cell. For such a PE the count exceeds the schedule's by the cycles
+from its last cell to that load.
 
 With D above N a row of a PE can lie past column Nt-1 or before column 0
 while a later row of the same PE has cells again, so a row without a cell
