@@ -89,8 +89,10 @@ module tb_tbcode #(
   int behind_jobs = 0;
   int behind_fitting = 0;
   // adaptive band: the shift S, and a net drift of the path in insertions or deletions a thousand
+  // unless +drifting=0 keeps the simulated pairs
   int shift = 0;
   int drift = 0;
+  int drifting = 1;
   int modes[$];
   string name = "tbcode";
   int failures = 0;
@@ -150,8 +152,15 @@ module tb_tbcode #(
     ref_dp_t  dp;
 
     ref_simulated_job(mode, query_len, flank, width, job);
-    if (shift > 0) drifting_job(mode, job);
+    if (shift > 0 && drifting != 0) begin
+      drifting_job(mode, job);
+    end else if (shift > 0) begin
+      ref_set_band(job, shift, group_log2, PES);
+      if (ref_job_invalid(job, group_log2))
+        $fatal(1, "adaptive %s job is invalid", mode_name[mode]);
+    end
     ref_fill(job, dp);
+    if (shift > 0) show_offsets(mode, dp.pass_lo);
 
     bits  = 0;
     cells = 0;
@@ -164,6 +173,29 @@ module tb_tbcode #(
       cells += core_cells;
     end
   endtask
+
+  // how far the band of a pair moved
+  function automatic void show_offsets(input int mode, input int pass_lo[$]);
+    int lowest;
+    int highest;
+    int largest_move;
+    int moves;
+    lowest = pass_lo[0];
+    highest = pass_lo[0];
+    largest_move = 0;
+    moves = 0;
+    for (int pass = 1; pass < pass_lo.size(); pass++) begin
+      int move;
+      move = pass_lo[pass] - pass_lo[pass-1];
+      if (move < 0) move = -move;
+      if (move > largest_move) largest_move = move;
+      if (move > 0) moves++;
+      if (pass_lo[pass] < lowest) lowest = pass_lo[pass];
+      if (pass_lo[pass] > highest) highest = pass_lo[pass];
+    end
+    $display("tbcode offsets %s: %0d passes, %0d moves of up to %0d, offsets %0d to %0d",
+             mode_name[mode], pass_lo.size(), moves, largest_move, lowest, highest);
+  endfunction
 
   // A pair whose path drifts by half the band's step a pass (the drift of the top-level band
   // tests, at most 25%), unless +drift gives it in insertions or deletions a thousand. A global
@@ -480,6 +512,7 @@ module tb_tbcode #(
     void'($value$plusargs("behind=%d", behind_jobs));
     void'($value$plusargs("shift=%d", shift));
     void'($value$plusargs("drift=%d", drift));
+    void'($value$plusargs("drifting=%d", drifting));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -506,6 +539,7 @@ module tb_tbcode #(
       longint cells;
       longint total_bits;
       longint total_cells;
+      string band_text;
       mode = mode_list[n] - "0";
       total_bits = 0;
       total_cells = 0;
@@ -514,10 +548,12 @@ module tb_tbcode #(
         total_bits += bits;
         total_cells += cells;
       end
+      if (shift == 0) band_text = "";
+      else if (drifting != 0) band_text = $sformatf(" shift %0d drift %0d", shift, drift);
+      else band_text = $sformatf(" shift %0d", shift);
       $display("tbcode %s band %0d PEs %0d query %0d%s%s: %0d store bits, %0d raw bits, %.1f%%",
                mode_name[mode], width, PES, query_len, (group_log2 > 0) ? $sformatf
-               (" group %0d", 1 << group_log2) : "", (shift > 0) ? $sformatf
-               (" shift %0d drift %0d", shift, drift) : "", total_bits, 4 * total_cells,
+               (" group %0d", 1 << group_log2) : "", band_text, total_bits, 4 * total_cells,
                100.0 * total_bits / (4.0 * total_cells));
       checks++;
       if (limit != 0 && 2 * total_bits > 4 * total_cells) begin

@@ -30,12 +30,27 @@ $(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_band_$(p)_128_four,dv/tbcode/tb
 $(foreach p,$(TBCODE_PES),$(call msw_test,tbcode_band_$(p)_256_two,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
   +query=1000 +flank=100 +width=256 +pairs=1 +shift=16 +group_log2=1 +name=tbcode_band_$(p)_256_two,33))
 
+# adaptive bands of a shift of 16 and of 32 on the pairs, sizes and seeds of the static cases above
+TBCODE_SHIFTS := 16 32
+TBCODE_SHIFT_SHAPES := 128 256 1024 1024_300 1024_two
+tbcode_shape_args = $(strip \
+  $(if $(filter 1024_300,$(1)),+query=300 +width=1024, \
+  $(if $(filter 1024_two,$(1)),+query=1000 +width=1024 +group_log2=1, \
+  +query=$(call tbcode_query,$(1)) +width=$(1))))
+TBCODE_SHIFT_TESTS := $(foreach s,$(TBCODE_SHIFTS),$(foreach p,$(TBCODE_PES), \
+  $(foreach b,$(TBCODE_SHIFT_SHAPES),tbcode_shift$(s)_$(p)_$(b))))
+$(foreach s,$(TBCODE_SHIFTS),$(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_SHIFT_SHAPES), \
+  $(call msw_test,tbcode_shift$(s)_$(p)_$(b),dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+    $(call tbcode_shape_args,$(b)) +flank=100 +pairs=2 +shift=$(s) +drifting=0 \
+    +name=tbcode_shift$(s)_$(p)_$(b),1))))
+
 # the store exceeds half the raw bits on the heaviest drifts, see the known issues
 KNOWN_ISSUES += tbcode_band_16_1024 tbcode_band_32_1024 tbcode_band_16_128_four tbcode_band_16_256_two
 
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
-TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS) $(TBCODE_BAND_TESTS)
+TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS) $(TBCODE_BAND_TESTS) \
+  $(TBCODE_SHIFT_TESTS)
 tbcode: $(foreach t,$(TBCODE_ALL),$(TEST_DIR)/$(t)/result)
 	@for t in $(TBCODE_ALL); do \
 	  grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
