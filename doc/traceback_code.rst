@@ -926,73 +926,276 @@ two-core group.
 Every case stays at or under 45.1%, which local mode reaches with a 128-column
 band at 16 PEs.
 
-Adaptive bands are measured on one drifting pair for each case, with a shift S
-of 16 and the pair of the top-level band tests: 3% substitutions and a net
-drift of deletions that moves the path by half the step D a pass (500 D / N
-per thousand bases, at most 250). The store holds every pass at its own
-offset, and the bench announces each pass before its first pointer word and
-checks the written lanes against the reference encoder as for a static band.
-The drift is heavier where a pass holds fewer rows.
+Adaptive bands are measured on pairs drawn as for every static case above,
+with 5% substitutions and 1% indels, at a shift S of 16 and of 32
+(``tbcode_shift16_*`` and ``tbcode_shift32_*``), and on one drifting pair for
+each of nine cases with S = 16 (``tbcode_band_*``). The drifting pair is that of the top-level band
+tests: 3% substitutions and a net drift of deletions that moves the path by
+half the step D a pass (500 D / N per thousand bases, at most 250). The drift
+is heavier where a pass holds fewer rows. The store holds every pass at its
+own offset, and the bench announces each pass before its first pointer word
+and checks the written lanes against the reference encoder as for a static
+band.
 
 .. list-table:: Store bits against raw pointer bits, adaptive band (``make tbcode``)
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 34 8 10 16 16 16
 
    * - Band, PEs, cores
+     - S
      - Drift
      - Local
      - Global
      - Semi-global
+   * - 128, 16, one core
+     - 16
+     - None
+     - 45.2%
+     - 33.1%
+     - 33.4%
+   * - 128, 16, one core
+     - 32
+     - None
+     - 45.2%
+     - 33.1%
+     - 33.4%
+   * - 128, 32, one core
+     - 16
+     - None
+     - 42.8%
+     - 28.7%
+     - 30.0%
+   * - 128, 32, one core
+     - 32
+     - None
+     - 43.5%
+     - 30.7%
+     - 31.3%
+   * - 128, 64, one core
+     - 16
+     - None
+     - 44.4%
+     - 30.1%
+     - 30.0%
+   * - 128, 64, one core
+     - 32
+     - None
+     - 45.4%
+     - 30.4%
+     - 31.0%
+   * - 256, 16, one core
+     - 16
+     - None
+     - 43.4%
+     - 31.5%
+     - 32.7%
+   * - 256, 16, one core
+     - 32
+     - None
+     - 43.4%
+     - 31.5%
+     - 32.7%
+   * - 256, 32, one core
+     - 16
+     - None
+     - 40.8%
+     - 27.4%
+     - 28.5%
+   * - 256, 32, one core
+     - 32
+     - None
+     - 40.8%
+     - 27.4%
+     - 28.5%
+   * - 256, 64, one core
+     - 16
+     - None
+     - 39.6%
+     - 23.6%
+     - 25.7%
+   * - 256, 64, one core
+     - 32
+     - None
+     - 39.6%
+     - 23.6%
+     - 25.7%
    * - 1,024, 16, one core, 500 bases
+     - 16
+     - None
+     - 44.0%
+     - 31.0%
+     - 43.7%
+   * - 1,024, 16, one core, 500 bases
+     - 32
+     - None
+     - 44.0%
+     - 31.0%
+     - 43.7%
+   * - 1,024, 32, one core, 500 bases
+     - 16
+     - None
+     - 39.2%
+     - 26.3%
+     - 39.7%
+   * - 1,024, 32, one core, 500 bases
+     - 32
+     - None
+     - 39.2%
+     - 26.3%
+     - 39.7%
+   * - 1,024, 64, one core, 500 bases
+     - 16
+     - None
+     - 37.2%
+     - 24.8%
+     - 37.5%
+   * - 1,024, 64, one core, 500 bases
+     - 32
+     - None
+     - 37.2%
+     - 24.8%
+     - 37.5%
+   * - 1,024, 16, one core, 300 bases
+     - 16
+     - None
+     - 44.1%
+     - 30.9%
+     - 44.2%
+   * - 1,024, 16, one core, 300 bases
+     - 32
+     - None
+     - 44.1%
+     - 30.9%
+     - 44.2%
+   * - 1,024, 32, one core, 300 bases
+     - 16
+     - None
+     - 40.6%
+     - 27.1%
+     - 42.8%
+   * - 1,024, 32, one core, 300 bases
+     - 32
+     - None
+     - 40.6%
+     - 27.1%
+     - 42.8%
+   * - 1,024, 64, one core, 300 bases
+     - 16
+     - None
+     - 37.8%
+     - 25.5%
+     - 40.1%
+   * - 1,024, 64, one core, 300 bases
+     - 32
+     - None
+     - 37.8%
+     - 25.5%
+     - 40.1%
+   * - 1,024, 16, two cores
+     - 16
+     - None
+     - 43.7%
+     - 30.0%
+     - 36.6%
+   * - 1,024, 16, two cores
+     - 32
+     - None
+     - 43.7%
+     - 30.0%
+     - 36.6%
+   * - 1,024, 32, two cores
+     - 16
+     - None
+     - 39.8%
+     - 26.5%
+     - 32.7%
+   * - 1,024, 32, two cores
+     - 32
+     - None
+     - 39.8%
+     - 26.5%
+     - 32.7%
+   * - 1,024, 64, two cores
+     - 16
+     - None
+     - 37.5%
+     - 23.9%
+     - 29.9%
+   * - 1,024, 64, two cores
+     - 32
+     - None
+     - 37.5%
+     - 23.9%
+     - 29.9%
+   * - 1,024, 16, one core, 500 bases
+     - 16
      - 25%
      - 49.0%
      - 50.4%
      - 63.0%
    * - 1,024, 32, one core, 500 bases
+     - 16
      - 25%
      - 43.9%
      - 45.1%
      - 59.4%
    * - 1,024, 64, one core, 500 bases
+     - 16
      - 12.5%
      - 40.9%
      - 37.3%
      - 43.7%
    * - 128, 16, four cores
+     - 16
      - 12.5%
      - 57.5%
      - 44.9%
      - 47.0%
    * - 128, 32, four cores
+     - 16
      - 6.2%
      - 49.6%
      - 35.6%
      - 38.4%
    * - 128, 64, four cores
+     - 16
      - 3.1%
      - 47.3%
      - 34.7%
      - 34.1%
    * - 256, 16, two cores
+     - 16
      - 25%
      - 60.8%
      - 50.7%
      - 52.1%
    * - 256, 32, two cores
+     - 16
      - 12.5%
      - 49.2%
      - 36.0%
      - 37.2%
    * - 256, 64, two cores
+     - 16
      - 6.2%
      - 44.6%
      - 30.8%
      - 30.8%
 
-The target of at most 50% of the raw pointer bits is missed by seven of the
-27 figures, all with a drift of 12.5% or more at 16 or 32 PEs. The highest is
-63.0% (semi-global, 1,024 columns, one core of 16 PEs). An earlier draw with
-5% substitutions and a drift of 10% measured two of the cases, which missed at
+All 90 figures of the simulated pairs meet the target of at most 50% of the
+raw pointer bits. The highest is 45.4% (local, 128 columns, one core of 64
+PEs, S = 32). The band follows a path near the diagonal there, and no pass
+moved it by more than 4 columns, so S = 16 and S = 32 give the same offsets.
+Their figures differ only at 128 columns with 32 and 64 PEs, where the larger
+step lengthens the period. The same cells are then spread over more steps and
+records, and every record carries its kind and G group flags. The first local
+pair of the 128-column case at 64 PEs takes 3,262 records with S = 32, 3,022
+with S = 16 and 2,782 with the static band.
+
+On the drifting pairs the target is missed by seven of the 27 figures, all
+with a drift of 12.5% or more at 16 or 32 PEs. The highest is 63.0%
+(semi-global, 1,024 columns, one core of 16 PEs). An earlier draw with 5%
+substitutions and a drift of 10% measured two of the cases, which missed at
 50.5% (semi-global, 1,024 columns, one core of 16 PEs) and 61.5% (local, 128
 columns, four cores of 64 PEs).
 
