@@ -1,11 +1,31 @@
 Known issues
 ============
 
-This release has every feature of the specification built, the ring's link
-failure path and the adaptive band included, and no known data corruption or
-hang. The targets it misses are listed below with their best
-figures, and each failing test stays in the suite and is listed here with its
-reason.
+This release has every feature of the first specification built, the ring's
+link failure path and the adaptive band included, and no known data
+corruption or hang. Z-drop termination is specified and not yet built. The
+targets it misses are listed below with their best figures, and each failing
+test stays in the suite and is listed here with its reason.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Feature
+     - State
+   * - Z-drop termination (Interface, Z-drop)
+     - The descriptor's ``zdrop`` field, the completion's ``dropped`` flag
+       and ``drop_row``, the summary flit and the reference model are
+       specified. The drop unit (``msw_zdrop_unit``) and the row-best
+       selection (``msw_zdrop_sel``) are built and pass their own bench
+       against the reference model, but no core instantiates them. The
+       design ignores ``zdrop`` and completes every job as with Z = 0, so
+       ``dropped`` and ``drop_row`` are always 0. The design review's rows
+       29 to 31 have no test yet, and the Z-drop throughput targets are not
+       measured.
 
 Failing tests
 -------------
@@ -120,10 +140,14 @@ Limitations and weaknesses
   its slot. The proofs of the scheduler show this at 4 and 8 cores; at 16
   cores it is checked by assertions in simulation. The host bench does not
   check the contents of a retried job's context; only the top-level tests do.
-* The scheduler's descriptor check carries the whole job record through four
-  register stages, about 2,900 flops at any core count. At 4 cores the
-  scheduler has 28,831 cells against 27,415 before its job records moved
-  behind the RAM wrapper, whose 4 × 438 bits stay flops there.
+* The scheduler's descriptor check holds up to five descriptors, and each of
+  its stages carries the descriptor's fields of the job record, about 2,680
+  flops at any core count, because the DMA's queue frees a descriptor when
+  the check takes it. At 4 cores of 16 PEs the scheduler has 31,250 cells
+  and 8,826 register bits (``make synth-unit UNIT=msw_sched
+  UNIT_PARAMS="NUM_CORES=4 PES_PER_CORE=16"``). The check that carries only
+  these fields was compared with the one before in random simulation, not
+  proved: a formal equivalence run stopped undecided after 900 s.
 * A register write reaches the DMA one cycle after the host interface takes
   it, and the descriptor enable and tail two cycles after. Rewriting a
   queue's base or size while that queue is enabled with work pending is not
@@ -131,9 +155,11 @@ Limitations and weaknesses
   into its read data queue.
 * One mutant of the walker (m40) is proved equivalent with a SymbiYosys
   k-induction proof under the walk's reachable states, not with eqy or mcy,
-  because eqy compares the two copies with free inputs. m02 and m22 stay
-  waived with their arguments. m22's waiver cites a k-induction proof whose
-  files are not in the repository, so it cannot be run again from here.
+  because eqy compares the two copies with free inputs. m40's proof has no
+  make target and was not run again. m22 is proved equivalent by a
+  SymbiYosys proof over the scheduler's check, the pass controller's job plan
+  and both copies of the row source at 16, 32 and 64 PEs (``make
+  mutant-proofs``, outside CI). m02 stays waived with its argument.
 * The segment decoder bench draws one job a test. When the band interface
   was added to it, the processes it added moved the random draws, and
   ``segdec_mixed_16_128`` drew a 28-column band that no longer kills
@@ -178,17 +204,35 @@ Limitations and weaknesses
   missed, and ``top_abort_restart`` does not check itself that the other
   cores stay busy until the fourth job of each trial has completed (Test
   plan, Run times).
-* The completion covergroup has no bin for the UNREACHED status.
-  ``top_band_unreached`` and its twin at 4 cores check that status field by
-  field, but no cover point counts it.
+* The completion covergroup's UNREACHED bin (``top_band_unreached``) has not
+  yet been counted in a full coverage run.
 * ``PERF_ACTIVE`` is checked cycle for cycle against the schedule only for
   static jobs (``top_step_count``). The active-PE ratios of the two adaptive
   band throughput targets are read from it without such a check.
-* Each core keeps the offset of every pass of an adaptive job five times:
-  once in the pass controller's band table and in four shift tables of the
-  walker (one for each segment decoder and one for the walker), each
-  ceil(16,384 / ``PES_PER_CORE``) entries behind the RAM wrapper, five
-  macros a core at 16 and at 64 PEs.
+* The top-level bench writes random bits into descriptor bits 31:15, which
+  now hold the Z-drop threshold. This is harmless while the design ignores
+  the field, and the bench must write each job's threshold before Z-drop is
+  built.
+* The drop unit takes the pass of a row best from the core's step counter
+  and the pass's offset from the band controller's offset ring. Its bench
+  stands in for the PEs and the pass controller, so that contract and the
+  selection's 64-input OR across the lane array are untested until the unit
+  is wired into the core.
+* The walker at 64 PEs meets the clock by 29 ps in a segment decoder's
+  record parse loop (``make synth-unit UNIT=msw_tb_walk``). A one-line
+  change elsewhere in the walker moved that figure to -48 ps, so the margin
+  depends on the synthesis's placement of unrelated logic.
+* The pass controller was split into its job plan, read arbiter, result unit
+  and row source with its segment planner. The row source is proved equal to
+  the one before by an unbounded equivalence run. The same run of the pass
+  controller at 16 PEs stopped after 50 minutes with 22,185 of 37,671
+  points open, so its split rests on the unchanged tests and mutant
+  verdicts. No bound checker covers the new internal interfaces (the read
+  arbiter's two requesters, the plan and the segment interface), and the
+  pass controller's checker checks its shared-buffer read port as a whole.
+* The walker reads the pass controller's band table on a path from its walk
+  start and flit inputs to the table's RAM address that no register cuts.
+  It is timed only through the whole core (``make synth-split``).
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
@@ -202,20 +246,19 @@ Limitations and weaknesses
   repeat one body per macro (fifteen single-port and three register-file
   models).
 * Verilator keeps the first of two nonblocking writes that one waiting
-  process makes to a variable in one time step, and shares the arguments of a
-  task with a ``fork`` between processes that call it at once. The segment
-  decoder and DMA benches avoid both, as ``coverage/README.rst`` says.
+  process makes to a variable in one time step, shares the arguments of a
+  task with a ``fork`` between processes that call it at once, and stops
+  with an internal error on a queue indexed by a cast. The segment decoder,
+  band controller, active-set and DMA benches avoid all three, as
+  ``coverage/README.rst`` says.
 * One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
-* Five tests are left out of ``make coverage`` for failures there
-  that the simulator does not show, each listed in ``coverage/benches.txt``:
-  ``lane_band_decision`` fails in Verilator with thousands of decision
-  mismatches while it passes in the simulator, and its cause was not found;
-  Verilator 5.052 stops the build of ``tb_active`` and ``tb_active_16`` with
-  an internal error; and ``tbcode_band_32_128_four`` and
-  ``tbcode_band_32_256_two`` store more than half the raw pointer bits on
-  the pairs that Verilator's generator draws. The top-level adaptive band
+* Two tests are left out of ``make coverage`` for failures there that the
+  simulator does not show, each listed in ``coverage/benches.txt``:
+  ``tbcode_band_32_128_four`` and ``tbcode_band_32_256_two`` store more
+  than half the raw pointer bits on the pairs that Verilator's generator
+  draws. The top-level adaptive band
   tests pass in the coverage build. The units of ``rtl/common`` are
   counted at 45% of their lines, because the two RAM wrappers' macro shape
   tables are functions evaluated only at elaboration, whose lines Verilator
