@@ -206,9 +206,22 @@ Limitations and weaknesses
   plan, Run times).
 * The completion covergroup's UNREACHED bin (``top_band_unreached``) has not
   yet been counted in a full coverage run.
-* ``PERF_ACTIVE`` is checked cycle for cycle against the schedule only for
-  static jobs (``top_step_count``). The active-PE ratios of the two adaptive
-  band throughput targets are read from it without such a check.
+* ``PERF_ACTIVE`` of an adaptive job can exceed the count from the passes'
+  offsets that the specification gives. A PE whose last cell comes before
+  its core has loaded its row of the next pass, which waits for that pass's
+  offset, is counted until that load. Where the step D is above N in
+  global and semi-global mode, a PE whose row leaves the target is counted
+  until a later row of it has a cell or its rows run out. The counter is
+  checked cycle for cycle against the model on adaptive jobs at both builds
+  (``top_band_step_count``, ``top_c4p16s32_band_step_count``) and on the
+  16-core adaptive throughput job, and none of them shows an excess. No test
+  makes one.
+* ``PERF_ACTIVE`` of the one-core throughput jobs is checked only as at
+  least the schedule, because their cores stall on the 200-cycle memory
+  (6,272 PE cycles of stalls in ``top_perf_onecore16``, 41,424 in
+  ``top_perf_onecore16_band``). Their lane utilization comes from the
+  model's cell count and the memory model's cycle stamps, not from the
+  counter.
 * The top-level bench writes random bits into descriptor bits 31:15, which
   now hold the Z-drop threshold. This is harmless while the design ignores
   the field, and the bench must write each job's threshold before Z-drop is

@@ -550,7 +550,7 @@ and the test fails if it does not.
        reverse holds. Semi-global on one core follows a path to the right
        with the window cut a quarter band past its end. Each pair is drawn
        again until the schedule at the model's offsets differs from the one
-       at lo. Known issue at both builds.
+       at lo.
 
 The jobs of ``top_band_retry``, ``top_band_abort``, the capped decisions of
 ``top_band_rules`` and the drifting pairs need the adaptive band, because
@@ -561,8 +561,7 @@ decisions of ``top_band_rules`` and, at 16 PEs, the walks of
 built, which ignored ``band_shift``, so alone they would not show that the
 spill range, the overflow, the holds and the walker's offsets work; they do
 so together with the tests that need the band. Every adaptive band test
-passes in ``make test`` on this release, except ``top_band_step_count`` and
-its twin, which fail on ``PERF_ACTIVE`` and are listed as known issues.
+passes in ``make test`` on this release.
 
 Measured two at a time on the shared 8-core machine, each test at 4 cores
 of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,
