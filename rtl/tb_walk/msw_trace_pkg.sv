@@ -73,9 +73,11 @@ package msw_trace_pkg;
   localparam int ACTIVE_DIV_STAGES = 4;
   localparam int ACTIVE_LATENCY = ACTIVE_DIV_STAGES + 4;
   localparam int ACTIVE_PASS_W = PASS_W + 1;
-  // passes in the walker's offset ring
+  // passes in the walker's offset ring, which the store linted alone leaves unused
   localparam int OFFSET_RING = 16;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int OFFSET_RING_W = $clog2(OFFSET_RING);
+  /* verilator lint_on UNUSEDPARAM */
   // cycles that msw_tb_active needs a new ctx before its first step, not read by the RTL itself
   /* verilator lint_off UNUSEDPARAM */
   localparam int ACTIVE_SETUP = 2;
