@@ -13,7 +13,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # macros of the unit, with their views
-export UNIT_MACROS = fakeram7_2048x39
+export UNIT_MACROS =
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(LIB_DIR)/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
