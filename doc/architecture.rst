@@ -1388,10 +1388,10 @@ make target that measured it.
      - 0.81 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
-     - +15 ps (``make synth-unit UNIT=msw_pe``)
+     - +13 ps (``make synth-unit UNIT=msw_pe``)
    * - 16-PE lane array worst setup slack, slow corner, 360 MHz
      - 0 ns or more
-     - +3 ps (``make synth-unit UNIT=msw_lane_array UNIT_PARAMS=PES=16``)
+     - +19 ps (``make synth-unit UNIT=msw_lane_array UNIT_PARAMS=PES=16``)
 
 Synthesis
 ---------
@@ -1406,25 +1406,22 @@ lane array contains its PEs, so these rows overlap. At 16 PEs the walker's
 decoded rows are flops.
 
 By the synthesis tool's layout estimate every unit meets the clock at both
-sizes. The 64-PE walker meets with +59 ps and the 16-PE walker with +24 ps.
-The 64-PE walker's latest path is the parse loop of a segment decoder, whose
-figure moves with changes elsewhere in the decoders (Traceback code, Walker
-decode). It missed by 19 ps at 64 PEs (``mask_at`` to ``cells_at``) until the
-record parser formed the next miss field and literal mask offsets of every
-miss count before the count picks one. The 64-PE lane
-array on its own, which missed by 6 ps from its ``head_f`` input port
-before PE 0 took the edge F input, meets with +30 ps.
+sizes. The smallest margins are the traceback store's at 4 cores (+2 ps),
+the scheduler's at the default size (+3 ps, from its dispatch's abort value
+to ``desc.ready``) and the pass controller's, +15 ps at the default size
+and +10 ps at 4 cores. The 64-PE walker meets with +59 ps in the parse loop
+of a segment decoder, whose figure moves with changes elsewhere in the decoders
+(Traceback code, Walker decode). It missed by 19 ps at 64 PEs (``mask_at`` to
+``cells_at``) until the record parser formed the next miss field and literal
+mask offsets of every miss count before the count picks one. The 64-PE lane
+array on its own, which missed by 6 ps from its ``head_f`` input port before
+PE 0 took the edge F input, meets with +74 ps.
 
-The walker and traceback store columns of the default build were taken
-again with ``make synth-unit`` at the default size after the active set's
-division took two compares a stage and the decoders took their offsets from
-the walker's ring.
-Their 4-core columns, and every other row, are from before it, and
-``make synth-table`` was not run again. The README gives the later
-``make synth-unit`` figures of the pass controller, the lane array, the PE,
-the scheduler and the ring stop. The walker
-now holds four pass shift tables behind the RAM wrapper, which are macros at
-both sizes.
+The table is of one ``make synth-table`` run after the core kept a single
+table of pass offsets, the pass controller and the scheduler were split and
+the PE took its activity count for adaptive jobs. The band table is the
+pass controller's one macro at both sizes. The walker holds no macro at 4
+cores, and its 12 macros at the default size are register files.
 
 .. list-table:: Cells, register bits and macros per unit
    :header-rows: 1
@@ -1438,46 +1435,46 @@ both sizes.
      - Register bits, 4 cores
      - Macros, 4 cores
    * - PE
-     - 2,031
-     - 357
+     - 2,179
+     - 380
      - 0
-     - 2,031
-     - 357
+     - 2,179
+     - 380
      - 0
    * - Lane array
-     - 139,717
-     - 24,796
+     - 143,524
+     - 25,008
      - 0
-     - 35,243
-     - 6,192
+     - 35,838
+     - 6,260
      - 0
    * - Pass controller, with the lane array
-     - 165,909
-     - 30,293
-     - 0
-     - 62,038
-     - 11,773
-     - 0
+     - 173,263
+     - 31,663
+     - 1
+     - 68,237
+     - 12,999
+     - 1
    * - Traceback store
      - 107,033
      - 21,400
      - 17
-     - 25,928
-     - 5,783
+     - 27,189
+     - 6,011
      - 5
    * - Walker
      - 171,445
      - 20,796
      - 12
-     - 110,786
-     - 21,762
+     - 115,219
+     - 22,513
      - 0
    * - Ring stop
-     - 35,135
-     - 10,354
+     - 36,158
+     - 10,482
      - 0
-     - 37,177
-     - 10,354
+     - 38,063
+     - 10,482
      - 0
    * - Shared buffer
      - 122,401
@@ -1494,11 +1491,11 @@ both sizes.
      - 17,345
      - 9
    * - Scheduler
-     - 51,699
-     - 12,872
-     - 7
-     - 28,739
-     - 8,264
+     - 56,697
+     - 13,907
+     - 8
+     - 31,250
+     - 8,826
      - 0
    * - Host interface
      - 4,656
@@ -1544,30 +1541,40 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +258 ps
-     - +18 ps
-     - 490,607
-     - 34
+     - +286 ps
+     - -17 ps
+     - 495,591
+     - 30
    * - Top with the 16 core models
-     - +280 ps
-     - +25 ps
-     - 321,518
+     - +154 ps
+     - +13 ps
+     - 322,419
      - 81
    * - Default build
-     - +258 ps
-     - +18 ps
-     - 8,171,230
-     - 625
+     - +154 ps
+     - -17 ps
+     - 8,251,875
+     - 561
 
-The worst path through a core pin meets with +446 ps by the timing engine,
-from a slot register of the DMA to a core's ``fill.query_ready``. The core's
-latest path by its synthesis estimate is the parse loop of a walker's
-segment decoder, which meets with +18 ps. Until the core's ``job.busy``
-output took a register, the core's latest path by that estimate was the
-combinational path from ``job.start`` to ``job.busy`` between the
-0.3-period port budgets: a start clears the flits that the row sink offers
-in its cycle, and the pass controller's busy counted them. That path met
-with +7 ps in one run and missed by 49 ps and by 36 ps in two others.
+The core's synthesis estimate misses the clock by 17 ps in the parse loop of
+a walker's segment decoder (``mask_at`` to ``mask_at``), which the timing
+engine times at +309 ps with ideal wires. The walker synthesized alone at 64
+PEs met with +59 ps on that loop, and the core met with +18 ps on it before
+the core kept one offset table and the pass controller and scheduler were
+split. The worst path of the top by the timing engine runs from the
+scheduler's dispatch to the DMA's descriptor queue, and the worst path
+through a core pin meets with +451 ps, from a slot register of the DMA to a
+core's ``fill.query_ready``. The walker's path from its walk start and flit
+inputs to the address of the band table's RAM has no register. It is not
+among the 20 worst path ends of the core, so it meets with at least +343 ps
+by the timing engine.
+
+Until the core's ``job.busy`` output took a register, the core's latest path
+by its synthesis estimate was the combinational path from ``job.start`` to
+``job.busy`` between the 0.3-period port budgets: a start clears the flits
+that the row sink offers in its cycle, and the pass controller's busy counted
+them. That path met with +7 ps in one run and missed by 49 ps and by 36 ps in
+two others.
 
 Layout
 ------
@@ -1578,8 +1585,10 @@ every net is routed, the router reports no violation and no setup or hold
 slack is negative at the slow (WC) and fast (BC) corners. The reset is timed
 from clock tree synthesis on. The figures below are the standard cells after
 layout (hold buffers included), their area, and the worst setup slack at the
-slow corner and hold slack at the fast corner. All ten runs close. The
-traceback store was laid out again after the active set's division change.
+slow corner and hold slack at the fast corner. All ten runs close. The lane
+array, pass controller, walker and scheduler were laid out again on the RTL
+of the table above, and the traceback store after the active set's division
+change. The walker's band table is gone, so its run places no macro.
 
 .. list-table:: Layout of each unit at 4 cores of 16 PEs, 32 KiB stores
    :header-rows: 1
@@ -1592,17 +1601,17 @@ traceback store was laid out again after the active set's division change.
      - Setup slack, WC
      - Hold slack, BC
    * - Lane array (``make pnr-lane_array``)
-     - 38,434
-     - 4,927
+     - 38,621
+     - 4,960
      - 0
-     - +162 ps
-     - +8 ps
-   * - Pass controller with the lane array (``make pnr-pass_ctrl``)
-     - 77,419
-     - 9,783
-     - 1
-     - +151 ps
+     - +211 ps
      - +12 ps
+   * - Pass controller with the lane array (``make pnr-pass_ctrl``)
+     - 77,325
+     - 9,852
+     - 1
+     - +164 ps
+     - +9 ps
    * - Traceback store (``make pnr-tb_store``)
      - 37,448
      - 4,264
@@ -1610,11 +1619,11 @@ traceback store was laid out again after the active set's division change.
      - +506 ps
      - +9 ps
    * - Walker (``make pnr-tb_walk``)
-     - 128,208
-     - 16,654
-     - 4
-     - +235 ps
-     - +12 ps
+     - 127,395
+     - 16,821
+     - 0
+     - +216 ps
+     - +11 ps
    * - Ring stop (``make pnr-ring_stop``)
      - 43,948
      - 6,429
@@ -1634,11 +1643,11 @@ traceback store was laid out again after the active set's division change.
      - +442 ps
      - +12 ps
    * - Scheduler (``make pnr-sched``)
-     - 38,757
-     - 5,363
+     - 36,984
+     - 5,202
      - 0
-     - +334 ps
-     - +10 ps
+     - +278 ps
+     - +12 ps
    * - Host interface (``make pnr-host_if``)
      - 4,418
      - 538
@@ -1673,4 +1682,5 @@ The DMA's worst hold slack at the fast corner, +12 ps (``make pnr-dma``), is
 on the path from ``axi.rid`` into its read data queue.
 
 ``make pnr-equiv`` proves the routed netlist of each run equal to its RTL, and it
-passes on all ten runs of the table.
+passes on all ten runs of the table. The four runs laid out again were proved
+again each with ``make pnr-equiv-<run>``.
