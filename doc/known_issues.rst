@@ -72,9 +72,13 @@ Missed targets
      - ``walk_rate_32k`` (printed, no threshold)
    * - Traceback store at most 50% of the raw pointer bits with an adaptive
        band
-     - 20 of the 27 adaptive cases within it, from 30.8%; seven above it, up
-       to 63.0% (semi-global, 1,024 columns, one core of 16 PEs)
-     - ``make tbcode`` (``tbcode_band_*``)
+     - On drifting pairs 20 of the 27 adaptive cases are within it, from
+       30.8%, and seven above it, up to 63.0% (semi-global, 1,024 columns,
+       one core of 16 PEs). On the target's own pairs (5% substitutions, 1%
+       indels) all 90 adaptive cases at S = 16 and 32 are within it, up to
+       45.4%
+     - ``make tbcode`` (``tbcode_band_*``, ``tbcode_shift16_*``,
+       ``tbcode_shift32_*``)
    * - ``msw_top`` at 4 cores of 16 PEs with 32 KiB stores at 360 MHz
      - -21 ps by the synthesis estimate, from the job constant register
        ``wrap_band[0]`` through the first stage of the restoring division in
