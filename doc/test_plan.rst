@@ -656,6 +656,11 @@ Unit benches
    * - ``dv/ring``
      - ``ring_*``
      - Ring stops and links
+   * - ``dv/zdrop``
+     - ``zdrop_*``
+     - Z-drop row-best selection and drop unit, against the reference
+       model's row rule (``ref_zdrop_*``), at 16 and 64 PEs, directed and
+       random, two of them from a random start state
 
 Ring bench
 ----------
