@@ -79,18 +79,16 @@ Missed targets
        45.4%
      - ``make tbcode`` (``tbcode_band_*``, ``tbcode_shift16_*``,
        ``tbcode_shift32_*``)
-   * - ``msw_top`` at 4 cores of 16 PEs with 32 KiB stores at 360 MHz
-     - -21 ps by the synthesis estimate, from the job constant register
-       ``wrap_band[0]`` through the first stage of the restoring division in
-       the active set of core 3's walker decoder 1 to that stage's remainder
-       (``div_q[1]``). That bit of 1 - period equals the low bit of period - 1,
-       which the division's compares may use, so synthesis may have merged
-       the two registers; this was not checked. The stage holds three 13-bit
-       compare and subtract steps. The walker alone at 16 PEs with 128 KiB
-       meets with +98 ps, and the top met with +23 ps before the adaptive
-       band. No change of the stage was tried
-     - ``make synth-unit UNIT=msw_top UNIT_PARAMS="NUM_CORES=4
-       PES_PER_CORE=16 TB_STORE_KIB=32"``
+   * - Full default build at 360 MHz
+     - -17 ps by the core's synthesis estimate, on the record parse loop of
+       the walker's segment decoder 2 (``mask_at[9]`` back to itself through
+       the literal mask's shift, its bit count and the next offsets). The
+       timing engine times the same loop at +309 ps with ideal wires, and
+       the walker alone meets with +59 ps. Two forms of the active set's
+       division were tried for the walker's decoders in this round: the
+       first left the walker alone at -141 ps, the second gives the figures
+       above. The loop itself was not changed
+     - ``make synth-split``
 
 Limitations and weaknesses
 --------------------------
@@ -113,15 +111,15 @@ Limitations and weaknesses
   core 0, which stands for all 16 cores.
 * The timing engine of ``make synth-split`` times every path of the default
   build with ideal wires and an ideal clock, so its slack of the build
-  (+258 ps) is about 240 ps above the synthesis estimates of the core
-  (+18 ps) and the top (+25 ps), which include wires. No path of the full
+  (+154 ps) is well above the synthesis estimates of the core (-17 ps) and
+  the top (+13 ps), which include wires. No path of the full
   build is timed with wires by one engine. The target also fails if either
   synthesis estimate is negative.
-* The core's timing model is optimistic by 1.85 ps at one port bit
-  (``job.start``), by 0.23 ps at another and by less than 0.01 ps
-  elsewhere, against the timing engine's own timing of the core's netlist,
-  and pessimistic by 0.1 ps or more at 284 of the 1,905 port bits timed
-  (Synthesis, Model fit).
+* The core's timing model is optimistic by 4.30 ps at one port bit
+  (``fill.query_ready[10]``) and by 0.35 ps at another
+  (``sbuf_rd.req_addr[12]``), against the timing engine's own timing of the
+  core's netlist, and pessimistic by 0.1 ps or more at 302 of the 1,905 port
+  bits timed (Synthesis, Model fit).
 * Synthesis results move between runs whose RTL differs elsewhere: the
   core's estimate on its path from ``job.start`` to ``job.busy``, which no
   change touched, went from +7 ps to -36 ps with the walker's parse loop
@@ -235,10 +233,13 @@ Limitations and weaknesses
   stands in for the PEs and the pass controller, so that contract and the
   selection's 64-input OR across the lane array are untested until the unit
   is wired into the core.
-* The walker at 64 PEs meets the clock by 29 ps in a segment decoder's
-  record parse loop (``make synth-unit UNIT=msw_tb_walk``). A one-line
-  change elsewhere in the walker moved that figure to -48 ps, so the margin
-  depends on the synthesis's placement of unrelated logic.
+* The walker's segment decoder parse loop has little margin, and its figure
+  moves with changes elsewhere in the decoders. The walker alone at 64 PEs
+  went from +53 ps to +29 ps with the single offset table, to -48 ps with a
+  reset added to one register of the offset ring, and between -141 ps and
+  +59 ps with the form of the active set's division (``make synth-unit
+  UNIT=msw_tb_walk``). Inside the full-size core the same loop misses by 17
+  ps (Missed targets).
 * The pass controller was split into its job plan, read arbiter, result unit
   and row source with its segment planner. The row source is proved equal to
   the one before by an unbounded equivalence run. The same run of the pass
@@ -249,7 +250,9 @@ Limitations and weaknesses
   pass controller's checker checks its shared-buffer read port as a whole.
 * The walker reads the pass controller's band table on a path from its walk
   start and flit inputs to the table's RAM address that no register cuts.
-  It is timed only through the whole core (``make synth-split``).
+  It is timed only through the whole core: ``make synth-split`` does not
+  list it among the core's 20 worst path ends, so it has at least +343 ps
+  by the timing engine.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
   cores waits and holds the jobs behind it.
