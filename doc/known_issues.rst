@@ -162,12 +162,14 @@ Limitations and weaknesses
   SymbiYosys proof over the scheduler's check, the pass controller's job plan
   and both copies of the row source at 16, 32 and 64 PEs (``make
   mutant-proofs``, outside CI). m02 stays waived with its argument.
-* The segment decoder bench draws one job a test. When the band interface
-  was added to it, the processes it added moved the random draws, and
-  ``segdec_mixed_16_128`` drew a 28-column band that no longer kills
-  mutants m77, m78 and m82, which it killed before. They now name
-  ``segdec_mixed_16_64``, which kills all three. Other tests of that bench
-  may have lost cases in the same way; this was not measured.
+* The segment decoder bench draws one job a test, and a change of its
+  processes moves the draws. When the band interface was added to it,
+  ``segdec_mixed_16_128`` stopped killing mutants m77, m78 and m82, which
+  then named ``segdec_mixed_16_64``. When the interface took the walker's
+  offset ring, ``segdec_mixed_16_64`` and ``segdec_mixed_32_64`` stopped
+  killing those three and m101 to m104, and all seven now name
+  ``segdec_mixed_16_128``, which kills them again. Other tests of that
+  bench may have lost cases in the same way; this was not measured.
 * Mutant m98 of the walker survived its three tests and left the table
   when its line changed (the walker's pass count dropped a term that only
   groups of two or more cores used). No proof of its equivalence was run.
