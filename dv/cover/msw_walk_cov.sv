@@ -85,5 +85,5 @@ bind msw_tb_walk msw_walk_cov u_walk_cov (
     .first_op(stage_run_op),
     .jumped(path_wrapped),
     .jump_op(path_op),
-    .jump_shift(pass_shift[0])
+    .jump_shift(u_offsets.pass_shift[0])
 );
