@@ -208,8 +208,6 @@ Limitations and weaknesses
   missed, and ``top_abort_restart`` does not check itself that the other
   cores stay busy until the fourth job of each trial has completed (Test
   plan, Run times).
-* The completion covergroup's UNREACHED bin (``top_band_unreached``) has not
-  yet been counted in a full coverage run.
 * ``PERF_ACTIVE`` of an adaptive job can exceed the count from the passes'
   offsets that the specification gives. A PE whose last cell comes before
   its core has loaded its row of the next pass, which waits for that pass's
@@ -273,6 +271,13 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
+* The full ``make coverage`` was not run after this round's RTL changes, so
+  its figures (97.7% of lines, 97.3% of branches, 78 of 79 cover points)
+  are from the release before, and the cover points added since (the
+  UNREACHED bin and the PE checker's cover of an activity count that ends
+  at a late row load) have not been counted in it. A run was stopped
+  before its end, because the walker bench did not build for coverage
+  until its cover bind followed the walker's split.
 * One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
