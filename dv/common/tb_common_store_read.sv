@@ -63,6 +63,7 @@ module tb_common_store_read;
       .ctx                (ctx),
       .core_id            ('0),
       .tb_overflow        (tb_overflow),
+      .lost_row           (),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
       .index_req_addr     (index_req_addr),

@@ -57,6 +57,7 @@ module tb_tbcode #(
       .ctx                (ctx),
       .core_id            ('0),
       .tb_overflow        (tb_overflow),
+      .lost_row           (),
       .ptr_space          (ptr_space),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),

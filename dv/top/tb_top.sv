@@ -577,6 +577,7 @@ module tb_top;
     control[2] = t.score_only;
     control[6:4] = 3'(t.group_log2);
     control[14:8] = 7'(t.job.band_shift);
+    control[31:16] = 16'(t.job.zdrop);
     u_mem.poke32(slot + 32'h04, control);
     u_mem.poke32(slot + 32'h08, t.query_addr[31:0]);
     u_mem.poke32(slot + 32'h0C, t.query_addr[63:32]);
@@ -786,8 +787,11 @@ module tb_top;
     check_field(t, "phase", c.phase, ((index >> cq_log2) & 1) == 0);
     check_field(t, "desc_index", c.desc_index, t.desc_index);
     check_field(t, "reserved flags", c.reserved_flags, 0);
-    check_field(t, "dropped", c.dropped, 0);
-    check_field(t, "drop_row", c.drop_row, 0);
+    good = c.status == STATUS_OK || c.status == STATUS_TB_OVERFLOW ||
+        c.status == STATUS_CIGAR_OVERFLOW;
+    check_field(t, "dropped", c.dropped, good && t.check_result && t.expected.dropped);
+    check_field(t, "drop_row", c.drop_row,
+                (good && t.check_result && t.expected.dropped) ? t.expected.drop_row : 0);
     check_field(t, "score_only", c.score_only, t.score_only);
     if (t.retried >= 0) check_field(t, "retried", c.retried, t.retried);
     if (c.status > 15 || !t.allowed[c.status]) begin
@@ -809,8 +813,6 @@ module tb_top;
     if (!t.check_result) return;
 
     // a result without a path has every field 0, but for the NEG_INF score of UNREACHED
-    good = c.status == STATUS_OK || c.status == STATUS_TB_OVERFLOW ||
-        c.status == STATUS_CIGAR_OVERFLOW;
     if (!good) begin
       check_field(t, "score", c.score, (c.status == STATUS_UNREACHED) ? REF_NEG_INF : 0);
       check_field(t, "query_start", c.query_start, 0);

@@ -70,6 +70,7 @@ module tb_walk #(
         .core_id            (core_id_t'(c)),
         .ptr_space          (),
         .tb_overflow        (tb_overflow[c]),
+        .lost_row           (),
         .index_req_valid    (index_req_valid),
         .index_req_ready    (index_req_ready),
         .index_req_addr     (index_req_addr),

@@ -53,6 +53,7 @@ module msw_core
   logic                             walk_evt_valid;
   core_evt_t                        walk_evt;
   logic                             tb_overflow;
+  qlen_t                            tb_lost_row;
   logic                             ptr_space;
   logic                             walk_start_valid;
   walk_start_t                      walk_start;
@@ -104,9 +105,11 @@ module msw_core
       .ptr(ptr),
       .band_valid(job.band_valid),
       .band_lo_in(job.band_lo),
+      .band_sum_in(job.band_sum),
       .band(band),
       .walk_table(walk_table),
       .tb_overflow(tb_overflow),
+      .tb_lost_row(tb_lost_row),
       .ptr_space(ptr_space),
       .walk_start_valid(walk_start_valid),
       .walk_start(walk_start),
@@ -128,6 +131,7 @@ module msw_core
       .ctx(job.ctx),
       .core_id(CORE_ID),
       .tb_overflow(tb_overflow),
+      .lost_row(tb_lost_row),
       .ptr_space(ptr_space),
       .index_req_valid(index_req_valid),
       .index_req_ready(index_req_ready),

@@ -629,4 +629,9 @@ module msw_dma
   assign sts.busy = (|read_ids_busy) || write_ids_busy || (|fetch_busy) || (|cigar_busy)
       || cpl_busy || desc_req_valid || axi.arvalid || write_busy;
 
+  // passes known to run, not used yet
+  logic unused_run;
+  assign unused_run = ^{job.fetch_zdrop, job.run_valid, job.run_slot, job.run_epoch, job.run_pass,
+      job.run_last};
+
 endmodule

@@ -14,6 +14,15 @@ interface msw_dma_job_if;
   logic       [63:0] fetch_cigar_addr;
   logic       [15:0] fetch_cigar_cap;
   logic              fetch_score_only;
+  logic              fetch_zdrop;  // Z above 0: passes from 2 on run only once known
+
+  // passes of a job with Z above 0 known to run, every pass up to run_pass, and with run_last
+  // the job's last pass
+  logic              run_valid;
+  slot_t             run_slot;
+  epoch_t            run_epoch;
+  pass_t             run_pass;
+  logic              run_last;
 
   // fetch error of a running job
   logic              fail_valid;
@@ -60,7 +69,13 @@ interface msw_dma_job_if;
       output fetch_cigar_addr,
       output fetch_cigar_cap,
       output fetch_score_only,
+      output fetch_zdrop,
       input fetch_ready,
+      output run_valid,
+      output run_slot,
+      output run_epoch,
+      output run_pass,
+      output run_last,
       input fail_valid,
       input fail_slot,
       input fail_epoch,
@@ -98,7 +113,13 @@ interface msw_dma_job_if;
       input fetch_cigar_addr,
       input fetch_cigar_cap,
       input fetch_score_only,
+      input fetch_zdrop,
       output fetch_ready,
+      input run_valid,
+      input run_slot,
+      input run_epoch,
+      input run_pass,
+      input run_last,
       output fail_valid,
       output fail_slot,
       output fail_epoch,

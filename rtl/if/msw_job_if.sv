@@ -7,6 +7,7 @@ interface msw_job_if;
   logic      isolated;
   logic      band_valid;
   band_off_t band_lo;
+  zdrop_sum_t band_sum;
 
   logic      evt_valid;
   core_evt_t evt;
@@ -19,6 +20,7 @@ interface msw_job_if;
       output isolated,
       output band_valid,
       output band_lo,
+      output band_sum,
       input evt_valid,
       input evt,
       input busy
@@ -31,6 +33,7 @@ interface msw_job_if;
       input isolated,
       input band_valid,
       input band_lo,
+      input band_sum,
       output evt_valid,
       output evt,
       output busy

@@ -150,6 +150,7 @@ module msw_best_reduce
       walk_start.score   <= merged.score;
       walk_start.end_row <= merged.row;
       walk_start.end_col <= merged.col;
+      walk_start.dropped <= 1'b0;
     end
   end
 

@@ -26,9 +26,11 @@ module msw_pass_ctrl
            msw_ptr_if.source                               ptr,
     input  logic                                           band_valid,
     input  band_off_t                                      band_lo_in,
+    input  zdrop_sum_t                                     band_sum_in,
            msw_band_if.source                              band,
            msw_band_rd_if.server                           walk_table,
     input  logic                                           tb_overflow,
+    input  qlen_t                                          tb_lost_row,
     input  logic                                           ptr_space,
     output logic                                           walk_start_valid,
     output walk_start_t                                    walk_start,
@@ -515,6 +517,7 @@ module msw_pass_ctrl
   // rows out: ring flits or the spill row
   logic      sink_filled;
   logic      sink_idle;
+  pass_t     sink_rows_sent;
   logic      row_tx_valid;
   logic      row_tx_ready;
   row_flit_t row_tx_flit;
@@ -544,6 +547,7 @@ module msw_pass_ctrl
       .space         (sink_space),
       .filled        (sink_filled),
       .idle          (sink_idle),
+      .rows_sent     (sink_rows_sent),
       .row_valid     (row_tx_valid),
       .row_ready     (row_tx_ready),
       .row_flit      (row_tx_flit),
@@ -556,6 +560,16 @@ module msw_pass_ctrl
   assign sbuf_wr.req_spill = 1'b1;
 
   // best cell, events and clockwise send
+  logic       zd_sum_valid;
+  logic       zd_sum_ready;
+  zdrop_sum_t zd_sum;
+  logic       flit_sum_valid;
+  zdrop_sum_t flit_sum;
+  logic       unused_zdrop;
+  assign zd_sum_valid = 1'b0;
+  assign zd_sum = '0;
+  assign unused_zdrop = ^{zd_sum_ready, flit_sum_valid, flit_sum, band_sum_in};
+
   logic reduce_start;
   logic reduce_done;
   logic poisoned;
@@ -581,6 +595,13 @@ module msw_pass_ctrl
       .best_lo         (best_lo),
       .poisoned        (poisoned),
       .tb_overflow     (tb_overflow),
+      .lost_row        (tb_lost_row),
+      .sum_valid       (zd_sum_valid),
+      .sum_ready       (zd_sum_ready),
+      .sum             (zd_sum),
+      .rows_sent       (sink_rows_sent),
+      .flit_sum_valid  (flit_sum_valid),
+      .flit_sum        (flit_sum),
       .cw_rx           (cw_rx),
       .cw_tx           (cw_tx),
       .ring_valid      (ring_valid),

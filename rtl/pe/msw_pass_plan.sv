@@ -18,7 +18,7 @@ module msw_pass_plan
 
   logic unused_job;
   assign unused_job = ^{job.score_only, job.gap_open_extend, job.matrix, job.first_core, job.epoch,
-      job.band_step, job.clip_lo, job.clip_hi};
+      job.band_step, job.clip_lo, job.clip_hi, job.zdrop};
 
   // job geometry
   logic [4:0] rows_log2;

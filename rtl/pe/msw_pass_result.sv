@@ -21,6 +21,13 @@ module msw_pass_result
     input  band_off_t                                  best_lo,
     input  logic                                       poisoned,
     input  logic                                       tb_overflow,
+    input  qlen_t                                      lost_row,
+    input  logic                                       sum_valid,
+    output logic                                       sum_ready,
+    input  zdrop_sum_t                                 sum,
+    input  pass_t                                      rows_sent,
+    output logic                                       flit_sum_valid,
+    output zdrop_sum_t                                 flit_sum,
            msw_flit_stream_if.sink                     cw_rx,
            msw_flit_stream_if.source                   cw_tx,
     output logic                                       ring_valid,
@@ -44,7 +51,7 @@ module msw_pass_result
   assign unused_best_lo_sign = best_lo[BAND_OFF_W-1];
   assign unused_job = ^{job.gap_open, job.gap_extend, job.gap_open_extend, job.matrix, job.band_lo,
       job.band_width, job.query_len, job.target_len, job.group_log2, job.first_core, job.group_pos,
-      job.period, job.passes, job.band_step, job.clip_lo, job.clip_hi};
+      job.period, job.passes, job.band_step, job.clip_lo, job.clip_hi, job.zdrop};
 
   always_ff @(posedge clk) begin
     if (start) core <= core_id;
@@ -172,5 +179,12 @@ module msw_pass_result
       evt.band_lo <= band_evt_lo;
     end
   end
+
+  // z-drop summaries
+  logic unused_zdrop;
+  assign unused_zdrop = ^{lost_row, sum_valid, sum, rows_sent};
+  assign sum_ready = 1'b1;
+  assign flit_sum_valid = 1'b0;
+  assign flit_sum = '0;
 
 endmodule

@@ -26,6 +26,7 @@ module msw_row_sink
     output logic        [       3:0] space,
     output logic                     filled,
     output logic                     idle,
+    output pass_t                    rows_sent,
     output logic                     row_valid,
     input  logic                     row_ready,
     output row_flit_t                row_flit,
@@ -271,5 +272,8 @@ module msw_row_sink
   end
 
   assign idle = !queue_valid && !pair_hold && !flit_held && !wr_req_valid && filled;
+
+  // passes whose row flits have all been sent
+  assign rows_sent = '0;
 
 endmodule

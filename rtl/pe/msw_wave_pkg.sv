@@ -59,7 +59,8 @@ package msw_wave_pkg;
 
   // reduction flit payload
   typedef struct packed {
-    logic [FLIT_PAYLOAD_W-SCORE_W-QLEN_W-TLEN_W-3-1:0] reserved;
+    logic [FLIT_PAYLOAD_W-SCORE_W-2*QLEN_W-TLEN_W-3-1:0] reserved;
+    qlen_t lost_row;
     logic poisoned;
     logic tb_overflow;
     logic found;

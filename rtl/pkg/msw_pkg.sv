@@ -209,7 +209,37 @@ package msw_pkg;
     band_shift_t  band_step;
     band_off_t    clip_lo;
     band_off_t    clip_hi;
+    zdrop_t       zdrop;
   } job_ctx_t;
+
+  // Row best of a job with Z above 0, handed by its PE at the row's last band step. A row
+  // without a computed cell hands NEG_INF, and end_h is H of cell (Nq-1, Nt-1) on the last row
+  // of a global job.
+  typedef struct packed {
+    logic        valid;
+    score_t      h;
+    band_width_t step;
+    score_t      end_h;
+  } row_best_t;
+
+  // z-drop state after a core's rows of a pass
+  typedef struct packed {
+    pass_t  pass;
+    logic   end_found;
+    score_t end_h;
+    tlen_t  end_col;
+    logic   dropped;
+    qlen_t  drop_row;
+    logic   best_found;
+    score_t best_h;
+    qlen_t  best_row;
+    tlen_t  best_col;
+  } zdrop_sum_t;
+
+  localparam int ZDROP_SUM_W = $bits(zdrop_sum_t);
+
+  // smallest row with a lost traceback block, none
+  localparam qlen_t LOST_ROW_NONE = '1;
 
   // core events to the scheduler
   typedef enum logic [1:0] {
@@ -233,6 +263,9 @@ package msw_pkg;
     logic           poisoned;
     logic           link_error;
     band_off_t      band_lo;
+    zdrop_sum_t     summary;
+    logic           dropped;
+    qlen_t          drop_row;
   } core_evt_t;
 
   // shared buffer
@@ -320,35 +353,6 @@ package msw_pkg;
     score_t f;
     score_t h;
   } row_cell_t;
-
-  // Row best of a job with Z above 0, handed by its PE at the row's last band step. A row
-  // without a computed cell hands NEG_INF, and end_h is H of cell (Nq-1, Nt-1) on the last row
-  // of a global job.
-  typedef struct packed {
-    logic        valid;
-    score_t      h;
-    band_width_t step;
-    score_t      end_h;
-  } row_best_t;
-
-  // z-drop state after a core's rows of a pass
-  typedef struct packed {
-    pass_t  pass;
-    logic   end_found;
-    score_t end_h;
-    tlen_t  end_col;
-    logic   dropped;
-    qlen_t  drop_row;
-    logic   best_found;
-    score_t best_h;
-    qlen_t  best_row;
-    tlen_t  best_col;
-  } zdrop_sum_t;
-
-  localparam int ZDROP_SUM_W = $bits(zdrop_sum_t);
-
-  // smallest row with a lost traceback block, none
-  localparam qlen_t LOST_ROW_NONE = '1;
 
   typedef struct packed {
     logic [FLIT_PAYLOAD_W-ZDROP_SUM_W-1:0] reserved;
@@ -501,6 +505,7 @@ package msw_pkg;
     score_t score;
     qlen_t  end_row;
     tlen_t  end_col;
+    logic   dropped;
   } walk_start_t;
 
 endpackage

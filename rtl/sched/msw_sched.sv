@@ -74,6 +74,7 @@ module msw_sched
     assign job[core].isolated = isolated[core];
     assign job[core].band_valid = band_valid_q[core];
     assign job[core].band_lo = band_lo_q[core];
+    assign job[core].band_sum = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -197,10 +198,16 @@ module msw_sched
       dma.fetch_cigar_addr <= head.info.cigar_addr;
       dma.fetch_cigar_cap <= head.info.cigar_cap;
       dma.fetch_score_only <= head.score_only;
+      dma.fetch_zdrop <= 1'b0;
     end
   end
 
   assign dma.fetch_valid = fetch_valid_q;
+  assign dma.run_valid = 1'b0;
+  assign dma.run_slot = '0;
+  assign dma.run_epoch = '0;
+  assign dma.run_pass = '0;
+  assign dma.run_last = 1'b0;
 
   // DMA reports
   logic          fail_valid_q;

@@ -52,6 +52,7 @@ module msw_sched_check
     period_t     period;
     pass_t       passes;
     band_shift_t band_step;
+    zdrop_t      zdrop;
   } fields_t;
 
   // the stages move together, so a stall at the head holds the whole pipeline.
@@ -195,6 +196,7 @@ module msw_sched_check
       fields_2.period <= period_1;
       fields_2.passes <= PASS_W'(pass_last_1) + 1'b1;
       fields_2.band_step <= step_1;
+      fields_2.zdrop <= desc_1.zdrop;
     end
   end
 
@@ -336,6 +338,7 @@ module msw_sched_check
       out_rec.ctx.band_step <= fields_4.band_step;
       out_rec.ctx.clip_lo <= clip_lo_4;
       out_rec.ctx.clip_hi <= clip_hi_4;
+      out_rec.ctx.zdrop <= fields_4.zdrop;
     end
   end
 

@@ -18,6 +18,7 @@ module msw_tb_store
     input  job_ctx_t                            ctx,
     input  core_id_t                            core_id,
     output logic                                tb_overflow,
+    output qlen_t                               lost_row,
     output logic                                ptr_space,
     input  logic                                index_req_valid,
     output logic                                index_req_ready,
@@ -548,5 +549,8 @@ module msw_tb_store
   always_ff @(posedge clk) begin
     if (index_report && (word_report || index_pending)) index_held <= index_event;
   end
+
+  // smallest row of a lost block
+  assign lost_row = LOST_ROW_NONE;
 
 endmodule

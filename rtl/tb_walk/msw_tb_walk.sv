@@ -614,4 +614,7 @@ module msw_tb_walk
       };
   assign ccw_tx.payload = (phase == WALK_SEND_START) ? FLIT_PAYLOAD_W'(tx_start) : FLIT_PAYLOAD_W'(tx_handoff);
 
+  logic unused_dropped;
+  assign unused_dropped = walk_start.dropped;
+
 endmodule
