@@ -45,6 +45,16 @@ module msw_dma_chk
     input logic [1:0] fetch_write_level,
     input logic [4:0] fetch_pending    [NUM_CORES],
 
+    // slices of jobs with Z above 0
+    input logic                 fetch_beat_cut,
+    input logic                 fetch_flush_push,
+    input logic                 fetch_issue,
+    input logic [          4:0] fetch_issue_index,
+    input logic [NUM_CORES-1:0] fetch_query_cut,
+    input logic [NUM_CORES-1:0] fetch_error_held,
+    input logic [NUM_CORES-1:0] fetch_run_final,
+    input logic [NUM_CORES-1:0] fetch_slice_over,
+
     // staging ring reads
     input logic       cigar_req_valid,
     input logic       cigar_req_ready,
@@ -149,6 +159,23 @@ module msw_dma_chk
       && (fetch_write_level <= fetch_ack_level))
   else $error("%m: sequence write ack queue out of step");
 
+  // a slice after the last pass is neither requested nor written
+  cut_slice_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issue && fetch_issue_index[0]
+      |-> !fetch_query_cut[fetch_issue_index[4:1]])
+  else $error("%m: burst requested for a slice after the last pass");
+
+  cut_slice_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_beat_cut |-> !fetch_word_push || fetch_flush_push)
+  else $error("%m: beat of a slice after the last pass written");
+
+  cov_error_dropped :
+  cover property (@(posedge clk) rst_n && |(fetch_error_held & fetch_run_final & fetch_slice_over));
+
+  cov_error_released :
+  cover property (@(posedge clk) rst_n && |(fetch_error_held & ~fetch_slice_over));
+
   // every staging read has its tag
   int cigar_reads_open;
 
@@ -207,6 +234,15 @@ bind msw_dma msw_dma_chk #(
     .fetch_ack_level  (u_fetch.ack_level),
     .fetch_write_level(u_fetch.write_level),
     .fetch_pending    (u_fetch.pending),
+
+    .fetch_beat_cut   (u_fetch.beat_cut),
+    .fetch_flush_push (u_fetch.flush_push),
+    .fetch_issue      (u_fetch.issue),
+    .fetch_issue_index(5'(u_fetch.issue_index)),
+    .fetch_query_cut  (u_fetch.query_cut),
+    .fetch_error_held (u_fetch.error_held),
+    .fetch_run_final  (u_fetch.run_final),
+    .fetch_slice_over (u_fetch.slice_over),
 
     .cigar_req_valid(sbuf_rd.req_valid),
     .cigar_req_ready(sbuf_rd.req_ready),

@@ -196,6 +196,8 @@ module tb_dma;
   semaphore flush_lock = new(1);
   initial begin
     job.fetch_valid = 1'b0;
+    job.fetch_zdrop = 1'b0;
+    job.run_valid = 1'b0;
     job.flush_valid = 1'b0;
     job.stop_valid = 1'b0;
     job.cpl_valid = 1'b0;
@@ -205,7 +207,7 @@ module tb_dma;
 
   task automatic dispatch(int slot, int epoch, int group_log2, longint query_addr, int query_len,
                           longint target_addr, int target_len, longint cigar_addr, int cigar_cap,
-                          bit score_only);
+                          bit score_only, bit zdrop = 1'b0);
     dispatch_lock.get();
     @(negedge clk);
     job.fetch_valid = 1'b1;
@@ -219,6 +221,7 @@ module tb_dma;
     job.fetch_cigar_addr = cigar_addr;
     job.fetch_cigar_cap = 16'(cigar_cap);
     job.fetch_score_only = score_only;
+    job.fetch_zdrop = zdrop;
     @(posedge clk);
     while (!job.fetch_ready) @(posedge clk);
     @(negedge clk);
@@ -235,6 +238,7 @@ module tb_dma;
   logic [1:0] last_fail_resp;
   int ras_count = 0;
   ras_kind_e last_ras_kind;
+  int ras_slot_count[NUM_CORES];
 
   always @(posedge clk) begin
     if (rst_n && job.fail_valid) begin
@@ -245,6 +249,7 @@ module tb_dma;
     if (rst_n && dma_ras.valid) begin
       ras_count++;
       last_ras_kind = dma_ras.kind;
+      if (dma_ras.kind != RAS_WATCHDOG) ras_slot_count[dma_ras.info[SLOT_W-1:0]]++;
       if (dma_ras.source != RAS_SRC_DMA) fail("event source");
     end
     if (rst_n && sbuf_ras.valid && sbuf_ras.kind != RAS_UNCORRECTED) fail("buffer event");
@@ -737,6 +742,193 @@ module tb_dma;
     run_fetch(9, 0, 64'h5_0000_0011, 200, 64'h6_0000_0003, 3000);
   endtask
 
+  // Z-drop: passes known to run, as the scheduler sends them from each relayed summary
+  semaphore run_lock = new(1);
+  int fail_slot_count[NUM_CORES];
+  longint read_addrs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && job.fail_valid) fail_slot_count[job.fail_slot]++;
+    if (rst_n && axi.arvalid && axi.arready) read_addrs.push_back(longint'(axi.araddr));
+  end
+
+  task automatic send_run(int slot, int epoch, int pass, bit last);
+    run_lock.get();
+    @(negedge clk);
+    job.run_valid = 1'b1;
+    job.run_slot  = slot_t'(slot);
+    job.run_epoch = epoch_t'(epoch);
+    job.run_pass  = pass_t'(pass);
+    job.run_last  = last;
+    @(negedge clk);
+    job.run_valid = 1'b0;
+    run_lock.put();
+  endtask
+
+  // the cores of a group take slice k once it is ready, after checking it in the buffer
+  task automatic take_slice(int slot, int group_log2, int k, byte unsigned query[$], int query_len);
+    int slice_bases;
+    int count;
+    int waited;
+    slice_bases = PES_PER_CORE << group_log2;
+    waited = 0;
+    while (int'(query_ready[slot]) < k + 1 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (int'(query_ready[slot]) < k + 1) begin
+      fail($sformatf("slot %0d: slice %0d never ready", slot, k));
+      return;
+    end
+    count = (query_len - k * slice_bases < slice_bases) ? query_len - k * slice_bases : slice_bases;
+    check_region(
+        slot, sbuf_addr_t'(slot * SLOT_WORDS + REGION_QUERY + REGION_QUERY_SLICE_WORDS * (k % 2)),
+        query, k * slice_bases, count, $sformatf("slot %0d slice %0d", slot, k));
+    for (int c = slot; c < slot + (1 << group_log2); c++) query_taken[c] = 16'(k + 1);
+  endtask
+
+  task automatic wait_target(int slot);
+    int waited;
+    waited = 0;
+    while (!target_ready[slot] && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!target_ready[slot]) fail($sformatf("slot %0d: target never ready", slot));
+  endtask
+
+  task automatic wait_closed(int slot);
+    int waited;
+    waited = 0;
+    while (job.open_slots[slot] && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.open_slots[slot]) fail($sformatf("slot %0d still open", slot));
+  endtask
+
+  task automatic wait_ras(int slot, int count);
+    int waited;
+    waited = 0;
+    while (ras_slot_count[slot] < count && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (ras_slot_count[slot] < count) fail($sformatf("slot %0d: no error event", slot));
+  endtask
+
+  // A job of 16 cores drops in pass 2, so pass 3 is its last. The read of slice 4 is held open
+  // when the last pass becomes known and its data must not land, slice 5 is never requested, and
+  // the slot then serves a new job of the same epoch.
+  task automatic test_zdrop_last();
+    byte unsigned query[$];
+    byte unsigned target[$];
+    longint query_addr;
+    int query_len;
+    int slice_bytes;
+    int waited;
+    bit seen;
+    query_addr  = 64'h3_0000_0000;
+    query_len   = 12 * 256;
+    slice_bytes = 128;
+    place_sequence(query_addr, query_len, query);
+    place_sequence(64'h4_0000_0040, 500, target);
+    u_mem.add_hold(query_addr + 4 * slice_bytes, query_addr + 5 * slice_bytes - 1, 0);
+    dispatch(0, 1, 4, query_addr, query_len, 64'h4_0000_0040, 500, 64'h0, 0, 1'b1, 1'b1);
+    wait_target(0);
+
+    take_slice(0, 4, 0, query, query_len);
+    send_run(0, 1, 2, 1'b0);
+    take_slice(0, 4, 1, query, query_len);
+    send_run(0, 1, 3, 1'b0);
+    take_slice(0, 4, 2, query, query_len);
+
+    // slice 4 goes out once slice 2 is taken, and its read stays open
+    seen   = 0;
+    waited = 0;
+    while (!seen && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      foreach (read_addrs[k]) if (read_addrs[k] == query_addr + 4 * slice_bytes) seen = 1;
+    end
+    if (!seen) fail("slice 4 never requested");
+    repeat (20) @(negedge clk);
+    send_run(0, 1, 3, 1'b1);
+    repeat (5) @(negedge clk);
+    u_mem.release_holds();
+    take_slice(0, 4, 3, query, query_len);
+    wait_closed(0);
+    repeat (50) @(negedge clk);
+
+    if (int'(query_ready[0]) != 4) fail($sformatf("%0d slices counted ready", query_ready[0]));
+    check_region(0, sbuf_addr_t'(REGION_QUERY), query, 2 * 256, 256, "slice 2 under slice 4");
+    foreach (read_addrs[k]) begin
+      if (read_addrs[k] >= query_addr + 5 * slice_bytes && read_addrs[k] < query_addr + query_len / 2)
+        fail($sformatf("read of a slice past the last pass at %h", read_addrs[k]));
+    end
+    if (u_dut.u_fetch.ids_kept != '0 || u_dut.read_ids_busy != '0) fail("read id left in use");
+    if (fail_count != 0 || ras_count != 0) fail("failure reported");
+    run_fetch(0, 4, 64'h5_0000_0011, 700, 64'h6_0000_0003, 900);
+  endtask
+
+  // An error on slice 3 of a job with Z above 0 is held until pass 3 is known to run and then
+  // fails the run, an error on slice 4 of a job that ends after pass 3 is dropped, and an error
+  // on slice 3 of a job with Z = 0 fails at once. Every one is logged.
+  task automatic run_zdrop_error(int slot, longint query_addr, int error_slice, logic [1:0] resp,
+                                 bit zdrop, bit drops);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    longint target_addr;
+    int query_len;
+    target_addr = query_addr + 64'h1_0000;
+    query_len   = 8 * 64;
+    place_sequence(query_addr, query_len, query);
+    place_sequence(target_addr, 100, target);
+    u_mem.add_error(query_addr + 32 * error_slice, query_addr + 32 * error_slice + 31, 0, resp, -1);
+    dispatch(slot, 2, 2, query_addr, query_len, target_addr, 100, 64'h0, 0, 1'b1, zdrop);
+    wait_target(slot);
+
+    take_slice(slot, 2, 0, query, query_len);
+    if (zdrop) send_run(slot, 2, 2, 1'b0);
+    take_slice(slot, 2, 1, query, query_len);
+    take_slice(slot, 2, 2, query, query_len);
+    if (drops) begin
+      take_slice(slot, 2, 3, query, query_len);
+      wait_ras(slot, 1);
+      repeat (100) @(negedge clk);
+      if (fail_slot_count[slot] != 0) fail($sformatf("slot %0d: error not held", slot));
+      send_run(slot, 2, 3, 1'b1);
+      wait_closed(slot);
+      repeat (100) @(negedge clk);
+      if (fail_slot_count[slot] != 0) fail($sformatf("slot %0d: dropped error failed", slot));
+      if (u_dut.u_fetch.error_held[slot]) fail($sformatf("slot %0d: error still held", slot));
+    end else begin
+      wait_ras(slot, 1);
+      repeat (100) @(negedge clk);
+      if (zdrop) begin
+        if (fail_slot_count[slot] != 0) fail($sformatf("slot %0d: error not held", slot));
+        send_run(slot, 2, 3, 1'b0);
+        repeat (20) @(negedge clk);
+      end
+      if (fail_slot_count[slot] != 1) begin
+        fail($sformatf("slot %0d: %0d failures", slot, fail_slot_count[slot]));
+      end
+      if (int'(query_ready[slot]) != 3) fail($sformatf("slot %0d: failed slice ready", slot));
+      stop_slot(slot);
+    end
+    if (ras_slot_count[slot] != 1)
+      fail($sformatf("slot %0d: %0d events", slot, ras_slot_count[slot]));
+  endtask
+
+  task automatic test_zdrop_error();
+    fork
+      run_zdrop_error(0, 64'h3_0000_0000, 3, AXI_RESP_SLVERR, 1'b1, 1'b0);
+      run_zdrop_error(4, 64'h5_0000_0000, 4, AXI_RESP_DECERR, 1'b1, 1'b1);
+      run_zdrop_error(8, 64'h7_0000_0000, 3, AXI_RESP_SLVERR, 1'b0, 1'b0);
+    join
+    if (fail_count != 2) fail($sformatf("%0d failures", fail_count));
+  endtask
+
   // flips through the buffer's macro models
   `define MSW_TB_SBUF_MACRO(bank, lane) \
     u_sbuf.gen_bank[bank].u_bank.u_ram.gen_macros.gen_row[0].gen_col[lane].u_macro
@@ -833,6 +1025,8 @@ module tb_dma;
       "stop": test_stop();
       "stop_open": test_stop_open();
       "fetch_crowded": test_fetch_crowded();
+      "zdrop_last": test_zdrop_last();
+      "zdrop_error": test_zdrop_error();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -238,6 +238,12 @@ module msw_dma
       .start_query_len  (job.fetch_query_len),
       .start_target_addr(job.fetch_target_addr),
       .start_target_len (job.fetch_target_len),
+      .start_zdrop      (job.fetch_zdrop),
+      .run_valid        (job.run_valid),
+      .run_slot         (SLOT_INDEX_W'(job.run_slot)),
+      .run_epoch        (job.run_epoch),
+      .run_pass         (job.run_pass),
+      .run_last         (job.run_last),
       .halt             (halt),
       .core_member      (core_member),
       .core_slot        (core_slot),
@@ -628,10 +634,5 @@ module msw_dma
 
   assign sts.busy = (|read_ids_busy) || write_ids_busy || (|fetch_busy) || (|cigar_busy)
       || cpl_busy || desc_req_valid || axi.arvalid || write_busy;
-
-  // passes known to run, not used yet
-  logic unused_run;
-  assign unused_run = ^{job.fetch_zdrop, job.run_valid, job.run_slot, job.run_epoch, job.run_pass,
-      job.run_last};
 
 endmodule

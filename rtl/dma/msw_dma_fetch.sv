@@ -16,6 +16,14 @@ module msw_dma_fetch
     input qlen_t                          start_query_len,
     input logic   [                 63:0] start_target_addr,
     input tlen_t                          start_target_len,
+    input logic                           start_zdrop,
+
+    // passes of a job with Z above 0 known to run
+    input logic                           run_valid,
+    input logic   [$clog2(NUM_CORES)-1:0] run_slot,
+    input epoch_t                         run_epoch,
+    input pass_t                          run_pass,
+    input logic                           run_last,
 
     input logic [NUM_CORES-1:0] halt,
 
@@ -104,6 +112,30 @@ module msw_dma_fetch
   logic       [          SLOTS-1:0] slice_allowed;
   logic       [      NUM_CORES-1:0] core_behind;
 
+  // Slice k holds the rows of pass k. A job with Z above 0 knows at first only that passes 0
+  // and 1 run, so an error on a later slice is held until its pass is known to run, and once
+  // the last pass is known the slices after it are neither requested nor written.
+  logic       [          SLOTS-1:0] zdrop_job;
+  logic       [          SLOTS-1:0] run_final;
+  logic       [               16:0] run_known       [  SLOTS];
+  logic       [          SLOTS-1:0] error_held;
+  logic       [                1:0] error_code      [  SLOTS];
+  logic       [          SLOTS-1:0] slice_over;
+  logic       [          SLOTS-1:0] next_over;
+  logic       [          SLOTS-1:0] query_cut;
+  logic       [          SLOTS-1:0] query_stop;
+  logic       [          SLOTS-1:0] query_unsure;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slice_over[s] = 17'(next_slice[s]) > run_known[s];
+      next_over[s] = 17'(next_slice[s]) >= run_known[s];
+      query_cut[s] = zdrop_job[s] && ((run_final[s] && slice_over[s]) || error_held[s]);
+      query_stop[s] = zdrop_job[s] && ((run_final[s] && next_over[s]) || error_held[s]);
+      query_unsure[s] = zdrop_job[s] && !run_final[s] && slice_over[s];
+    end
+  end
+
   // registered, since a slot that starts a slice stays busy for more than a cycle
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -136,7 +168,7 @@ module msw_dma_fetch
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
       start_request[t] = active[t/2] && !halted[t/2] && !stream_valid[t] && !starting[t]
-          && (next_bases[t] != '0) && (t % 2 == 0 || slice_allowed[t/2])
+          && (next_bases[t] != '0) && (t % 2 == 0 || (slice_allowed[t/2] && !query_stop[t/2]))
           && !(start_valid && start_slot == SLOT_INDEX_W'(t / 2));
     end
   end
@@ -211,7 +243,7 @@ module msw_dma_fetch
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
       issue_waiting[t] = stream_valid[t] && (bursts_open[t] != 2'd2) && !halted[t/2]
-          && (stream_beats[t] != '0);
+          && (stream_beats[t] != '0) && !(t % 2 == 1 && query_cut[t/2]);
     end
   end
 
@@ -294,8 +326,12 @@ module msw_dma_fetch
   // beat handling
   logic       [    STREAM_W-1:0] beat_index;
   logic                          beat_live;
+  logic                          beat_cut;
+  logic                          beat_hold;
   logic                          beat_error;
+  logic                          beat_good;
   logic                          flush_pending;
+  logic                          flush_drop;
   logic                          flush_push;
   logic       [    STREAM_W-1:0] flush_index;
   logic                          word_push;
@@ -312,7 +348,11 @@ module msw_dma_fetch
   assign beat_index = {beat_slot, beat_query};
   assign beat_live = beat_valid && beat_ready && (beat_epoch == epoch[beat_slot])
       && active[beat_slot] && !halted[beat_slot];
-  assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY);
+  assign beat_cut = beat_live && beat_query && query_cut[beat_slot];
+  assign beat_hold = beat_live && beat_query && query_unsure[beat_slot]
+      && (beat_resp != AXI_RESP_OKAY);
+  assign beat_error = beat_live && (beat_resp != AXI_RESP_OKAY) && !beat_cut && !beat_hold;
+  assign beat_good = beat_live && (beat_resp == AXI_RESP_OKAY) && !beat_cut;
   assign beat_ready = word_ready && tag_ready && !flush_pending;
 
   // the previous beat of each stream is kept by read id, and a stream keeps its id between its
@@ -321,25 +361,26 @@ module msw_dma_fetch
   logic [   STREAMS-1:0] keeps_id;
 
   always_ff @(posedge clk) begin
-    if (beat_live && !beat_error) beat_prev[beat_id] <= beat_data;
+    if (beat_good) beat_prev[beat_id] <= beat_data;
   end
 
   always_comb begin
     ids_kept = '0;
     for (int t = 0; t < STREAMS; t++) begin
       keeps_id[t] = stream_id_valid[t] && !halted[t/2] && (bursts_open[t] == '0)
-          && ((stream_valid[t] && stream_beats[t] != '0)
+          && !(t % 2 == 1 && query_cut[t/2]) && ((stream_valid[t] && stream_beats[t] != '0)
               || (flush_pending && flush_index == STREAM_W'(t)));
       if (keeps_id[t]) ids_kept[stream_id[t]] = 1'b1;
     end
   end
 
   // the last burst of a stream with data left over leaves one word to flush
-  assign stream_end = beat_live && !beat_error && beat_last && (stream_beats[beat_index] == '0)
+  assign stream_end = beat_good && beat_last && (stream_beats[beat_index] == '0)
       && (bursts_open[beat_index] == 2'd1);
 
   // the flushed word waits for room, since the last beat can fill the write queue
-  assign flush_push = flush_pending && word_ready && tag_ready;
+  assign flush_drop = flush_pending && flush_index[0] && query_cut[flush_index[STREAM_W-1:1]];
+  assign flush_push = flush_pending && !flush_drop && word_ready && tag_ready;
 
   always_comb begin
     word_index = flush_pending ? flush_index : beat_index;
@@ -349,8 +390,7 @@ module msw_dma_fetch
     word_data = AXI_DATA_W'(joined >> {stream_offset[word_index], 3'd0});
     word_addr = stream_word_addr[word_index];
     word_push = flush_push
-        || (beat_live && !beat_error && stream_primed[beat_index]
-            && (stream_words[beat_index] != '0));
+        || (beat_good && stream_primed[beat_index] && (stream_words[beat_index] != '0));
     word_last = (stream_words[word_index] == WORDS_W'(1));
   end
 
@@ -401,6 +441,21 @@ module msw_dma_fetch
 
   assign ack_index = ack_stream[STREAM_W-1:1];
 
+  // held errors whose pass is known to run
+  logic [       SLOTS-1:0] release_slot;
+  logic [SLOT_INDEX_W-1:0] release_index;
+
+  always_comb begin
+    release_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      release_slot[s] = error_held[s] && !slice_over[s] && active[s] && !halted[s]
+          && !(start_valid && start_slot == SLOT_INDEX_W'(s));
+    end
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (release_slot[s]) release_index = SLOT_INDEX_W'(s);
+    end
+  end
+
   // slot state updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,14 +467,25 @@ module msw_dma_fetch
       flush_pending <= 1'b0;
       fail_valid <= 1'b0;
       target_ready <= '0;
+      zdrop_job <= '0;
+      run_final <= '0;
+      error_held <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         pending[s] <= '0;
         query_ready[s] <= '0;
         target_words[s] <= '0;
+        run_known[s] <= '0;
       end
     end else begin
       fail_valid <= 1'b0;
       halted <= halted | halt;
+
+      // passes known to run
+      if (run_valid && active[run_slot] && (epoch[run_slot] == run_epoch) && zdrop_job[run_slot])
+      begin
+        run_known[run_slot] <= 17'(run_pass) + 1'b1;
+        run_final[run_slot] <= run_last;
+      end
 
       // stream start
       if (|start_request) starting[start_index] <= 1'b1;
@@ -459,14 +525,18 @@ module msw_dma_fetch
         fail_epoch <= beat_epoch;
         fail_resp <= beat_resp;
       end
-      if (beat_live && !beat_error) begin
+      if (beat_hold && !error_held[beat_slot]) begin
+        error_held[beat_slot] <= 1'b1;
+        error_code[beat_slot] <= beat_resp;
+      end
+      if (beat_good) begin
         stream_primed[beat_index] <= 1'b1;
       end
       if (word_push) begin
         stream_words[word_index] <= stream_words[word_index] - 1'b1;
         stream_word_addr[word_index] <= stream_word_addr[word_index] + 1'b1;
       end
-      if (flush_push) begin
+      if (flush_push || flush_drop) begin
         flush_pending <= 1'b0;
         stream_valid[flush_index] <= 1'b0;
       end else if (stream_end) begin
@@ -476,6 +546,28 @@ module msw_dma_fetch
         end else begin
           stream_valid[beat_index] <= 1'b0;
         end
+      end
+
+      // a cut query stream ends once its open bursts are in, with the rest of its slice unread
+      for (int s = 0; s < SLOTS; s++) begin
+        if (query_cut[s] && stream_valid[2*s+1] && (bursts_open[2*s+1] == '0)
+            && !(flush_pending && flush_index == STREAM_W'(2 * s + 1))) begin
+          stream_valid[2*s+1] <= 1'b0;
+        end
+      end
+
+      // a held error fails the run once its pass is known to run, in a cycle free of other
+      // failures, and goes once the job is known to end before it
+      if (!beat_error && (release_slot != '0)) begin
+        halted[release_index] <= 1'b1;
+        error_held[release_index] <= 1'b0;
+        fail_valid <= 1'b1;
+        fail_slot <= release_index;
+        fail_epoch <= epoch[release_index];
+        fail_resp <= error_code[release_index];
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (error_held[s] && run_final[s] && slice_over[s]) error_held[s] <= 1'b0;
       end
 
       // acks
@@ -509,6 +601,10 @@ module msw_dma_fetch
         next_addr[{start_slot, 1'b1}] <= start_query_addr;
         next_bases[{start_slot, 1'b1}] <= 17'(start_query_len);
         next_slice[start_slot] <= '0;
+        zdrop_job[start_slot] <= start_zdrop;
+        run_known[start_slot] <= 17'd2;
+        run_final[start_slot] <= 1'b0;
+        error_held[start_slot] <= 1'b0;
       end
     end
   end
