@@ -14,6 +14,7 @@ module msw_sched_chk
     input logic        [NUM_CORES-1:0] abort,
     input logic        [NUM_CORES-1:0] band_valid,
     input band_off_t   [NUM_CORES-1:0] band_lo,
+    input zdrop_sum_t  [NUM_CORES-1:0] band_sum,
     input logic        [NUM_CORES-1:0] evt_hit,
     input core_evt_t   [NUM_CORES-1:0] evt,
     input logic        [NUM_CORES-1:0] isolated,
@@ -41,7 +42,18 @@ module msw_sched_chk
     input logic        [NUM_CORES-1:0] slot_error,
     input logic        [NUM_CORES-1:0] slot_poisoned,
     input logic        [NUM_CORES-1:0] cpl_request,
-    input cpl_t        [NUM_CORES-1:0] slot_cpl
+    input cpl_t        [NUM_CORES-1:0] slot_cpl,
+    input logic        [NUM_CORES-1:0] slot_zdrop,
+    input logic        [NUM_CORES-1:0] cpl_grant,
+    input logic        [NUM_CORES-1:0] cores_idle,
+    input core_mask_t                  open_slots,
+    input logic                        run_valid,
+    input slot_t                       run_slot,
+    input epoch_t                      run_epoch,
+    input pass_t                       run_pass,
+    input logic                        run_last,
+    input pass_t       [NUM_CORES-1:0] pass_last,
+    input epoch_t      [NUM_CORES-1:0] slot_epoch
 );
 
   msw_handshake_chk #(
@@ -93,8 +105,21 @@ module msw_sched_chk
 
   phase_left_to_dma :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !cpl.phase
-      && (cpl.reserved_flags == '0) && !cpl.dropped && (cpl.drop_row == '0))
-  else $error("%m: completion entry with phase, reserved or z-drop bits set");
+      && (cpl.reserved_flags == '0))
+  else $error("%m: completion entry with phase or reserved bits set");
+
+  drop_only_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> (cpl.dropped
+      || (cpl.drop_row == '0)) && (!cpl.dropped || (cpl.status inside {
+      STATUS_OK, STATUS_TB_OVERFLOW, STATUS_CIGAR_OVERFLOW})))
+  else $error("%m: drop row without the dropped flag, or dropped with status %0d", cpl.status);
+
+  // the DMA learns only passes that exist, of the running job of the slot
+  run_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid |-> (32'(run_slot) < NUM_CORES)
+      && slot_zdrop[run_slot] && (run_epoch == slot_epoch[run_slot])
+      && (run_pass <= pass_last[run_slot]) && (run_last || (run_pass != pass_last[run_slot])))
+  else $error("%m: run message for slot %0d outside its job", run_slot);
 
   failure_carries_no_result :
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_valid && (cpl.status inside {
@@ -157,11 +182,13 @@ module msw_sched_chk
         == (1 << ctx[core].group_log2)))
     else $error("%m: band decision from core %0d, which is not its group's last", core);
 
+    // a bench's core model may leave the summary unknown, which every core then holds alike
     if (core < NUM_CORES - 1) begin : gen_band_group
       band_to_whole_group :
       assert property (@(posedge clk) disable iff (!rst_n) owned[core] && owned[core+1]
           && (owner[core] == owner[core+1]) |-> (band_valid[core] == band_valid[core+1])
-          && (!band_valid[core] || (band_lo[core] == band_lo[core+1])))
+          && (!band_valid[core] || ((band_lo[core] == band_lo[core+1])
+          && (band_sum[core] === band_sum[core+1]))))
       else $error("%m: offset relayed to part of the group at core %0d", core);
     end
 
@@ -181,12 +208,21 @@ module msw_sched_chk
     logic watched;
     logic link_failed;
 
-    assign watched = slot_state[slot] inside {SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED};
+    assign watched = slot_state[slot] inside {
+        SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED, SLOT_SETTLE};
 
     always_ff @(posedge clk) begin
       if (!rst_n || slot_dispatch[slot]) link_failed <= 1'b0;
       else if (watched && slot_error[slot] && !slot_poisoned[slot]) link_failed <= 1'b1;
     end
+
+    // no late beat or spill write of a job with Z above 0 reaches the next job of its slot
+    zdrop_commit_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_grant[slot] && slot_zdrop[slot]
+        && (slot_state[slot] == SLOT_COMPLETE) && (slot_cpl[slot].status inside {
+        STATUS_OK, STATUS_TB_OVERFLOW, STATUS_CIGAR_OVERFLOW, STATUS_UNREACHED})
+        |-> cores_idle[slot] && !open_slots[slot])
+    else $error("%m: slot %0d commits a job with Z above 0 before its transfers are in", slot);
 
     link_failure_never_good :
     assert property (@(posedge clk) disable iff (!rst_n) cpl_request[slot] && link_failed
@@ -209,6 +245,7 @@ bind msw_sched msw_sched_chk #(
     .abort(core_abort),
     .band_valid(band_valid_q),
     .band_lo(band_lo_q),
+    .band_sum(band_sum_q),
     .evt_hit(evt_hit),
     .evt(evt_q),
     .isolated(isolated),
@@ -247,5 +284,16 @@ bind msw_sched msw_sched_chk #(
     .slot_error(slot_error),
     .slot_poisoned(poisoned_down),
     .cpl_request(cpl_request),
-    .slot_cpl(slot_cpl)
+    .slot_cpl(slot_cpl),
+    .slot_zdrop(slot_zdrop),
+    .cpl_grant(cpl_grant),
+    .cores_idle(cores_idle),
+    .open_slots(slot_open),
+    .run_valid(dma.run_valid),
+    .run_slot(dma.run_slot),
+    .run_epoch(dma.run_epoch),
+    .run_pass(dma.run_pass),
+    .run_last(dma.run_last),
+    .pass_last(slot_pass_last),
+    .slot_epoch(slot_epoch)
 );

@@ -8,7 +8,8 @@ module msw_slot_cov
     input slot_state_e state,
     input logic        dispatch,
     input logic        dispatch_retry,
-    input logic        wdog_expired
+    input logic        wdog_expired,
+    input logic        settled
 );
 
   // abort by the host in each phase of a job
@@ -23,9 +24,11 @@ module msw_slot_cov
     aborted && (state == SLOT_STOP || state == SLOT_STOPPING || state == SLOT_QUIESCE));
   cov_abort_retry: cover property (@(posedge clk) aborted && state == SLOT_RETRY);
   cov_abort_complete: cover property (@(posedge clk) aborted && state == SLOT_COMPLETE);
+  cov_abort_settle: cover property (@(posedge clk) aborted && state == SLOT_SETTLE);
 
   cov_retry_dispatch: cover property (@(posedge clk) rst_n && dispatch && dispatch_retry);
   cov_watchdog_walk: cover property (@(posedge clk) rst_n && wdog_expired && state == SLOT_WALK);
+  cov_settle_wait: cover property (@(posedge clk) rst_n && state == SLOT_SETTLE && !settled);
 
 endmodule
 
@@ -36,5 +39,6 @@ bind msw_sched_slot msw_slot_cov u_slot_cov (
     .state(state),
     .dispatch(dispatch),
     .dispatch_retry(dispatch_retry),
-    .wdog_expired(wdog_expired)
+    .wdog_expired(wdog_expired),
+    .settled(settled)
 );

@@ -48,21 +48,22 @@ module msw_sched
   );
 
   // per-core signals
-  logic      [NUM_CORES-1:0] busy_in;
-  logic      [NUM_CORES-1:0] core_busy;
-  logic      [NUM_CORES-1:0] evt_valid_in;
-  core_evt_t [NUM_CORES-1:0] evt_in;
-  logic      [NUM_CORES-1:0] evt_valid_q;
-  core_evt_t [NUM_CORES-1:0] evt_q;
-  logic      [NUM_CORES-1:0] core_start;
-  logic      [NUM_CORES-1:0] core_abort;
-  job_ctx_t  [NUM_CORES-1:0] core_ctx;
-  logic      [NUM_CORES-1:0] owned;
-  slot_t     [NUM_CORES-1:0] owner;
-  logic      [NUM_CORES-1:0] isolated;
-  logic      [NUM_CORES-1:0] core_held;
-  logic      [NUM_CORES-1:0] band_valid_q;
-  band_off_t [NUM_CORES-1:0] band_lo_q;
+  logic       [NUM_CORES-1:0] busy_in;
+  logic       [NUM_CORES-1:0] core_busy;
+  logic       [NUM_CORES-1:0] evt_valid_in;
+  core_evt_t  [NUM_CORES-1:0] evt_in;
+  logic       [NUM_CORES-1:0] evt_valid_q;
+  core_evt_t  [NUM_CORES-1:0] evt_q;
+  logic       [NUM_CORES-1:0] core_start;
+  logic       [NUM_CORES-1:0] core_abort;
+  job_ctx_t   [NUM_CORES-1:0] core_ctx;
+  logic       [NUM_CORES-1:0] owned;
+  slot_t      [NUM_CORES-1:0] owner;
+  logic       [NUM_CORES-1:0] isolated;
+  logic       [NUM_CORES-1:0] core_held;
+  logic       [NUM_CORES-1:0] band_valid_q;
+  band_off_t  [NUM_CORES-1:0] band_lo_q;
+  zdrop_sum_t [NUM_CORES-1:0] band_sum_q;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_port
     assign busy_in[core] = job[core].busy;
@@ -74,7 +75,7 @@ module msw_sched
     assign job[core].isolated = isolated[core];
     assign job[core].band_valid = band_valid_q[core];
     assign job[core].band_lo = band_lo_q[core];
-    assign job[core].band_sum = '0;
+    assign job[core].band_sum = band_sum_q[core];
   end
 
   always_ff @(posedge clk) begin
@@ -198,16 +199,11 @@ module msw_sched
       dma.fetch_cigar_addr <= head.info.cigar_addr;
       dma.fetch_cigar_cap <= head.info.cigar_cap;
       dma.fetch_score_only <= head.score_only;
-      dma.fetch_zdrop <= 1'b0;
+      dma.fetch_zdrop <= head.zdrop;
     end
   end
 
   assign dma.fetch_valid = fetch_valid_q;
-  assign dma.run_valid = 1'b0;
-  assign dma.run_slot = '0;
-  assign dma.run_epoch = '0;
-  assign dma.run_pass = '0;
-  assign dma.run_last = 1'b0;
 
   // DMA reports
   logic          fail_valid_q;
@@ -242,24 +238,26 @@ module msw_sched
 
   // core events of the current epoch of their slot, each merged down its group
   // to the first core, whose index is the slot's
-  logic      [NUM_CORES-1:0] evt_hit;
-  logic      [NUM_CORES-1:0] result_down;
-  logic      [NUM_CORES-1:0] walk_down;
-  logic      [NUM_CORES-1:0] error_down;
-  logic      [NUM_CORES-1:0] poisoned_down;
-  logic      [NUM_CORES-1:0] band_down;
-  core_evt_t [NUM_CORES-1:0] result_evt_down;
-  core_evt_t [NUM_CORES-1:0] walk_evt_down;
-  band_off_t [NUM_CORES-1:0] band_lo_down;
+  logic       [NUM_CORES-1:0] evt_hit;
+  logic       [NUM_CORES-1:0] result_down;
+  logic       [NUM_CORES-1:0] walk_down;
+  logic       [NUM_CORES-1:0] error_down;
+  logic       [NUM_CORES-1:0] poisoned_down;
+  logic       [NUM_CORES-1:0] band_down;
+  core_evt_t  [NUM_CORES-1:0] result_evt_down;
+  core_evt_t  [NUM_CORES-1:0] walk_evt_down;
+  band_off_t  [NUM_CORES-1:0] band_lo_down;
+  zdrop_sum_t [NUM_CORES-1:0] band_sum_down;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_evt
-    logic      result_hit;
-    logic      walk_hit;
-    logic      error_hit;
-    logic      band_hit;
-    core_evt_t result_own;
-    core_evt_t walk_own;
-    band_off_t band_own;
+    logic       result_hit;
+    logic       walk_hit;
+    logic       error_hit;
+    logic       band_hit;
+    core_evt_t  result_own;
+    core_evt_t  walk_own;
+    band_off_t  band_own;
+    zdrop_sum_t sum_own;
 
     assign evt_hit[core] = evt_valid_q[core] && owned[core] && (evt_q[core].slot == owner[core])
         && (evt_q[core].epoch == slot_epoch[CORE_INDEX_W'(owner[core])]);
@@ -270,6 +268,7 @@ module msw_sched
     assign result_own = result_hit ? evt_q[core] : '0;
     assign walk_own = walk_hit ? evt_q[core] : '0;
     assign band_own = band_hit ? evt_q[core].band_lo : '0;
+    assign sum_own = band_hit ? evt_q[core].summary : '0;
 
     if (core == NUM_CORES - 1) begin : gen_last
       assign result_down[core] = result_hit;
@@ -280,6 +279,7 @@ module msw_sched
       assign result_evt_down[core] = result_own;
       assign walk_evt_down[core] = walk_own;
       assign band_lo_down[core] = band_own;
+      assign band_sum_down[core] = sum_own;
     end else begin : gen_chain
       logic group_link;
 
@@ -294,12 +294,15 @@ module msw_sched
       assign result_evt_down[core] = result_own | (group_link ? result_evt_down[core+1] : '0);
       assign walk_evt_down[core] = walk_own | (group_link ? walk_evt_down[core+1] : '0);
       assign band_lo_down[core] = band_own | (group_link ? band_lo_down[core+1] : '0);
+      assign band_sum_down[core] = sum_own | (group_link ? band_sum_down[core+1] : '0);
     end
   end
 
   // slots
-  logic [NUM_CORES-1:0] slot_error;
-  logic [NUM_CORES-1:0] slot_band;
+  logic       [NUM_CORES-1:0] slot_error;
+  logic       [NUM_CORES-1:0] slot_band;
+  logic       [NUM_CORES-1:0] settled;
+  core_mask_t                 slot_open;
 
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
     logic heads_group;
@@ -323,6 +326,7 @@ module msw_sched
         .dispatch_info      (head.info),
         .dispatch_mode      (head.mode),
         .dispatch_score_only(head.score_only),
+        .dispatch_zdrop     (head.zdrop),
         .result_valid       (heads_group && result_down[slot]),
         .result_evt         (result_evt_down[slot]),
         .walk_valid         (heads_group && walk_down[slot]),
@@ -340,6 +344,7 @@ module msw_sched
         .stop_grant         (stop_grant[slot]),
         .stop_done          (stop_done[slot]),
         .cores_idle         (cores_idle[slot]),
+        .settled            (settled[slot]),
         .retry_taken        (retry_taken[slot]),
         .retry_refused      (retry_refused[slot]),
         .cpl_grant          (cpl_grant[slot]),
@@ -390,6 +395,100 @@ module msw_sched
     for (int core = 0; core < NUM_CORES; core++) begin
       band_lo_q[core] <= relay_lo[CORE_INDEX_W'(owner[core])];
     end
+  end
+
+  // Each core keeps the summary that passes it on the event chain, which needs no register per
+  // slot and no selection by owner because band events come from the group's last core. The
+  // summary stays until the next band event, so it is still there beside band_valid.
+  always_ff @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (band_down[core]) band_sum_q[core] <= band_sum_down[core];
+    end
+  end
+
+  // passes known to run, for the DMA
+  logic  [NUM_CORES-1:0] slot_zdrop;
+  pass_t [NUM_CORES-1:0] slot_pass_last;
+  pass_t [NUM_CORES-1:0] relay_pass;
+  logic  [NUM_CORES-1:0] relay_dropped;
+  logic  [NUM_CORES-1:0] run_new;
+  logic  [NUM_CORES-1:0] run_pending;
+  pass_t [NUM_CORES-1:0] run_pass;
+  logic  [NUM_CORES-1:0] run_last;
+  logic  [NUM_CORES-1:0] run_ready;
+  logic  [NUM_CORES-1:0] run_pick;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      if (slot_dispatch[slot]) begin
+        slot_zdrop[slot] <= head.zdrop;
+        slot_pass_last[slot] <= head.passes - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      relay_pass[slot] <= band_sum_down[slot].pass;
+      relay_dropped[slot] <= band_sum_down[slot].dropped;
+    end
+  end
+
+  // the summary of pass p makes pass p+2 known to run, or pass p+1 the last one when the job
+  // has dropped
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_run
+    logic [PASS_W:0] reach;
+    logic            reach_end;
+
+    assign run_new[slot] = relay_valid[slot] && slot_zdrop[slot]
+        && (relay_epoch[slot] == slot_epoch[slot]) && (slot_state[slot] == SLOT_RUN)
+        && !abort_cores[slot];
+    assign reach = (PASS_W + 1)'(relay_pass[slot]) + (PASS_W + 1)'(relay_dropped[slot] ? 1 : 2);
+    assign reach_end = reach >= (PASS_W + 1)'(slot_pass_last[slot]);
+
+    always_ff @(posedge clk) begin
+      if (run_new[slot]) begin
+        run_pass[slot] <= reach_end ? slot_pass_last[slot] : PASS_W'(reach);
+        run_last[slot] <= reach_end || relay_dropped[slot];
+      end
+    end
+  end
+
+  // a later summary of the slot replaces one still waiting, and a failure or a new job drops it
+  assign run_ready = run_pending & ~abort_cores & ~slot_dispatch;
+  assign run_pick  = run_ready & (~run_ready + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_pending <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_CORES; slot++) begin
+        if (run_new[slot]) run_pending[slot] <= 1'b1;
+        else if (!run_ready[slot] || run_pick[slot]) run_pending[slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dma.run_valid <= 1'b0;
+    else dma.run_valid <= |run_pick;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      if (run_pick[slot]) begin
+        dma.run_slot  <= slot_t'(slot);
+        dma.run_epoch <= slot_epoch[slot];
+        dma.run_pass  <= run_pass[slot];
+        dma.run_last  <= run_last[slot];
+      end
+    end
+  end
+
+  // a job with Z above 0 waits at commit for its reads and its cores, seen a cycle late
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled <= '0;
+    else settled <= cores_idle & ~slot_open[NUM_CORES-1:0];
   end
 
   // CIGAR flush requests
@@ -470,8 +569,6 @@ module msw_sched
   // cores held while the transfers that their stop left open are out; a held
   // core is never dispatched, so its owner still names the stopped slot, and
   // flags past the build's slots read as closed
-  core_mask_t slot_open;
-
   assign slot_open = dma.open_slots & core_mask_t'((1 << NUM_CORES) - 1);
 
   always_ff @(posedge clk) begin

@@ -224,6 +224,8 @@ module msw_sched_dispatch
   assign head.group_log2 = head_rec.ctx.group_log2;
   assign head.query_len = head_rec.ctx.query_len;
   assign head.target_len = head_rec.ctx.target_len;
+  assign head.passes = head_rec.ctx.passes;
+  assign head.zdrop = (head_rec.ctx.zdrop != '0);
 
   // core ownership and context
   always_ff @(posedge clk) begin

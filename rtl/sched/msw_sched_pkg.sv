@@ -48,6 +48,8 @@ package msw_sched_pkg;
     logic [2:0] group_log2;
     qlen_t      query_len;
     tlen_t      target_len;
+    pass_t      passes;
+    logic       zdrop;
   } dispatch_t;
 
   typedef enum logic [3:0] {
@@ -60,7 +62,8 @@ package msw_sched_pkg;
     SLOT_STOP     = 4'd6,
     SLOT_STOPPING = 4'd7,
     SLOT_QUIESCE  = 4'd8,
-    SLOT_RETRY    = 4'd9
+    SLOT_RETRY    = 4'd9,
+    SLOT_SETTLE   = 4'd10
   } slot_state_e;
 
 endpackage

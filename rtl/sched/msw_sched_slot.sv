@@ -12,6 +12,7 @@ module msw_sched_slot
     /* verilator lint_on UNUSEDSIGNAL */
     input  mode_e              dispatch_mode,
     input  logic               dispatch_score_only,
+    input  logic               dispatch_zdrop,
     input  logic               result_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  core_evt_t          result_evt,
@@ -31,6 +32,7 @@ module msw_sched_slot
     input  logic               stop_grant,
     input  logic               stop_done,
     input  logic               cores_idle,
+    input  logic               settled,
     input  logic               retry_taken,
     input  logic               retry_refused,
     input  logic               cpl_grant,
@@ -48,6 +50,7 @@ module msw_sched_slot
 
   logic           retried;
   logic           score_only;
+  logic           zdrop;
   mode_e          mode;
   status_e        status;
   logic           retry_allowed;
@@ -60,6 +63,8 @@ module msw_sched_slot
   tlen_t          target_end;
   logic    [27:0] cigar_words;
   logic    [63:0] cigar_first;
+  logic           dropped;
+  qlen_t          drop_row;
 
   // the DMA reports a poisoned CIGAR staging word with the EXOKAY code
   localparam logic [1:0] FAIL_POISONED = 2'b01;
@@ -80,7 +85,7 @@ module msw_sched_slot
   logic    failure_retryable;
 
   assign watched = (state == SLOT_RUN) || (state == SLOT_WALK) || (state == SLOT_FLUSH)
-      || (state == SLOT_FLUSHED);
+      || (state == SLOT_FLUSHED) || (state == SLOT_SETTLE);
   assign expired = watched && (wdog_count <= 32'd1);
 
   always_comb begin
@@ -120,6 +125,12 @@ module msw_sched_slot
   assign traceback_lost = result_evt.tb_overflow && !score_only && !result_empty;
   assign cigar_overflow = cigar_words > 28'(info.cigar_cap);
 
+  // a job with Z above 0 commits only once its reads and its cores' writes are in, because a
+  // late beat of a discarded slice could otherwise reach the next job of the slot
+  slot_state_e final_state;
+
+  assign final_state = zdrop ? SLOT_SETTLE : SLOT_COMPLETE;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SLOT_FREE;
@@ -134,7 +145,7 @@ module msw_sched_slot
       if (watched && !expired && wdog_run) wdog_count <= wdog_count - 1'b1;
 
       case (state)
-        SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED: begin
+        SLOT_RUN, SLOT_WALK, SLOT_FLUSH, SLOT_FLUSHED, SLOT_SETTLE: begin
           if (failing) begin
             status <= failure;
             retry_allowed <= failure_retryable && !retried;
@@ -148,7 +159,7 @@ module msw_sched_slot
                   if (result_final) begin
                     if (result_unreached) status <= STATUS_UNREACHED;
                     else status <= traceback_lost ? STATUS_TB_OVERFLOW : STATUS_OK;
-                    state <= SLOT_COMPLETE;
+                    state <= final_state;
                   end else if (walk_seen || walk_valid) begin
                     state <= SLOT_FLUSH;
                   end else begin
@@ -156,14 +167,15 @@ module msw_sched_slot
                   end
                 end
               end
-              SLOT_WALK:  if (walk_valid) state <= SLOT_FLUSH;
+              SLOT_WALK: if (walk_valid) state <= SLOT_FLUSH;
               SLOT_FLUSH: if (flush_grant) state <= SLOT_FLUSHED;
-              default: begin
+              SLOT_FLUSHED: begin
                 if (flushed_valid) begin
                   status <= cigar_overflow ? STATUS_CIGAR_OVERFLOW : STATUS_OK;
-                  state  <= SLOT_COMPLETE;
+                  state  <= final_state;
                 end
               end
+              default: if (settled) state <= SLOT_COMPLETE;
             endcase
           end
         end
@@ -220,6 +232,7 @@ module msw_sched_slot
       info.cigar_cap <= dispatch_info.cigar_cap;
       mode <= dispatch_mode;
       score_only <= dispatch_score_only;
+      zdrop <= dispatch_zdrop;
       score <= '0;
       query_start <= '0;
       query_end <= '0;
@@ -227,8 +240,12 @@ module msw_sched_slot
       target_end <= '0;
       cigar_words <= '0;
       cigar_first <= '0;
+      dropped <= 1'b0;
+      drop_row <= '0;
     end else begin
       if ((state == SLOT_RUN) && result_valid && !failing) begin
+        dropped <= zdrop && result_evt.dropped;
+        drop_row <= (zdrop && result_evt.dropped) ? result_evt.drop_row : '0;
         score <= result_empty ? '0 : result_evt.score;
         query_end <= result_empty ? '0 : result_evt.query_end;
         target_end <= result_empty ? '0 : result_evt.target_end;
@@ -273,6 +290,8 @@ module msw_sched_slot
       cpl.target_start = target_start;
       cpl.target_end = target_end;
       cpl.cigar_first = cigar_first;
+      cpl.dropped = dropped;
+      cpl.drop_row = drop_row;
     end
     if (status == STATUS_UNREACHED) cpl.score = 32'(signed'(score));
   end
