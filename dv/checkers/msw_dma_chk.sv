@@ -54,6 +54,10 @@ module msw_dma_chk
     input logic [NUM_CORES-1:0] fetch_error_held,
     input logic [NUM_CORES-1:0] fetch_run_final,
     input logic [NUM_CORES-1:0] fetch_slice_over,
+    input logic [NUM_CORES-1:0] fetch_next_over,
+    input logic [NUM_CORES-1:0] fetch_active,
+    input logic [         15:0] fetch_next_slice [NUM_CORES],
+    input logic [         16:0] fetch_run_known  [NUM_CORES],
 
     // staging ring reads
     input logic       cigar_req_valid,
@@ -170,6 +174,15 @@ module msw_dma_chk
       fetch_beat_cut |-> !fetch_word_push || fetch_flush_push)
   else $error("%m: beat of a slice after the last pass written");
 
+  // the slice count's comparisons are kept in flops
+  for (genvar s = 0; s < NUM_CORES; s++) begin : gen_slot
+    slice_compare_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) fetch_active[s]
+        |-> (fetch_slice_over[s] == (17'(fetch_next_slice[s]) > fetch_run_known[s]))
+        && (fetch_next_over[s] == (17'(fetch_next_slice[s]) >= fetch_run_known[s])))
+    else $error("%m: slice count comparison of slot %0d out of step", s);
+  end
+
   cov_error_dropped :
   cover property (@(posedge clk) rst_n && |(fetch_error_held & fetch_run_final & fetch_slice_over));
 
@@ -243,6 +256,10 @@ bind msw_dma msw_dma_chk #(
     .fetch_error_held (u_fetch.error_held),
     .fetch_run_final  (u_fetch.run_final),
     .fetch_slice_over (u_fetch.slice_over),
+    .fetch_next_over  (u_fetch.next_over),
+    .fetch_active     (u_fetch.active),
+    .fetch_next_slice (u_fetch.next_slice),
+    .fetch_run_known  (u_fetch.run_known),
 
     .cigar_req_valid(sbuf_rd.req_valid),
     .cigar_req_ready(sbuf_rd.req_ready),

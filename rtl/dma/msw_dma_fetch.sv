@@ -128,8 +128,6 @@ module msw_dma_fetch
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slice_over[s] = 17'(next_slice[s]) > run_known[s];
-      next_over[s] = 17'(next_slice[s]) >= run_known[s];
       query_cut[s] = zdrop_job[s] && ((run_final[s] && slice_over[s]) || error_held[s]);
       query_stop[s] = zdrop_job[s] && ((run_final[s] && next_over[s]) || error_held[s]);
       query_unsure[s] = zdrop_job[s] && !run_final[s] && slice_over[s];
@@ -368,7 +366,7 @@ module msw_dma_fetch
     ids_kept = '0;
     for (int t = 0; t < STREAMS; t++) begin
       keeps_id[t] = stream_id_valid[t] && !halted[t/2] && (bursts_open[t] == '0)
-          && !(t % 2 == 1 && query_cut[t/2]) && ((stream_valid[t] && stream_beats[t] != '0)
+          && ((stream_valid[t] && stream_beats[t] != '0)
               || (flush_pending && flush_index == STREAM_W'(t)));
       if (keeps_id[t]) ids_kept[stream_id[t]] = 1'b1;
     end
@@ -441,6 +439,40 @@ module msw_dma_fetch
 
   assign ack_index = ack_stream[STREAM_W-1:1];
 
+  // The comparisons of the slice count with the passes known are kept in flops, formed from the
+  // next values of both, because the burst issue and the beat handling read them at once.
+  logic        run_hit;
+  logic [15:0] slice_count_next[SLOTS];
+  logic [16:0] known_next      [SLOTS];
+
+  assign run_hit = run_valid && active[run_slot] && (epoch[run_slot] == run_epoch)
+      && zdrop_job[run_slot];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slice_count_next[s] = next_slice[s]
+          + 16'(pick_valid && pick_query && pick_slot == SLOT_INDEX_W'(s));
+      known_next[s] = (run_hit && run_slot == SLOT_INDEX_W'(s)) ? 17'(run_pass) + 1'b1
+                                                                 : run_known[s];
+      if (start_valid && start_slot == SLOT_INDEX_W'(s)) begin
+        slice_count_next[s] = '0;
+        known_next[s] = 17'd2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_over <= '0;
+      next_over  <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slice_over[s] <= 17'(slice_count_next[s]) > known_next[s];
+        next_over[s]  <= 17'(slice_count_next[s]) >= known_next[s];
+      end
+    end
+  end
+
   // held errors whose pass is known to run
   logic [       SLOTS-1:0] release_slot;
   logic [SLOT_INDEX_W-1:0] release_index;
@@ -481,8 +513,7 @@ module msw_dma_fetch
       halted <= halted | halt;
 
       // passes known to run
-      if (run_valid && active[run_slot] && (epoch[run_slot] == run_epoch) && zdrop_job[run_slot])
-      begin
+      if (run_hit) begin
         run_known[run_slot] <= 17'(run_pass) + 1'b1;
         run_final[run_slot] <= run_last;
       end
