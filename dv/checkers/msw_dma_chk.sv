@@ -56,6 +56,7 @@ module msw_dma_chk
     input logic [NUM_CORES-1:0] fetch_slice_over,
     input logic [NUM_CORES-1:0] fetch_next_over,
     input logic [NUM_CORES-1:0] fetch_active,
+    input logic [NUM_CORES-1:0] fetch_zdrop_job,
     input logic [         15:0] fetch_next_slice [NUM_CORES],
     input logic [         16:0] fetch_run_known  [NUM_CORES],
 
@@ -174,6 +175,13 @@ module msw_dma_chk
       fetch_beat_cut |-> !fetch_word_push || fetch_flush_push)
   else $error("%m: beat of a slice after the last pass written");
 
+  // the passes known are control state, set by reset before any job
+  run_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fetch_zdrop_job, fetch_run_final, fetch_error_held}
+  ))
+  else $error("%m: passes known to run are unknown");
+
   // the slice count's comparisons are kept in flops
   for (genvar s = 0; s < NUM_CORES; s++) begin : gen_slot
     slice_compare_kept :
@@ -258,6 +266,7 @@ bind msw_dma msw_dma_chk #(
     .fetch_slice_over (u_fetch.slice_over),
     .fetch_next_over  (u_fetch.next_over),
     .fetch_active     (u_fetch.active),
+    .fetch_zdrop_job  (u_fetch.zdrop_job),
     .fetch_next_slice (u_fetch.next_slice),
     .fetch_run_known  (u_fetch.run_known),
 

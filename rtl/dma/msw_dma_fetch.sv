@@ -440,7 +440,8 @@ module msw_dma_fetch
   assign ack_index = ack_stream[STREAM_W-1:1];
 
   // The comparisons of the slice count with the passes known are kept in flops, formed from the
-  // next values of both, because the burst issue and the beat handling read them at once.
+  // next values of both, because the burst issue and the beat handling read them at once. Like
+  // the slice count they hold no value before the slot's first job, whose start sets zdrop_job.
   logic        run_hit;
   logic [15:0] slice_count_next[SLOTS];
   logic [16:0] known_next      [SLOTS];
@@ -462,14 +463,9 @@ module msw_dma_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slice_over <= '0;
-      next_over  <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slice_over[s] <= 17'(slice_count_next[s]) > known_next[s];
-        next_over[s]  <= 17'(slice_count_next[s]) >= known_next[s];
-      end
+    for (int s = 0; s < SLOTS; s++) begin
+      slice_over[s] <= 17'(slice_count_next[s]) > known_next[s];
+      next_over[s]  <= 17'(slice_count_next[s]) >= known_next[s];
     end
   end
 
