@@ -966,11 +966,13 @@ Band decisions
 ~~~~~~~~~~~~~~
 
 An adaptive job's band decisions come from the group's last core as
-``CORE_EVT_BAND`` events, one per decision and in pass order. Each one passes
-down the event chain like any event of the slot, and the scheduler sends its
-``band_lo`` to every core of the group as a one-cycle ``band_valid`` pulse on
-``msw_job_if``. All cores of the group see the pulse in the same cycle, three
-cycles after the event is on the last core's port.
+``CORE_EVT_BAND`` events, one per decision and in pass order. A job with Z
+above 0 sends these events too, with the Z-drop summary of the pass. Each one
+passes down the event chain like any event of the slot, and the scheduler
+sends its ``band_lo`` and its summary (``band_sum``) to every core of the
+group with a one-cycle ``band_valid`` pulse on ``msw_job_if``. All cores of
+the group see the pulse in the same cycle, three cycles after the event is on
+the last core's port.
 
 .. list-table::
    :header-rows: 1
@@ -983,7 +985,9 @@ cycles after the event is on the last core's port.
    * - 1
      - The event register holds it, it matches the slot and epoch of the
        core's owner, and it passes down the chain to the slot while the slot
-       is in its run state
+       is in its run state. Every core of the group sees it on the chain
+       and loads the summary into a register of its own, which drives
+       ``band_sum`` until the next band event
    * - 2
      - A register per slot holds the decision, its epoch and a valid flag
    * - 3
@@ -996,7 +1000,37 @@ so a decision still in the chain or the slot register when the run fails is
 dropped. No pulse reaches a core in the cycle of its ``abort`` or after it,
 and a decision of the failed run never reaches the cores of its retry. Events
 of an old epoch are dropped at the input of the chain like any other kind. The
-relay takes 21 register bits per slot and 19 per core.
+relay takes 21 register bits per slot and 137 per core, 118 of them for the
+summary. Because a core takes the summary from the chain rather than from its
+slot, the relay relies on band events coming from the group's last core only,
+which the scheduler's checker asserts.
+
+For a job with Z above 0 the relayed summary of pass p also tells the DMA
+which passes run. The slot keeps P - 1 from its dispatch, and in cycle 2 it
+queues a run message with the pass min(p + 2, P - 1), or min(p + 1, P - 1)
+and the last flag when the summary has dropped. The flag is also set when the
+pass is P - 1. A newer message of the slot replaces one still queued, a
+failure or a dispatch removes it, and the lowest queued slot goes to the DMA
+each cycle as ``run_valid``, in cycle 4 at the earliest. This takes 37
+register bits per slot and 19 for the message.
+
+A job with Z above 0 does not go from its result, or from its flushed CIGAR,
+straight to its completion entry. Its slot waits in a state of its own, in
+which the watchdog still runs and a failure or an abort still stops the job,
+until the DMA has no transfer open for the slot and no core of the group is
+busy, both seen a cycle late. Neither can start again while the slot waits,
+so the late view is safe. The completion then takes ``dropped`` and
+``drop_row`` from the result event, and both stay 0 for a job with Z = 0.
+
+Synthesized alone, the scheduler with the summary relay and the run messages
+has 73,496 cells and 18,968 register bits at the default size and meets the
+clock with +4 ps on the dispatch path named under Synthesis (``make
+synth-unit UNIT=msw_sched``), and 35,708 cells and 10,265 register bits with
++73 ps at 4 cores of 16 PEs (``make synth-unit UNIT=msw_sched
+UNIT_PARAMS="NUM_CORES=4 PES_PER_CORE=16"``). Before them it had 14,004
+register bits at the default size. Of the 4,964 that they added, 2,160 are the
+summary, dropped flag and drop row in the event register of each core, which
+the scheduler did not read before.
 
 Job records
 ~~~~~~~~~~~
@@ -1023,9 +1057,10 @@ job records, the allocation with its link pair registers, the match of host
 aborts, and the owner, context, ``start``, ``abort`` and isolation of every
 core. It reads ``cfg``, the isolation requests and the link pair masks from
 the scheduler's ports. ``msw_sched`` holds the descriptor checks, the slots,
-the event chain, the band relay and the request registers to the DMA. A
-dispatch reaches the slots, the sequence fetch and the spill count restart as
-one ``dispatch_t`` record (``head``) beside its ``dispatch`` strobe.
+the event chain, the band relay with the run messages and the request
+registers to the DMA. A dispatch reaches the slots, the sequence fetch and the
+spill count restart as one ``dispatch_t`` record (``head``) beside its
+``dispatch`` strobe.
 
 .. list-table:: Ports of ``msw_sched_dispatch`` inside the scheduler
    :header-rows: 1
