@@ -184,6 +184,12 @@ module msw_formal_sched
     end
   end
 
+  // the DMA learns passes only of a job with Z above 0
+  run_of_zdrop_job :
+  assert property (@(posedge clk) !rst_n || !dma.run_valid
+      || (u_sched.slot_zdrop[dma.run_slot]
+      && (dma.run_epoch == u_sched.slot_epoch[dma.run_slot])));
+
   // every live slot holds its whole group, so no core is in two jobs
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot
     slot_owns_first_core :
