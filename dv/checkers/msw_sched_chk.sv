@@ -53,7 +53,8 @@ module msw_sched_chk
     input pass_t                       run_pass,
     input logic                        run_last,
     input pass_t       [NUM_CORES-1:0] pass_last,
-    input epoch_t      [NUM_CORES-1:0] slot_epoch
+    input epoch_t      [NUM_CORES-1:0] slot_epoch,
+    input logic        [NUM_CORES-1:0] abort_cores
 );
 
   msw_handshake_chk #(
@@ -203,6 +204,61 @@ module msw_sched_chk
     else $error("%m: isolation of core %0d changed while it was busy", core);
   end
 
+  // Each summary relayed to the first core of a job with Z above 0 gives the DMA one run message
+  // within a cycle per slot, with pass p+2, or p+1 and the last flag once dropped, at most P-1.
+  // A newer relay of the slot replaces one not yet sent, and a failure or a new job drops it.
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_run
+    logic             job_zdrop;
+    pass_t            job_pass_last;
+    logic             relayed;
+    pass_t            expect_pass;
+    logic             expect_last;
+    int               waited;
+    logic  [PASS_W:0] reach;
+
+    assign reach = (PASS_W + 1)'(band_sum[slot].pass) + (band_sum[slot].dropped ? 1 : 2);
+
+    always_ff @(posedge clk) begin
+      if (start[slot]) begin
+        job_zdrop <= (ctx[slot].zdrop != '0);
+        job_pass_last <= ctx[slot].passes - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || slot_dispatch[slot] || abort_cores[slot]) begin
+        relayed <= 1'b0;
+      end else if (band_valid[slot] && owned[slot] && (owner[slot] == slot_t'(slot)) && job_zdrop)
+      begin
+        relayed <= 1'b1;
+        waited <= 0;
+        expect_pass <= (reach >= (PASS_W + 1)'(job_pass_last)) ? job_pass_last : PASS_W'(reach);
+        expect_last <= band_sum[slot].dropped || (reach >= (PASS_W + 1)'(job_pass_last));
+      end else if (run_valid && (run_slot == slot_t'(slot))) begin
+        relayed <= 1'b0;
+      end else if (relayed) begin
+        waited <= waited + 1;
+      end
+    end
+
+    run_after_relay :
+    assert property (@(posedge clk) disable iff (!rst_n) run_valid && (run_slot == slot_t'(slot))
+        |-> relayed && (run_pass == expect_pass) && (run_last == expect_last))
+    else
+      $error(
+          "%m: run message of slot %0d with pass %0d last %0d, expected %0d %0d",
+          slot,
+          run_pass,
+          run_last,
+          expect_pass,
+          expect_last
+      );
+
+    run_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) relayed |-> waited <= NUM_CORES + 2)
+    else $error("%m: relayed summary of slot %0d sent to the DMA late or never", slot);
+  end
+
   // a run that failed on a link completes with its failure unless a retry runs
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_link_slot
     logic watched;
@@ -295,5 +351,6 @@ bind msw_sched msw_sched_chk #(
     .run_pass(dma.run_pass),
     .run_last(dma.run_last),
     .pass_last(slot_pass_last),
-    .slot_epoch(slot_epoch)
+    .slot_epoch(slot_epoch),
+    .abort_cores(abort_cores)
 );
