@@ -419,11 +419,18 @@ module msw_sched
   logic  [NUM_CORES-1:0] run_pick;
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < NUM_CORES; slot++) begin
-      if (slot_dispatch[slot]) begin
-        slot_zdrop[slot] <= head.zdrop;
-        slot_pass_last[slot] <= head.passes - 1'b1;
+    if (!rst_n) begin
+      slot_zdrop <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_CORES; slot++) begin
+        if (slot_dispatch[slot]) slot_zdrop[slot] <= head.zdrop;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_CORES; slot++) begin
+      if (slot_dispatch[slot]) slot_pass_last[slot] <= head.passes - 1'b1;
     end
   end
 
