@@ -415,7 +415,6 @@ module msw_sched
   logic  [NUM_CORES-1:0] run_pending;
   pass_t [NUM_CORES-1:0] run_pass;
   logic  [NUM_CORES-1:0] run_last;
-  logic  [NUM_CORES-1:0] run_ready;
   logic  [NUM_CORES-1:0] run_pick;
 
   always_ff @(posedge clk) begin
@@ -461,9 +460,10 @@ module msw_sched
     end
   end
 
-  // a later summary of the slot replaces one still waiting, and a failure or a new job drops it
-  assign run_ready = run_pending & ~abort_cores & ~slot_dispatch;
-  assign run_pick  = run_ready & (~run_ready + 1'b1);
+  // A later summary of the slot replaces one still waiting, and a failure or a new job drops it.
+  // The pick does not wait for the failure, whose abort path is long, so a message picked as its
+  // slot fails is dropped at the output a cycle later instead.
+  assign run_pick = run_pending & (~run_pending + 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -471,15 +471,26 @@ module msw_sched
     end else begin
       for (int slot = 0; slot < NUM_CORES; slot++) begin
         if (run_new[slot]) run_pending[slot] <= 1'b1;
-        else if (!run_ready[slot] || run_pick[slot]) run_pending[slot] <= 1'b0;
+        else if (run_pick[slot] || abort_cores[slot] || slot_dispatch[slot])
+          run_pending[slot] <= 1'b0;
       end
     end
   end
 
+  logic run_valid_q;
+  logic run_stale_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) dma.run_valid <= 1'b0;
-    else dma.run_valid <= |run_pick;
+    if (!rst_n) begin
+      run_valid_q <= 1'b0;
+      run_stale_q <= 1'b0;
+    end else begin
+      run_valid_q <= |run_pick;
+      run_stale_q <= |(run_pick & (abort_cores | slot_dispatch));
+    end
   end
+
+  assign dma.run_valid = run_valid_q && !run_stale_q;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < NUM_CORES; slot++) begin
