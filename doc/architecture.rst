@@ -1011,8 +1011,10 @@ queues a run message with the pass min(p + 2, P - 1), or min(p + 1, P - 1)
 and the last flag when the summary has dropped. The flag is also set when the
 pass is P - 1. A newer message of the slot replaces one still queued, a
 failure or a dispatch removes it, and the lowest queued slot goes to the DMA
-each cycle as ``run_valid``, in cycle 4 at the earliest. This takes 37
-register bits per slot and 19 for the message.
+each cycle as ``run_valid``, in cycle 4 at the earliest. The pick does not
+wait for the slot's failure or dispatch, whose paths are long, so a message
+picked in such a cycle is dropped at the output a cycle later. This takes 37
+register bits per slot and 20 for the message.
 
 A job with Z above 0 does not go from its result, or from its flushed CIGAR,
 straight to its completion entry. Its slot waits in a state of its own, in
@@ -1023,12 +1025,12 @@ so the late view is safe. The completion then takes ``dropped`` and
 ``drop_row`` from the result event, and both stay 0 for a job with Z = 0.
 
 Synthesized alone, the scheduler with the summary relay and the run messages
-has 73,496 cells and 18,968 register bits at the default size and meets the
-clock with +4 ps on the dispatch path named under Synthesis (``make
-synth-unit UNIT=msw_sched``), and 35,708 cells and 10,265 register bits with
-+73 ps at 4 cores of 16 PEs (``make synth-unit UNIT=msw_sched
+has 75,952 cells and 18,985 register bits at the default size and meets the
+clock with +2 ps on the dispatch path named under Synthesis (``make
+synth-unit UNIT=msw_sched``), and 36,437 cells and 10,270 register bits with
++96 ps at 4 cores of 16 PEs (``make synth-unit UNIT=msw_sched
 UNIT_PARAMS="NUM_CORES=4 PES_PER_CORE=16"``). Before them it had 14,004
-register bits at the default size. Of the 4,964 that they added, 2,160 are the
+register bits at the default size. Of the 4,981 that they added, 2,160 are the
 summary, dropped flag and drop row in the event register of each core, which
 the scheduler did not read before.
 
