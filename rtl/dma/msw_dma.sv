@@ -224,6 +224,15 @@ module msw_dma
       .error_event   (desc_error_event)
   );
 
+  // a build of fewer than 16 cores reads only the low bits of the slot
+  logic  [SLOT_INDEX_W-1:0] run_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                    run_slot_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign run_slot_full = job.run_slot;
+  assign run_slot = run_slot_full[SLOT_INDEX_W-1:0];
+
   msw_dma_fetch #(
       .NUM_CORES   (NUM_CORES),
       .PES_PER_CORE(PES_PER_CORE)
@@ -240,7 +249,7 @@ module msw_dma
       .start_target_len (job.fetch_target_len),
       .start_zdrop      (job.fetch_zdrop),
       .run_valid        (job.run_valid),
-      .run_slot         (SLOT_INDEX_W'(job.run_slot)),
+      .run_slot         (run_slot),
       .run_epoch        (job.run_epoch),
       .run_pass         (job.run_pass),
       .run_last         (job.run_last),

@@ -400,8 +400,8 @@ module msw_sched
   // Each core keeps the summary that passes it on the event chain, which needs no register per
   // slot and no selection by owner because band events come from the group's last core. The
   // summary stays until the next band event, so it is still there beside band_valid.
-  always_ff @(posedge clk) begin
-    for (int core = 0; core < NUM_CORES; core++) begin
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_sum
+    always_ff @(posedge clk) begin
       if (band_down[core]) band_sum_q[core] <= band_sum_down[core];
     end
   end
@@ -433,8 +433,8 @@ module msw_sched
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < NUM_CORES; slot++) begin
+  for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_relay_sum
+    always_ff @(posedge clk) begin
       relay_pass[slot] <= band_sum_down[slot].pass;
       relay_dropped[slot] <= band_sum_down[slot].dropped;
     end
