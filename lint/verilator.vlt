@@ -21,6 +21,8 @@ split_var -module "msw_tb_deposit" -var "sums"
 
 // the band decision chain down a group reads the next core's element of the same array
 split_var -module "msw_sched" -var "band_lo_down"
+split_var -module "msw_sched" -var "band_sum_down"
+split_var -module "msw_sched" -var "band_down"
 
 // the RAM wrapper's shape search names a variable like the pass controller's best cell, which holds the band table
 lint_off -rule VARHIDDEN -file "*rtl/common/msw_ram_sp.sv" -match "*'best'*"
