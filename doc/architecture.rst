@@ -1025,10 +1025,10 @@ so the late view is safe. The completion then takes ``dropped`` and
 ``drop_row`` from the result event, and both stay 0 for a job with Z = 0.
 
 Synthesized alone, the scheduler with the summary relay and the run messages
-has 75,952 cells and 18,985 register bits at the default size and meets the
+has 74,652 cells and 18,985 register bits at the default size and meets the
 clock with +2 ps on the dispatch path named under Synthesis (``make
-synth-unit UNIT=msw_sched``), and 36,437 cells and 10,270 register bits with
-+96 ps at 4 cores of 16 PEs (``make synth-unit UNIT=msw_sched
+synth-unit UNIT=msw_sched``), and 35,736 cells and 10,270 register bits with
++8 ps at 4 cores of 16 PEs, on the descriptor check's last stage (``make synth-unit UNIT=msw_sched
 UNIT_PARAMS="NUM_CORES=4 PES_PER_CORE=16"``). Before them it had 14,004
 register bits at the default size. Of the 4,981 that they added, 2,160 are the
 summary, dropped flag and drop row in the event register of each core, which
