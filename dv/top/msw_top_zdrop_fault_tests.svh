@@ -1,0 +1,804 @@
+// Z-drop under memory latency, faults, retries, the adaptive band and a full traceback store
+
+// +zdrop_off=1 runs every case with Z = 0, as a job without Z-drop runs
+bit zdrop_off = 0;
+
+// query reads that touch one address range
+longint unsigned zdrop_watch_lo = 1;
+longint unsigned zdrop_watch_hi = 0;
+int zdrop_watch_reads = 0;
+
+always @(posedge clk) begin
+  if (m_axi_arvalid && m_axi_arready && m_axi_araddr <= zdrop_watch_hi &&
+      m_axi_araddr + 32 * (m_axi_arlen + 1) - 1 >= zdrop_watch_lo)
+    zdrop_watch_reads++;
+end
+
+task automatic zdrop_start(input int dq_size_log2, input int cq_size_log2);
+  zdrop_off = plusarg_int("zdrop_off", 0) != 0;
+  start(dq_size_log2, cq_size_log2);
+endtask
+
+function automatic int zdrop_rows(input tb_job_t t);
+  return PES_PER_CORE << t.group_log2;
+endfunction
+
+// pass of the drop row, or -1
+function automatic int zdrop_pass(input tb_job_t t);
+  return t.expected.dropped ? t.expected.drop_row / zdrop_rows(t) : -1;
+endfunction
+
+// PERF_CELLS of one run of the job, the passes that run
+function automatic longint zdrop_cells(input tb_job_t t);
+  int unsigned runs;
+  runs = 1 << STATUS_OK | 1 << STATUS_TB_OVERFLOW | 1 << STATUS_CIGAR_OVERFLOW |
+      1 << STATUS_UNREACHED;
+  if ((t.allowed & runs) == 0) return 0;
+  return ref_zdrop_cells(t.job, t.expected);
+endfunction
+
+function automatic bit zdrop_same(input ref_result_t a, input ref_result_t b);
+  if (a.score != b.score || a.query_start != b.query_start || a.query_end != b.query_end ||
+      a.target_start != b.target_start || a.target_end != b.target_end || a.empty != b.empty ||
+      a.end_row != b.end_row || a.end_col != b.end_col || a.dropped != b.dropped ||
+      a.drop_row != b.drop_row || a.cigar.size() != b.cigar.size())
+    return 0;
+  foreach (a.cigar[k]) if (a.cigar[k] != b.cigar[k]) return 0;
+  return 1;
+endfunction
+
+function automatic string zdrop_text(input tb_job_t t);
+  return $sformatf("%s Z %0d: expected %s, dropped %0d drop row %0d", describe(t), t.job.zdrop,
+                   ref_result_string(t.expected), t.expected.dropped, t.expected.drop_row);
+endfunction
+
+// With +zdrop_off the case keeps its sequences and runs with Z = 0.
+task automatic zdrop_plan(inout tb_job_t t);
+  if (zdrop_off) begin
+    t.job.zdrop = 0;
+    plan_job(t);
+  end
+  $display("zdrop case %s", zdrop_text(t));
+endtask
+
+task automatic zdrop_check_cells(input longint expected, input string what);
+  longint unsigned cells;
+  read_counter(REG_PERF_CELLS_LO, cells);
+  $display("%s: PERF_CELLS %0d, the passes that run give %0d", what, cells, expected);
+  if (cells != expected)
+    fail($sformatf("%s: PERF_CELLS %0d, expected %0d", what, cells, expected));
+endtask
+
+// only the first cores of the ring take jobs, so that each job waits for the slot of the one
+// before it
+task automatic zdrop_cores(input int count);
+  logic [15:0] mask;
+  logic [31:0] value;
+  longint start_cycle;
+  mask = 16'hFFFF << count;
+  if (NUM_CORES < 16) mask &= (16'h1 << NUM_CORES) - 1;
+  reg_write(REG_RAS_ISOLATE, mask);
+  isolated_cores = mask;
+  start_cycle = cycle;
+  do begin
+    repeat (20) @(posedge clk);
+    reg_read(REG_RAS_ISOLATED, value);
+  end while (value[15:0] != mask && cycle - start_cycle < 20000);
+  if (value[15:0] != mask) fail($sformatf("RAS_ISOLATED reads %04h, expected %04h", value, mask));
+endtask
+
+// A pair that follows one diagonal, or drifts off it, for `aligned` query bases and has
+// unrelated bases after them, where the row bests fall behind B. A global job's end cell is in
+// its band.
+function automatic void zdrop_pair(input int mode, input int query_len, input int aligned,
+                                   input int drift, input int flank, output byte unsigned q[$],
+                                   output byte unsigned s[$]);
+  int target_len;
+  if (drift == 0) ref_random_pair(aligned, aligned, 50, 10, q, s);
+  else ref_drifting_pair(aligned, aligned + aligned * (drift < 0 ? -drift : drift) / 1000 + 64, 30,
+                         drift, q, s);
+  target_len = query_len + aligned * drift / 1000;
+  if (mode != REF_MODE_GLOBAL) target_len += flank;
+  while (q.size() < query_len) q.push_back(byte'($urandom_range(0, 3)));
+  while (s.size() > target_len) void'(s.pop_back());
+  while (s.size() < target_len) s.push_back(byte'($urandom_range(0, 3)));
+endfunction
+
+// A job of `passes` passes at most that drops in pass drop_pass, or one aligned to its end that
+// does not drop when drop_pass is -1. An adaptive job's pair drifts so that its band moves.
+task automatic zdrop_job(input int mode, input int group_log2, input bit score_only,
+                         input int passes, input int drop_pass, input int band_width,
+                         input int band_shift, output tb_job_t t);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int rows;
+  int query_len;
+  int aligned;
+  int drift;
+  int band_lo;
+  bit found;
+  rows = PES_PER_CORE << group_log2;
+  query_len = passes * rows - rows / 4;
+  drift = 0;
+  if (band_shift > 0)
+    drift = ($urandom_range(0, 1) ? 1 : -1) *
+        ref_min(250, 500 * ref_min(band_shift, band_width / 2) / rows);
+  found = 0;
+  for (int attempt = 0; attempt < 60 && !found; attempt++) begin
+    if (drop_pass < 0) aligned = query_len;
+    else aligned = ref_max(4, drop_pass * rows + $urandom_range(0, rows * 3 / 4) - 10);
+    zdrop_pair(mode, query_len, aligned, drift, band_width / 2 + 16, q, s);
+    t = new_job(mode, group_log2, score_only, q, s, -band_width / 2, band_width);
+    ref_set_band(t.job, band_shift, group_log2, PES_PER_CORE);
+    band_lo = -band_width / 2;
+    if (mode == REF_MODE_GLOBAL) band_lo = int'(s.size()) - query_len - band_width / 2;
+    t.job.band_lo = band_lo;
+    if (band_shift > 0) t.job.band_lo = band_lo_within_reach(t.job, band_lo);
+    t.job.zdrop = (drop_pass < 0) ? $urandom_range(40, 120) : $urandom_range(10, 40);
+    if (ref_job_invalid(t.job, group_log2)) continue;
+    place_job(t, -1);
+    if (drop_pass < 0) found = !t.expected.dropped && !ref_unreached(t.job, t.expected);
+    else found = t.expected.dropped && zdrop_pass(t) == drop_pass;
+  end
+  if (!found)
+    fail($sformatf("no case found for mode %0d on %0d rows with a drop in pass %0d", mode, rows,
+                   drop_pass));
+  zdrop_plan(t);
+endtask
+
+// (d) dropping jobs against a slow memory, each with the next job of its slot queued behind it
+
+task automatic test_zdrop_latency();
+  tb_job_t t;
+  longint cells;
+  int rows;
+  zdrop_start(6, 6);
+  u_mem.latency_min = 200;
+  u_mem.latency_max = 320;
+  u_mem.ready_permille = 150;
+  u_mem.valid_gap_permille = 150;
+  u_mem.interleave = 1;
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    rows = PES_PER_CORE << group_log2;
+    zdrop_cores(1 << group_log2);
+    reg_write(REG_PERF_CTRL, 2);
+    cells = 0;
+    for (int mode = 0; mode < 3; mode++) begin
+      zdrop_job(mode, group_log2, mode == group_log2, 6, 1 + mode % 2, 128, 0, t);
+      queue_job(t);
+      cells += zdrop_cells(t);
+      random_job(t, (mode + 1) % 3, group_log2, 0, 3 * rows - 3, 3 * rows + 40, 96);
+      queue_job(t);
+      cells += zdrop_cells(t);
+    end
+    ring_tail();
+    wait_all(2000000);
+    wait_idle(5000);
+    zdrop_check_cells(cells, $sformatf("%0d-core jobs", 1 << group_log2));
+  end
+  zdrop_cores(NUM_CORES);
+endtask
+
+// (d) A SLVERR, a DECERR or a double-bit error in the query slices after the last pass of a
+// dropped job. Each job is followed by a clean one in its slot.
+
+// shared-buffer word of base 0 of query slice k of a group whose first core is 0
+function automatic int zdrop_slice_word(input int slice);
+  return 768 + 16 * (slice % 2);
+endfunction
+
+// The query is placed again so that the given base starts a 32-byte beat, and no beat holds
+// bases of the passes on either side of it.
+task automatic zdrop_align_query(inout tb_job_t t, input int first_base);
+  longint unsigned addr;
+  addr = allocate((t.job.query.size() + 1) / 2 + 64, 32, 0);
+  addr += (32 - (first_base / 2) % 32) % 32;
+  t.query_addr = addr;
+  store_sequence(t.query_addr, t.job.query, 1);
+endtask
+
+task automatic test_zdrop_slice_err();
+  tb_job_t t;
+  process waiter;
+  longint unsigned lo;
+  longint unsigned hi;
+  int kind;
+  int slice;
+  int word;
+  int writes;
+  int flipped;
+  int reads_seen;
+  int errors_logged;
+  int rows;
+  logic [31:0] value;
+  bit seen;
+  expect_clean_ras = 0;
+  zdrop_start(5, 5);
+  flipped = 0;
+  reads_seen = 0;
+
+  // the buffer's own fill after reset writes every word
+  repeat (SBUF_BANK_DEPTH + 64) @(posedge clk);
+  u_mem.latency_min = 200;
+  u_mem.latency_max = 260;
+  u_mem.ready_permille = 100;
+  u_mem.valid_gap_permille = 100;
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    zdrop_cores(1 << group_log2);
+    for (int mode = 0; mode < 3; mode++) begin
+      kind = (mode + group_log2) % 3;
+      zdrop_job(mode, group_log2, 0, 6, 2, 128, 0, t);
+      slice = 4;
+      zdrop_align_query(t, slice * zdrop_rows(t));
+      lo = t.query_addr + slice * zdrop_rows(t) / 2;
+      hi = t.query_addr + (t.job.query.size() + 1) / 2 - 1;
+      zdrop_watch_lo = lo;
+      zdrop_watch_hi = hi;
+      zdrop_watch_reads = 0;
+      ras_entries.delete();
+      collect_ras_log();
+      ras_entries.delete();
+      case (kind)
+        0: u_mem.add_error(lo, hi, 0, AXI_RESP_SLVERR, -1);
+        1: u_mem.add_error(lo, hi, 0, AXI_RESP_DECERR, -1);
+        default: ;
+      endcase
+
+      // without Z-drop the slice runs, so the error fails it
+      if (zdrop_off && kind == 0) begin
+        t.allowed = 1 << STATUS_DMA_SLVERR;
+        t.retried = 1;
+      end else if (zdrop_off && kind == 1) begin
+        t.allowed = 1 << STATUS_DMA_DECERR;
+      end else if (zdrop_off) begin
+        t.retried = 1;
+      end
+      $display("slice %0d on: %s", slice, (kind == 0) ? "SLVERR" : (kind == 1) ? "DECERR" :
+               "double-bit error");
+      submit(t);
+
+      // slice k is written over the word of slice k-2 once that slice has been taken
+      waiter = null;
+      if (kind == 2) begin
+        word = zdrop_slice_word(slice);
+        writes = slice / 2 + 1;
+        fork
+          begin
+            waiter = process::self();
+            seen   = 1;
+            for (int n = 0; n < writes && seen; n++) wait_sbuf_write(word, 0, 200000, seen);
+            if (seen) begin
+              flip_sbuf(word, 0, 3);
+              flip_sbuf(word, 0, 17);
+              flipped++;
+              $display("slice %0d written at cycle %0d and flipped", slice, cycle);
+            end
+          end
+        join_none
+        #0;
+      end
+      wait_all(1000000);
+      if (waiter != null && waiter.status() != process::FINISHED) begin
+        waiter.kill();
+        $display("slice %0d was not written before the job completed", slice);
+      end
+      wait_idle(5000);
+      u_mem.remove_errors(lo, hi, 0);
+
+      // the RAS manager logs the failed reads, and no core read the flipped word
+      collect_ras_log();
+      errors_logged = ras_kind_count(4) + ras_kind_count(5);
+      $display("%0d reads of the slices after the last pass, %0d DMA errors logged",
+               zdrop_watch_reads, errors_logged);
+      if (kind < 2 && zdrop_watch_reads > 0) reads_seen++;
+      if (kind < 2 && zdrop_watch_reads > 0 && errors_logged == 0)
+        fail("a failed read of a slice after the last pass was not logged");
+      if (kind < 2 && zdrop_watch_reads == 0 && errors_logged != 0)
+        fail($sformatf("%0d DMA errors logged without a read of the failing range", errors_logged));
+      reg_read(REG_RAS_UNCORR, value);
+      if (!zdrop_off && value != 0)
+        fail($sformatf("RAS_UNCORR reads %0d after a flip in a slice that no pass reads", value));
+      reg_write(REG_RAS_UNCORR, 0);
+      zdrop_watch_lo = 1;
+      zdrop_watch_hi = 0;
+
+      // the next job of the slot
+      rows = zdrop_rows(t);
+      random_job(t, mode, group_log2, 0, 3 * rows - 3, 3 * rows + 40, 96);
+      submit(t);
+      wait_all(1000000);
+      wait_idle(5000);
+    end
+  end
+  zdrop_cores(NUM_CORES);
+  $display("%0d error ranges read, %0d slices flipped", reads_seen, flipped);
+  if (reads_seen == 0) fail("no read of a failing slice after the last pass was made");
+  if (flipped == 0) fail("no slice after the last pass was written, so none was flipped");
+endtask
+
+// (f) Z-drop with the adaptive band at S = 16 and 64, jobs that drop and jobs that do not
+
+task automatic test_zdrop_band();
+  tb_job_t t;
+  longint cells;
+  int offsets[$];
+  zdrop_start(6, 6);
+  reg_write(REG_PERF_CTRL, 2);
+  cells = 0;
+  for (int shift = 16; shift <= 64; shift *= 4) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int drops = 0; drops < 2; drops++) begin
+        zdrop_job(mode, (mode + drops) % 2, mode == 2 && drops == 1, 6, drops ? 2 : -1, 128, shift,
+                  t);
+        ref_pass_offsets(t.job, offsets);
+        $display("offsets %s", offsets_text(offsets));
+        cells += zdrop_cells(t);
+        submit(t);
+      end
+    end
+  end
+  wait_all(2000000);
+  wait_idle(5000);
+  zdrop_check_cells(cells, "adaptive jobs");
+endtask
+
+// (g) retries and an abort while summaries are in flight, and score-only jobs that drop
+
+// the first summary flit of a run on the clockwise wire of a pair, or a row flit without Z-drop
+task automatic wait_summary_flit(input int pair, input longint timeout, output bit seen);
+  longint start_cycle;
+  refuse_on_netlist();
+  start_cycle = cycle;
+  seen = 0;
+  while (!seen && cycle - start_cycle < timeout) begin
+    @(posedge clk);
+`ifndef MSW_GATE_LEVEL
+    seen = u_top.ring_cw[pair].body.data &&
+        u_top.ring_cw[pair].body.hdr.ftype == (zdrop_off ? FLIT_ROW : FLIT_SUMMARY);
+`endif
+  end
+endtask
+
+task automatic test_zdrop_retry();
+  tb_job_t t;
+  tb_job_t again;
+  bit seen;
+  longint at;
+  longint cells;
+  int pairs[$];
+  int slots[$];
+  expect_clean_ras = 0;
+  zdrop_start(5, 5);
+
+  // the link of a two-core group fails in pass 1, after a summary crossed it
+  zdrop_job(REF_MODE_LOCAL, 1, 0, 6, 3, 128, 0, t);
+  submit(t);
+  pending[t.tag].retried = 1;
+  wait_summary_flit(0, 200000, seen);
+  if (!seen) fail("no summary flit crossed pair 0");
+  hold_link(0, 0);
+  wait_link_down(0, 1, 2000, at);
+  repeat (400) @(posedge clk);
+  release_link(0, 0);
+  wait_link_down(0, 0, 2000, at);
+  wait_all(1000000);
+  wait_idle(5000);
+  pairs = '{0};
+  slots = '{0};
+  check_link_log(pairs, slots);
+
+  // The read of the query slice of the drop pass is held, so the cores wait at its load with
+  // the summaries of the passes before it sent, until the watchdog stops the run.
+  zdrop_job(REF_MODE_SEMI, 0, 0, 6, 3, 128, 0, t);
+  u_mem.add_hold(t.query_addr + 3 * zdrop_rows(t) / 2, t.query_addr + 4 * zdrop_rows(t) / 2 - 1,
+                 0);
+  submit(t);
+  pending[t.tag].retried = 1;
+  ras_entries.delete();
+  for (int k = 0; k < 400 && ras_kind_count(RAS_KIND_WATCHDOG) == 0; k++) begin
+    repeat (1000) @(posedge clk);
+    collect_ras_log();
+  end
+  if (ras_kind_count(RAS_KIND_WATCHDOG) == 0) fail("the held run never expired");
+  u_mem.release_holds();
+  wait_all(1000000);
+  wait_idle(5000);
+  collect_ras_log();
+  ras_entries.delete();
+
+  // a host abort in pass 2 of a global job, and the same job again on the same cores
+  zdrop_job(REF_MODE_GLOBAL, 0, 0, 6, 3, 128, 0, t);
+  again = t;
+  submit(t);
+  pending[t.tag].allowed = 1 << STATUS_ABORTED;
+  wait_read(t.target_addr, t.target_addr + 31, 50000, seen);
+  if (!seen) fail("the aborted job never started");
+  repeat (2 * plan_period(t) + PES_PER_CORE) @(posedge clk);
+  reg_write(REG_ABORT, t.tag);
+  wait_all(200000);
+  again.tag = 32'h5A00_0000 + serial++;
+  submit(again);
+  wait_all(400000);
+  wait_idle(5000);
+
+  // score-only jobs that drop, in every mode on one and two cores
+  reg_write(REG_PERF_CTRL, 2);
+  cells = 0;
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+      zdrop_job(mode, group_log2, 1, 5, 1 + (mode + group_log2) % 2, 96, 0, t);
+      cells += zdrop_cells(t);
+      submit(t);
+    end
+  end
+  wait_all(1000000);
+  wait_idle(5000);
+  zdrop_check_cells(cells, "score-only jobs");
+endtask
+
+// targets with a Z that never drops
+
+// the smallest Z in a doubling series from 64 at which the model does not drop the job
+task automatic zdrop_never(inout tb_job_t t);
+  t.job.zdrop = 64;
+  forever begin
+    plan_job(t);
+    if (!t.expected.dropped || t.job.zdrop >= 32768) break;
+    t.job.zdrop *= 2;
+  end
+  if (t.expected.dropped) fail($sformatf("%s: every Z drops the job", describe(t)));
+  zdrop_plan(t);
+endtask
+
+task automatic test_perf_score16_zdrop();
+  tb_job_t t;
+  ref_result_t plain;
+  longint unsigned cycles;
+  longint unsigned cells;
+  longint unsigned active;
+  longint expected;
+  int offsets[$];
+  real active_ratio;
+  zdrop_start(4, 4);
+  u_mem.set_fixed_latency(200);
+  score16_job(plusarg_int("query_len", 8192), 0, t);
+  plain = t.expected;
+  zdrop_never(t);
+
+  // the completion is that of Z = 0
+  if (!zdrop_same(plain, t.expected))
+    fail($sformatf("the model gives %s with Z %0d and %s with Z = 0", ref_result_string(t.expected),
+                   t.job.zdrop, ref_result_string(plain)));
+  run_score16(t, cycles, cells, active);
+  if (cells != ref_computed_cells(t.job))
+    fail($sformatf("PERF_CELLS %0d, expected %0d", cells, ref_computed_cells(t.job)));
+  expected = schedule_active(t, offsets);
+  $display("PERF_ACTIVE %0d, schedule %0d", active, expected);
+  check_active(describe(t), active, expected);
+  active_ratio = 100.0 * cells / active;
+  $display("16-core score-only job, %0d-base query, 2,048-column band, Z %0d: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
+           t.job.query.size(), t.job.zdrop, active_ratio, 100.0 * cells / (cycles * 1024.0), cells,
+           active, cycles);
+  if (active_ratio < 90.0)
+    fail($sformatf("active-PE ratio %.2f%% misses the 90%% target", active_ratio));
+endtask
+
+task automatic test_perf_onecore16_zdrop();
+  tb_job_t t;
+  tb_job_t plain;
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int offsets[$];
+  longint cells;
+  longint span;
+  longint expected;
+  longint unsigned active;
+  real utilization;
+  zdrop_start(5, 5);
+  u_mem.set_fixed_latency(200);
+  quiet_monitor = 1;
+  cells = 0;
+  expected = 0;
+  for (int n = 0; n < 16; n++) begin
+    ref_random_pair(300, 1024, 50, 10, q, s);
+    t = new_job(0, 0, 0, q, s, -150, 1024);
+    place_job(t, 64);
+    plain = t;
+    zdrop_never(t);
+    if (!zdrop_same(t.expected, plain.expected) || t.allowed != plain.allowed)
+      fail($sformatf("%s: the model gives %s with Z %0d and %s with Z = 0", describe(t),
+                     ref_result_string(t.expected), t.job.zdrop, ref_result_string(plain.expected)));
+    cells += ref_computed_cells(t.job);
+    expected += schedule_active(t, offsets);
+    queue_job(t);
+  end
+  u_mem.first_read_cycle = -1;
+  u_mem.first_write_cycle = -1;
+  ring_tail();
+  wait_all(2000000);
+  span = u_mem.last_b_cycle - u_mem.first_read_cycle;
+  utilization = 100.0 * cells / (span * 1024.0);
+  $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency, Z above 0: lane utilization %.2f%% (%0d cells in %0d cycles)",
+           utilization, cells, span);
+  if (utilization < 65.0)
+    fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
+
+  // stalls on the slow memory count in PERF_ACTIVE, so the schedule is its floor
+  read_counter(REG_PERF_ACTIVE_LO, active);
+  $display("PERF_ACTIVE %0d, schedule %0d, %0d PE cycles of stalls", active, expected,
+           longint'(active) - expected);
+  if (active < expected)
+    fail($sformatf("PERF_ACTIVE %0d, below the schedule's %0d", active, expected));
+  zdrop_check_cells(cells, "16 one-core jobs");
+endtask
+
+// (e) dropped jobs whose traceback store fills before B's block, in it, or only after row i_B.
+// The stores' fill comes from the reference model of the traceback code.
+`ifdef MSW_TB_CODE_MODEL
+
+// one core's store over the steps of the passes that run, blocks counted from its origin
+typedef struct {
+  longint origin;
+  longint last;
+  longint end_lane;
+  int lost_block;
+  int lost_row;
+} zdrop_fill_t;
+
+function automatic code_geom_t zdrop_geometry(input tb_job_t t, const ref ref_dp_t dp,
+                                              input int core);
+  code_geom_t geom;
+  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
+                       t.job.query.size(), t.job.target.size(), t.group_log2, core);
+  if (ref_step(t.job) > 0) code_set_offsets(geom, dp.pass_lo);
+  return geom;
+endfunction
+
+// The first block that finds the store or its index full, as in band_store_lanes, and the
+// smallest row with a computed cell from that block on. The origin lies `lead` steps before
+// the core's first step with a cell.
+function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_dp_t dp,
+                                                input int core, input longint lead);
+  code_geom_t geom;
+  code_pack_t pack;
+  zdrop_fill_t fill;
+  longint first;
+  longint last;
+  longint block_lanes;
+  int passes;
+  int row;
+  int band_step;
+  int core_row;
+  geom = zdrop_geometry(t, dp, core);
+  passes = t.expected.dropped ? ref_zdrop_passes(t.job, t.expected) : geom.passes;
+  first = code_first_step(geom);
+  last = longint'(passes - 1) * geom.period + 2 * (PES_PER_CORE - 1) + geom.width - 1;
+  fill.origin = ref_max(0, int'(first - lead));
+  fill.last = last;
+  fill.end_lane = 0;
+  fill.lost_block = -1;
+  fill.lost_row = -1;
+  if (first > last) return fill;
+  code_pack_start(pack, fill.origin, PES_PER_CORE, t.job.mode);
+  for (longint step = fill.origin; step <= last; step++)
+  code_pack_step(pack, geom, code_dp_row(geom, step, dp.ptr, t.job.band_width));
+  code_pack_end(pack);
+  fill.end_lane = code_end_lane(pack);
+  block_lanes = (CODE_BLOCK_STEPS * (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) + 31) / 32 + 3;
+  foreach (pack.index[block]) begin
+    if (block >= 2048 || pack.index[block].seg0_lane + block_lanes > longint'(TB_STORE_KIB) * 256)
+    begin
+      fill.lost_block = block;
+      break;
+    end
+  end
+  if (fill.lost_block < 0) return fill;
+  for (longint step = fill.origin + CODE_BLOCK_STEPS * fill.lost_block; step <= last; step++) begin
+    for (int pe = 0; pe < PES_PER_CORE; pe++) begin
+      if (code_cell(geom, step, pe, row, band_step, core_row) &&
+          (fill.lost_row < 0 || row < fill.lost_row))
+        fill.lost_row = row;
+    end
+  end
+  return fill;
+endfunction
+
+// step of B on its own core
+function automatic longint zdrop_b_step(input tb_job_t t, output int core);
+  int rows;
+  int row;
+  rows = zdrop_rows(t);
+  row  = t.expected.end_row;
+  core = (row % rows) / PES_PER_CORE;
+  return longint'(row / rows) * plan_period(t) + 2 * (row % PES_PER_CORE) + t.expected.end_col -
+      row - t.job.band_lo;
+endfunction
+
+// The status follows from the smallest lost row over the group's cores. Kind 0 is a store of
+// B's core that lost a block before B's, kind 1 one that lost B's block first, kind 2 a group
+// that lost blocks only after row i_B, and -1 any other case.
+task automatic zdrop_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input longint lead,
+                                output int kind, output zdrop_fill_t fill_of_b);
+  zdrop_fill_t fill;
+  int lost_row;
+  int core;
+  longint b_step;
+  longint b_block;
+  lost_row = -1;
+  b_step = zdrop_b_step(t, core);
+  for (int c = 0; c < (1 << t.group_log2); c++) begin
+    fill = zdrop_core_fill(t, dp, c, lead);
+    if (c == core) fill_of_b = fill;
+    if (fill.lost_row >= 0 && (lost_row < 0 || fill.lost_row < lost_row)) lost_row = fill.lost_row;
+  end
+  b_block = (b_step - fill_of_b.origin) / CODE_BLOCK_STEPS;
+  kind = -1;
+  if (fill_of_b.lost_block >= 0 && fill_of_b.lost_block < b_block) kind = 0;
+  else if (fill_of_b.lost_block == b_block) kind = 1;
+  else if (lost_row > t.expected.end_row) kind = 2;
+  t.allowed = 1 << (ref_zdrop_tb_overflow(t.job, t.expected, lost_row) ? STATUS_TB_OVERFLOW :
+                    STATUS_OK);
+  $display("store plan: B (%0d,%0d) at step %0d of core %0d, block %0d; lost block %0d from origin %0d, lost row %0d over the group; kind %0d, %s",
+           t.expected.end_row, t.expected.end_col, b_step, core, b_block, fill_of_b.lost_block,
+           fill_of_b.origin, lost_row, kind, t.allowed[STATUS_TB_OVERFLOW] ? "TB_OVERFLOW" : "OK");
+endtask
+
+// the model's steps of ref_align, with the matrix kept for the store's fill
+function automatic void zdrop_store_expect(inout tb_job_t t, const ref ref_dp_t dp);
+  ref_zdrop_t z;
+  ref_best(t.job, dp, t.expected);
+  if (t.job.zdrop > 0) begin
+    ref_zdrop_rows(t.job, dp, z);
+    ref_zdrop_end(t.job, z, t.expected);
+  end
+  ref_walk(t.job, dp, t.expected);
+  ref_zdrop_clip(t.job, t.expected);
+endfunction
+
+// A pair on diagonal 0 up to row `row`, which ends with matches so that B is there, and
+// unrelated bases after it, which start with mismatches. Diagonal 0 lies at band step
+// band_step.
+task automatic zdrop_store_job(input int mode, input int group_log2, input int row,
+                               input int band_step, input int band_width, input int query_len,
+                               output tb_job_t t, output ref_dp_t dp);
+  byte unsigned q[$];
+  byte unsigned s[$];
+  int target_len;
+  target_len = query_len + ((mode == REF_MODE_GLOBAL) ? (band_width - 1 - band_step) / 2 :
+                            band_width);
+  random_bases(target_len, s);
+  q.delete();
+  for (int i = 0; i < query_len; i++) begin
+    if (i <= row && (i > row - 4 || $urandom_range(0, 99) >= 4)) q.push_back(s[i]);
+    else if (i <= row + 4) q.push_back(byte'((s[i] + $urandom_range(1, 3)) % 4));
+    else q.push_back(byte'($urandom_range(0, 3)));
+  end
+  t = new_job(mode, group_log2, 0, q, s, -band_step, band_width);
+  t.job.zdrop = $urandom_range(20, 40);
+  t.job.pass_rows = PES_PER_CORE << group_log2;
+  t.query_addr = allocate((q.size() + 1) / 2, 1, 4095);
+  t.target_addr = allocate((s.size() + 1) / 2, 1, 4095);
+  store_sequence(t.query_addr, q, 1);
+  store_sequence(t.target_addr, s, 1);
+  t.cigar_cap = q.size() + s.size() + 4;
+  t.cigar_addr = allocate(4 * t.cigar_cap + 4, 4, 255);
+  u_mem.allow_writes(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1);
+  t.retried = 0;
+  t.check_result = 1;
+
+  ref_fill(t.job, dp);
+  zdrop_store_expect(t, dp);
+endtask
+
+// Step of B aimed at the overflow step `overflow` for each kind, B placed on the last core
+// of the group at that step, and moved until the model's store gives the kind.
+task automatic zdrop_store_case(input int mode, input int group_log2, input int want,
+                                input longint lead, inout longint overflow, output tb_job_t t,
+                                output ref_dp_t dp);
+  zdrop_fill_t fill;
+  longint lost_start;
+  longint estimate;
+  longint aim;
+  longint period;
+  int rows;
+  int width;
+  int pass;
+  int pe;
+  int band_step;
+  int kind;
+  rows  = PES_PER_CORE << group_log2;
+  width = (ref_max(192, 2 * rows + 8 * (1 << group_log2) + 40) + 31) / 32 * 32;
+  kind  = -2;
+  for (int attempt = 0; attempt < 10 && kind != want; attempt++) begin
+    period = width;
+    case (want)
+      0: aim = overflow + 2 * period;
+      1: aim = overflow;
+      default: aim = overflow - width - 2 * PES_PER_CORE - 64;
+    endcase
+    pass = int'(aim / period);
+    pe = ref_min(PES_PER_CORE - 1, ref_max(0, int'((aim - pass * period - 1) / 2)));
+    if (want == 2) pe = ref_min(pe, 4);
+    band_step = ref_max(1, ref_min(width - 1, int'(aim - pass * period - 2 * pe)));
+    zdrop_store_job(mode, group_log2, pass * rows + rows - PES_PER_CORE + pe, band_step, width,
+                    (pass + 4) * rows, t, dp);
+    if (!t.expected.dropped) begin
+      $display("store case attempt %0d: %s does not drop", attempt, zdrop_text(t));
+      continue;
+    end
+    zdrop_store_plan(t, dp, lead, kind, fill);
+
+    // the next aim from this job's store, or from its fill where it kept every block
+    lost_start = fill.origin + CODE_BLOCK_STEPS * fill.lost_block;
+    estimate = fill.origin + (fill.last - fill.origin) * longint'(TB_STORE_KIB) * 256 /
+        ref_max(1, int'(fill.end_lane));
+    if (fill.lost_block < 0) overflow = ref_max(int'(estimate), int'(overflow + period / 2));
+    else if (want < 2) overflow = lost_start + CODE_BLOCK_STEPS / 2;
+    else if (kind != 2) overflow = ref_min(int'(lost_start), int'(overflow - period / 2));
+  end
+  if (kind != want)
+    fail($sformatf("no store case of kind %0d found for mode %0d on %0d rows", want, mode, rows));
+  $display("store case kind %0d: %s", kind, zdrop_text(t));
+endtask
+
+task automatic test_zdrop_store();
+  tb_job_t t;
+  ref_dp_t dp;
+  zdrop_fill_t fill;
+  longint lead;
+  longint overflow;
+  longint planned;
+  int lane;
+  int kind;
+  int core;
+  int modes[3];
+  zdrop_start(5, 5);
+  lead = 0;
+  for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
+    // a first guess at the overflow: the store's raw records, twice over
+    overflow = longint'(TB_STORE_KIB) * 256 * 32 / (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) * 2;
+    modes = group_log2 ? '{2, 0, 1} : '{0, 1, 2};
+    for (int want = 0; want < 3; want++) begin
+      zdrop_store_case(modes[want], group_log2, want, lead, overflow, t, dp);
+      if (zdrop_off) begin
+        t.job.zdrop = 0;
+        zdrop_store_expect(t, dp);
+        zdrop_store_plan(t, dp, lead, kind, fill);
+      end
+      void'(zdrop_b_step(t, core));
+      watch_store(core);
+      submit(t);
+
+      // The store's origin is read once its first block is indexed, and the status planned
+      // again from it before the job ends.
+      lane = -1;
+      wait_index_entry(0, 200000, lane);
+      if (lane < 0) fail("index entry 0 was never written");
+      else begin
+        planned = code_first_step(zdrop_geometry(t, dp, core)) - lead;
+        if (watch_origin != planned) begin
+          $display("the store's origin is %0d, planned %0d", watch_origin, planned);
+          lead = code_first_step(zdrop_geometry(t, dp, core)) - watch_origin;
+          zdrop_store_plan(t, dp, lead, kind, fill);
+          if (kind != want && !zdrop_off)
+            fail($sformatf("kind %0d planned for the store's origin, %0d wanted", kind, want));
+          pending[t.tag].allowed = t.allowed;
+        end
+      end
+      wait_all(1000000);
+      wait_idle(5000);
+    end
+  end
+endtask
+
+`endif
+
+`MSW_TOP_TEST("zdrop_latency", test_zdrop_latency())
+`MSW_TOP_TEST("zdrop_slice_err", test_zdrop_slice_err())
+`MSW_TOP_TEST("zdrop_band", test_zdrop_band())
+`MSW_TOP_TEST("zdrop_retry", test_zdrop_retry())
+`MSW_TOP_TEST("perf_score16_zdrop", test_perf_score16_zdrop())
+`MSW_TOP_TEST("perf_onecore16_zdrop", test_perf_onecore16_zdrop())
+`ifdef MSW_TB_CODE_MODEL
+`MSW_TOP_TEST("zdrop_store", test_zdrop_store())
+`endif
