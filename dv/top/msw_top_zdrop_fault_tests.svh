@@ -543,6 +543,7 @@ typedef struct {
   longint end_lane;
   int lost_block;
   int lost_row;
+  int block_lane[$];
 } zdrop_fill_t;
 
 function automatic code_geom_t zdrop_geometry(input tb_job_t t, const ref ref_dp_t dp,
@@ -555,8 +556,8 @@ function automatic code_geom_t zdrop_geometry(input tb_job_t t, const ref ref_dp
 endfunction
 
 // The first block that finds the store or its index full, as in band_store_lanes, and the
-// smallest row with a computed cell from that block on. The origin lies `lead` steps before
-// the core's first step with a cell.
+// smallest row with a computed cell from that block on. Blocks count from the store's first
+// step, `lead` steps before the core's first step with a cell and not before step 0.
 function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_dp_t dp,
                                                 input int core, input longint lead);
   code_geom_t geom;
@@ -573,8 +574,9 @@ function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_
   passes = t.expected.dropped ? ref_zdrop_passes(t.job, t.expected) : geom.passes;
   first = code_first_step(geom);
   last = longint'(passes - 1) * geom.period + 2 * (PES_PER_CORE - 1) + geom.width - 1;
-  fill.origin = ref_max(0, int'(first - lead));
+  fill.origin = (first > lead) ? first - lead : 0;
   fill.last = last;
+  fill.block_lane.delete();
   fill.end_lane = 0;
   fill.lost_block = -1;
   fill.lost_row = -1;
@@ -584,6 +586,7 @@ function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_
   code_pack_step(pack, geom, code_dp_row(geom, step, dp.ptr, t.job.band_width));
   code_pack_end(pack);
   fill.end_lane = code_end_lane(pack);
+  foreach (pack.index[block]) fill.block_lane.push_back(pack.index[block].seg0_lane);
   block_lanes = (CODE_BLOCK_STEPS * (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) + 31) / 32 + 3;
   foreach (pack.index[block]) begin
     if (block >= 2048 || pack.index[block].seg0_lane + block_lanes > longint'(TB_STORE_KIB) * 256)
@@ -614,9 +617,11 @@ function automatic longint zdrop_b_step(input tb_job_t t, output int core);
       row - t.job.band_lo;
 endfunction
 
-// The status follows from the smallest lost row over the group's cores. Kind 0 is a store of
-// B's core that lost a block before B's, kind 1 one that lost B's block first, kind 2 a group
-// that lost blocks only after row i_B, and -1 any other case.
+// Where the stores lose their first block, against B. Kinds, in the order in which fewer
+// blocks fit: 0 B's core lost a block before B's, 1 it lost B's block first, 3 the group lost
+// blocks after B's step only, one of them with a row at or before i_B, 2 the group lost blocks
+// with rows after i_B only, -1 no block was lost in the passes that run. The status follows
+// from the smallest lost row over the group's cores.
 task automatic zdrop_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input longint lead,
                                 output int kind, output zdrop_fill_t fill_of_b);
   zdrop_fill_t fill;
@@ -632,16 +637,27 @@ task automatic zdrop_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input l
     if (fill.lost_row >= 0 && (lost_row < 0 || fill.lost_row < lost_row)) lost_row = fill.lost_row;
   end
   b_block = (b_step - fill_of_b.origin) / CODE_BLOCK_STEPS;
-  kind = -1;
   if (fill_of_b.lost_block >= 0 && fill_of_b.lost_block < b_block) kind = 0;
   else if (fill_of_b.lost_block == b_block) kind = 1;
-  else if (lost_row > t.expected.end_row) kind = 2;
+  else if (lost_row >= 0 && lost_row <= t.expected.end_row) kind = 3;
+  else if (lost_row >= 0) kind = 2;
+  else kind = -1;
   t.allowed = 1 << (ref_zdrop_tb_overflow(t.job, t.expected, lost_row) ? STATUS_TB_OVERFLOW :
                     STATUS_OK);
   $display("store plan: B (%0d,%0d) at step %0d of core %0d, block %0d; lost block %0d from origin %0d, lost row %0d over the group; kind %0d, %s",
            t.expected.end_row, t.expected.end_col, b_step, core, b_block, fill_of_b.lost_block,
            fill_of_b.origin, lost_row, kind, t.allowed[STATUS_TB_OVERFLOW] ? "TB_OVERFLOW" : "OK");
 endtask
+
+function automatic int zdrop_store_order(input int kind);
+  case (kind)
+    0: return 0;
+    1: return 1;
+    3: return 2;
+    2: return 3;
+    default: return 4;
+  endcase
+endfunction
 
 // the model's steps of ref_align, with the matrix kept for the store's fill
 function automatic void zdrop_store_expect(inout tb_job_t t, const ref ref_dp_t dp);
@@ -655,27 +671,64 @@ function automatic void zdrop_store_expect(inout tb_job_t t, const ref ref_dp_t 
   ref_zdrop_clip(t.job, t.expected);
 endfunction
 
-// A pair on diagonal 0 up to row `row`, which ends with matches so that B is there, and
-// unrelated bases after it, which start with mismatches. Diagonal 0 lies at band step
-// band_step.
+// Bases of one store case, drawn once so that moving B or adding substitutions changes
+// nothing else: the target, the related query's substitutions, the rows that may take an
+// extra substitution in their order, and the unrelated bases.
+byte unsigned store_target[$];
+bit store_substituted[$];
+int store_extra_rows[$];
+byte unsigned store_unrelated[$];
+
+task automatic zdrop_store_draw(input int length);
+  random_bases(length, store_target);
+  random_bases(length, store_unrelated);
+  store_substituted.delete();
+  repeat (length) store_substituted.push_back($urandom_range(0, 99) < 3);
+  store_extra_rows.delete();
+endtask
+
+// a base that matches the target on none of diagonals -1, 0 and 1
+function automatic byte unsigned zdrop_store_mismatch(const ref byte unsigned s[$], input int i);
+  byte unsigned base;
+  for (int k = 0; k < 4; k++) begin
+    base = byte'((store_unrelated[i] + k) % 4);
+    if (base != s[i] && base != s[i-1] && (i + 1 >= s.size() || base != s[i+1])) return base;
+  end
+  return byte'((s[i] + 1) % 4);
+endfunction
+
+// The query follows diagonal 0 up to row `row`, whose last four bases match so that B lies
+// there, and has unrelated bases after it, of which the first four are mismatches. The first
+// `extra` rows of store_extra_rows take one more substitution each. Diagonal 0 lies at band
+// step band_step.
 task automatic zdrop_store_job(input int mode, input int group_log2, input int row,
-                               input int band_step, input int band_width, input int query_len,
-                               output tb_job_t t, output ref_dp_t dp);
+                               input int extra, input int band_step, input int band_width,
+                               input int zdrop, output tb_job_t t, output ref_dp_t dp);
   byte unsigned q[$];
   byte unsigned s[$];
+  int rows;
+  int query_len;
   int target_len;
+  bit substituted[int];
+  rows = PES_PER_CORE << group_log2;
+  query_len = ((row + 200) / rows + 3) * rows;
   target_len = query_len + ((mode == REF_MODE_GLOBAL) ? (band_width - 1 - band_step) / 2 :
                             band_width);
-  random_bases(target_len, s);
+  if (store_target.size() < target_len) fail("the store case's bases are too short");
+  s = store_target[0:target_len-1];
+  for (int k = 0; k < extra && k < store_extra_rows.size(); k++)
+    substituted[store_extra_rows[k]] = 1;
   q.delete();
   for (int i = 0; i < query_len; i++) begin
-    if (i <= row && (i > row - 4 || $urandom_range(0, 99) >= 4)) q.push_back(s[i]);
-    else if (i <= row + 4) q.push_back(byte'((s[i] + $urandom_range(1, 3)) % 4));
-    else q.push_back(byte'($urandom_range(0, 3)));
+    if (i <= row - 4 && (store_substituted[i] || substituted.exists(i)))
+      q.push_back(byte'((s[i] + 1 + store_unrelated[i] % 3) % 4));
+    else if (i <= row) q.push_back(s[i]);
+    else if (i <= row + 4) q.push_back(zdrop_store_mismatch(s, i));
+    else q.push_back(store_unrelated[i]);
   end
   t = new_job(mode, group_log2, 0, q, s, -band_step, band_width);
-  t.job.zdrop = $urandom_range(20, 40);
-  t.job.pass_rows = PES_PER_CORE << group_log2;
+  t.job.zdrop = zdrop;
+  t.job.pass_rows = rows;
   t.query_addr = allocate((q.size() + 1) / 2, 1, 4095);
   t.target_addr = allocate((s.size() + 1) / 2, 1, 4095);
   store_sequence(t.query_addr, q, 1);
@@ -685,105 +738,164 @@ task automatic zdrop_store_job(input int mode, input int group_log2, input int r
   u_mem.allow_writes(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1);
   t.retried = 0;
   t.check_result = 1;
-
   ref_fill(t.job, dp);
   zdrop_store_expect(t, dp);
 endtask
 
-// Step of B aimed at the overflow step `overflow` for each kind, B placed on the last core
-// of the group at that step, and moved until the model's store gives the kind.
+// row whose diagonal-0 cell on the group's last core lies at the last step of the band step's
+// schedule at or before `step`
+function automatic int zdrop_store_row(input int group_log2, input longint step,
+                                       input int band_step, input int period);
+  int pass;
+  int pe;
+  pass = int'((step - band_step) / period);
+  pe = ref_min(PES_PER_CORE - 1, int'((step - band_step - longint'(pass) * period) / 2));
+  return pass * (PES_PER_CORE << group_log2) + ((1 << group_log2) - 1) * PES_PER_CORE + pe;
+endfunction
+
+// B is placed on the group's last core against the step at which the store overflows. Kinds
+// 1 and 3 then take an extra substitution on every fourth row of the passes well before B's,
+// which adds lanes to every block from B's pass on alike, as many as bring the overflow to
+// the block wanted: B's, or two after it.
 task automatic zdrop_store_case(input int mode, input int group_log2, input int want,
                                 input longint lead, inout longint overflow, output tb_job_t t,
                                 output ref_dp_t dp);
   zdrop_fill_t fill;
-  longint lost_start;
-  longint estimate;
+  zdrop_fill_t plain;
   longint aim;
-  longint period;
+  longint estimate;
+  longint b_step;
+  longint capacity;
+  longint block_lanes;
+  int period;
   int rows;
-  int width;
-  int pass;
-  int pe;
   int band_step;
+  int zdrop;
+  int row;
   int kind;
-  rows  = PES_PER_CORE << group_log2;
-  width = (ref_max(192, 2 * rows + 8 * (1 << group_log2) + 40) + 31) / 32 * 32;
-  kind  = -2;
-  for (int attempt = 0; attempt < 10 && kind != want; attempt++) begin
-    period = width;
+  int core;
+  int extra;
+  int goal;
+  int added;
+  int needed;
+  int tries;
+  bit placed;
+  rows = PES_PER_CORE << group_log2;
+  period = (ref_max(192, 2 * rows + 8 * (1 << group_log2) + 40) + 31) / 32 * 32;
+  band_step = $urandom_range(6, 12);
+  zdrop = $urandom_range(12, 24);
+  capacity = longint'(TB_STORE_KIB) * 256;
+  block_lanes = (CODE_BLOCK_STEPS * (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) + 31) / 32 + 3;
+  zdrop_store_draw(int'((overflow * 3 / period + 12) * rows + period));
+  kind = -2;
+  extra = 0;
+  tries = 0;
+  for (int attempt = 0; attempt < 6 && kind != want; attempt++) begin
     case (want)
       0: aim = overflow + 2 * period;
-      1: aim = overflow;
-      default: aim = overflow - width - 2 * PES_PER_CORE - 64;
+      1, 3: aim = overflow - 3 * CODE_BLOCK_STEPS;
+      default: aim = overflow - period - period / 2;
     endcase
-    pass = int'(aim / period);
-    pe = ref_min(PES_PER_CORE - 1, ref_max(0, int'((aim - pass * period - 1) / 2)));
-    if (want == 2) pe = ref_min(pe, 4);
-    band_step = ref_max(1, ref_min(width - 1, int'(aim - pass * period - 2 * pe)));
-    zdrop_store_job(mode, group_log2, pass * rows + rows - PES_PER_CORE + pe, band_step, width,
-                    (pass + 4) * rows, t, dp);
-    if (!t.expected.dropped) begin
-      $display("store case attempt %0d: %s does not drop", attempt, zdrop_text(t));
+    row = zdrop_store_row(group_log2, aim, band_step, period);
+    extra = 0;
+    zdrop_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
+    placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
+    if (!placed) begin
+      $display("store case attempt %0d: %s has B away from row %0d", attempt, zdrop_text(t), row);
+      zdrop = zdrop / 2 + 6;
       continue;
     end
     zdrop_store_plan(t, dp, lead, kind, fill);
+    estimate = fill.origin + (fill.last - fill.origin) * capacity / ref_max(1, int'(fill.end_lane));
+    if (kind == want) break;
 
-    // the next aim from this job's store, or from its fill where it kept every block
-    lost_start = fill.origin + CODE_BLOCK_STEPS * fill.lost_block;
-    estimate = fill.origin + (fill.last - fill.origin) * longint'(TB_STORE_KIB) * 256 /
-        ref_max(1, int'(fill.end_lane));
-    if (fill.lost_block < 0) overflow = ref_max(int'(estimate), int'(overflow + period / 2));
-    else if (want < 2) overflow = lost_start + CODE_BLOCK_STEPS / 2;
-    else if (kind != 2) overflow = ref_min(int'(lost_start), int'(overflow - period / 2));
+    // B moves against the overflow
+    if (fill.lost_block < 0) begin
+      overflow = ref_max(int'(estimate), int'(overflow + period / 2));
+      continue;
+    end
+    if (zdrop_store_order(kind) < zdrop_store_order(want) || want == 0 || want == 2) begin
+      overflow = fill.origin + CODE_BLOCK_STEPS * fill.lost_block;
+      if (want == 2) overflow -= period / 2;
+      continue;
+    end
+
+    // lanes to add so that the block wanted finds the store full and the one before it not
+    plain = fill;
+    b_step = zdrop_b_step(t, core);
+    goal = int'((b_step - plain.origin) / CODE_BLOCK_STEPS) + ((want == 3) ? 2 : 0);
+    if (goal >= plain.block_lane.size()) begin
+      overflow += period / 2;
+      continue;
+    end
+    needed = int'(capacity - block_lanes - plain.block_lane[goal]) +
+        (plain.block_lane[goal] - plain.block_lane[goal-1]) / 2;
+    store_extra_rows.delete();
+    for (int i = 0; i < ref_max(0, row / rows - 2) * rows; i += 4) store_extra_rows.push_back(i);
+    store_extra_rows.shuffle();
+    extra = ref_min(store_extra_rows.size(), 40);
+    for (int step = 0; step < 5 && kind != want; step++) begin
+      zdrop_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
+      tries++;
+      placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
+      if (!placed) break;
+      zdrop_store_plan(t, dp, lead, kind, fill);
+      if (kind == want || goal >= fill.block_lane.size()) break;
+      added = fill.block_lane[goal] - plain.block_lane[goal];
+      $display("%0d extra substitutions add %0d lanes of %0d needed", extra, added, needed);
+      if (added <= 0) break;
+      extra = ref_min(store_extra_rows.size(), ref_max(1, int'(longint'(extra) * needed / added)));
+    end
+    band_step = (band_step - 5) % 7 + 6;
   end
   if (kind != want)
     fail($sformatf("no store case of kind %0d found for mode %0d on %0d rows", want, mode, rows));
-  $display("store case kind %0d: %s", kind, zdrop_text(t));
+  $display("store case kind %0d with %0d extra substitutions: %s", kind, extra, zdrop_text(t));
 endtask
 
+// The store's first step is read once its first block is indexed, and the status is planned
+// again from it before the job ends.
 task automatic test_zdrop_store();
   tb_job_t t;
   ref_dp_t dp;
   zdrop_fill_t fill;
   longint lead;
-  longint overflow;
+  longint first;
   longint planned;
+  longint overflow;
   int lane;
   int kind;
   int core;
-  int modes[3];
+  int kinds[$];
   zdrop_start(5, 5);
   lead = 0;
+  kinds = '{0, 1, 2, 3};
   for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
     // a first guess at the overflow: the store's raw records, twice over
     overflow = longint'(TB_STORE_KIB) * 256 * 32 / (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) * 2;
-    modes = group_log2 ? '{2, 0, 1} : '{0, 1, 2};
-    for (int want = 0; want < 3; want++) begin
-      zdrop_store_case(modes[want], group_log2, want, lead, overflow, t, dp);
+    foreach (kinds[k]) begin
+      zdrop_store_case((k + group_log2) % 3, group_log2, kinds[k], lead, overflow, t, dp);
       if (zdrop_off) begin
         t.job.zdrop = 0;
         zdrop_store_expect(t, dp);
         zdrop_store_plan(t, dp, lead, kind, fill);
       end
+      $display("zdrop case %s", zdrop_text(t));
       void'(zdrop_b_step(t, core));
+      first = code_first_step(zdrop_geometry(t, dp, core));
+      planned = (first > lead) ? first - lead : 0;
       watch_store(core);
       submit(t);
-
-      // The store's origin is read once its first block is indexed, and the status planned
-      // again from it before the job ends.
       lane = -1;
       wait_index_entry(0, 200000, lane);
       if (lane < 0) fail("index entry 0 was never written");
-      else begin
-        planned = code_first_step(zdrop_geometry(t, dp, core)) - lead;
-        if (watch_origin != planned) begin
-          $display("the store's origin is %0d, planned %0d", watch_origin, planned);
-          lead = code_first_step(zdrop_geometry(t, dp, core)) - watch_origin;
-          zdrop_store_plan(t, dp, lead, kind, fill);
-          if (kind != want && !zdrop_off)
-            fail($sformatf("kind %0d planned for the store's origin, %0d wanted", kind, want));
-          pending[t.tag].allowed = t.allowed;
-        end
+      else if (watch_origin != planned) begin
+        $display("the store's first step is %0d, planned %0d", watch_origin, planned);
+        lead = first - watch_origin;
+        zdrop_store_plan(t, dp, lead, kind, fill);
+        if (kind != kinds[k] && !zdrop_off)
+          fail($sformatf("kind %0d planned for the store's first step, %0d wanted", kind, kinds[k]));
+        pending[t.tag].allowed = t.allowed;
       end
       wait_all(1000000);
       wait_idle(5000);
