@@ -39,6 +39,12 @@ module lane_harness
   logic         [        INDEX_W-1:0] best_index;
   logic         [PERF_PE_COUNT_W-1:0] perf_cells;
   logic         [PERF_PE_COUNT_W-1:0] perf_active;
+  row_best_t                          row_best;
+  logic         [        INDEX_W-1:0] row_pe;
+  logic                               row_step_valid;
+  logic signed  [           STEP_W:0] row_step;
+  logic                               unused_rows;
+  assign unused_rows = ^{row_best, row_pe, row_step_valid, row_step};
 
   msw_lane_array #(
       .PES(PES)
@@ -50,6 +56,11 @@ module lane_harness
       .init_step      (init_step),
       .band_width     (band_width),
       .mode           (mode),
+      .zdrop          (1'b0),
+      .step           ('0),
+      .stop           (1'b0),
+      .stop_pass      (1'b0),
+      .stop_all       (1'b0),
       .gap_open_extend(gap_open_extend),
       .gap_extend     (gap_extend),
       .head_token     (head_token),
@@ -71,6 +82,10 @@ module lane_harness
       .best_valid     (best_valid),
       .best           (best),
       .best_index     (best_index),
+      .row_best       (row_best),
+      .row_pe         (row_pe),
+      .row_step_valid (row_step_valid),
+      .row_step       (row_step),
       .perf_cells     (perf_cells),
       .perf_active    (perf_active)
   );

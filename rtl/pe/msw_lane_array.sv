@@ -11,6 +11,11 @@ module msw_lane_array
     input  logic signed  [           STEP_W:0] init_step,
     input  band_width_t                        band_width,
     input  mode_e                              mode,
+    input  logic                               zdrop,
+    input  logic signed  [           STEP_W:0] step,
+    input  logic                               stop,
+    input  logic                               stop_pass,
+    input  logic                               stop_all,
     input  penalty_sum_t                       gap_open_extend,
     input  penalty_t                           gap_extend,
     input  token_t                             head_token,
@@ -32,6 +37,10 @@ module msw_lane_array
     output logic                               best_valid,
     output pe_best_t                           best,
     output logic         [    $clog2(PES)-1:0] best_index,
+    output row_best_t                          row_best,
+    output logic         [    $clog2(PES)-1:0] row_pe,
+    output logic                               row_step_valid,
+    output logic signed  [           STEP_W:0] row_step,
     output logic         [PERF_PE_COUNT_W-1:0] perf_cells,
     output logic         [PERF_PE_COUNT_W-1:0] perf_active
 );
@@ -52,11 +61,29 @@ module msw_lane_array
   (* keep *)mode_e        mode_group           [GROUPS];
   (* keep *)penalty_sum_t gap_open_extend_group[GROUPS];
   (* keep *)penalty_t     gap_extend_group     [GROUPS];
+  (* keep *)logic         zdrop_group          [GROUPS];
+  (* keep *)logic         stop_group           [GROUPS];
+  (* keep *)logic         stop_pass_group      [GROUPS];
+  (* keep *)logic         stop_all_group       [GROUPS];
   always_ff @(posedge clk) begin
     for (int group = 0; group < GROUPS; group++) begin
       mode_group[group] <= mode;
+      zdrop_group[group] <= zdrop;
+      stop_pass_group[group] <= stop_pass;
       gap_open_extend_group[group] <= gap_open_extend;
       gap_extend_group[group] <= gap_extend;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      if (!rst_n) begin
+        stop_group[group]     <= 1'b0;
+        stop_all_group[group] <= 1'b0;
+      end else begin
+        stop_group[group]     <= stop;
+        stop_all_group[group] <= stop_all;
+      end
     end
   end
 
@@ -72,6 +99,7 @@ module msw_lane_array
   token_t                 pe_token         [PES];
   logic                   pe_free          [PES];
   pe_best_t               pe_best          [PES];
+  row_best_t   [ PES-1:0] pe_row_best;
   logic        [ PES-1:0] pe_active;
   logic        [ PES-1:0] pe_computed;
   logic        [ PES-1:0] pe_computed_step;
@@ -108,6 +136,7 @@ module msw_lane_array
         .init_current   (init_current),
         .init_step      (offset_current[BAND_W_W-1:0]),
         .mode           (mode_group[k/GROUP_PES]),
+        .zdrop          (zdrop_group[k/GROUP_PES]),
         .gap_open_extend(gap_open_extend_group[k/GROUP_PES]),
         .gap_extend     (gap_extend_group[k/GROUP_PES]),
         .up_h           ((k == 0) ? head_h : pe_h[(k+PES-1)%PES]),
@@ -128,6 +157,10 @@ module msw_lane_array
         .computed       (pe_computed[k]),
         .step_computed  (pe_computed_step[k]),
         .best           (pe_best[k]),
+        .row_best       (pe_row_best[k]),
+        .stop           (stop_group[k/GROUP_PES]),
+        .stop_pass      (stop_pass_group[k/GROUP_PES]),
+        .stop_all       (stop_all_group[k/GROUP_PES]),
         .active         (pe_active[k])
     );
   end
@@ -151,6 +184,41 @@ module msw_lane_array
   assign tail_cell.f    = pe_f[PES-1];
   // the base sent with a cell is that of the next column, which PE 0 downstream wants a step early
   assign tail_cell.base = pe_col[PES-1].base;
+
+  // row bests of a job with Z above 0, two cycles after their last step, with that step beside
+  logic                   row_step_valid_1;
+  logic                   row_step_valid_2;
+  logic signed [STEP_W:0] row_step_1;
+  logic signed [STEP_W:0] row_step_2;
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      row_step_valid_1 <= 1'b0;
+      row_step_valid_2 <= 1'b0;
+    end else begin
+      row_step_valid_1 <= advance_tail;
+      row_step_valid_2 <= row_step_valid_1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_step_1 <= step;
+    row_step_2 <= row_step_1;
+  end
+
+  msw_zdrop_sel #(
+      .PES(PES)
+  ) u_row_sel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (init),
+      .pe_best       (pe_row_best),
+      .step_valid    (row_step_valid_2),
+      .step          (row_step_2),
+      .row_best      (row_best),
+      .row_pe        (row_pe),
+      .row_step_valid(row_step_valid),
+      .row_step      (row_step)
+  );
 
   // activity counts
   function automatic logic [PERF_PE_COUNT_W-1:0] count_ones(input logic [PES-1:0] bits);

@@ -10,6 +10,7 @@ module msw_pe
     input  token_t       init_current,
     input  band_width_t  init_step,
     input  mode_e        mode,
+    input  logic         zdrop,
     input  penalty_sum_t gap_open_extend,
     input  penalty_t     gap_extend,
     input  score_t       up_h,
@@ -30,6 +31,10 @@ module msw_pe
     output logic         computed,
     output logic         step_computed,
     output pe_best_t     best,
+    output row_best_t    row_best,
+    input  logic         stop,
+    input  logic         stop_pass,
+    input  logic         stop_all,
     output logic         active
 );
 
@@ -256,23 +261,39 @@ module msw_pe
     end
   end
 
-  // best cell, compared one cycle after the cell
+  // best cell, compared one cycle after the cell. with Z above 0 the tracker restarts at the
+  // first band step of every row and hands the row's best after its last band step.
   logic        candidate;
+  logic        candidate_first;
+  logic        candidate_last;
+  logic        candidate_corner;
+  logic        row_ended;
   pass_t       candidate_pass;
   band_width_t candidate_step;
   logic        candidate_new;
-  assign candidate_new = cell_computed &&
-      (local_mode || (row_active.row_last && (semi_mode || (global_mode && col_current.last))));
+  logic        take;
+  assign candidate_new = cell_computed && (zdrop || local_mode ||
+      (row_active.row_last && (semi_mode || (global_mode && col_current.last))));
+  assign take = candidate &&
+      (!best.valid || candidate_first || ($signed(h_out) > $signed(best.score)));
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
-      candidate  <= 1'b0;
-      best.valid <= 1'b0;
+      candidate        <= 1'b0;
+      candidate_first  <= 1'b0;
+      candidate_last   <= 1'b0;
+      candidate_corner <= 1'b0;
+      row_ended        <= 1'b0;
+      best.valid       <= 1'b0;
     end else begin
-      candidate <= advance && candidate_new;
-      if (candidate && (!best.valid || ($signed(h_out) > $signed(best.score)))) begin
-        best.valid <= 1'b1;
-      end
+      candidate        <= advance && candidate_new;
+      candidate_first  <= advance && zdrop && token_current.first;
+      candidate_last   <= advance && zdrop && token_current.last;
+      candidate_corner <= advance && zdrop && global_mode && cell_computed &&
+          row_active.row_last && col_current.last;
+      row_ended        <= candidate_last;
+      if (take) best.valid <= 1'b1;
+      else if (candidate_first) best.valid <= 1'b0;
     end
   end
 
@@ -281,12 +302,25 @@ module msw_pe
       candidate_pass <= pass_count;
       candidate_step <= step_count;
     end
-    if (candidate && (!best.valid || ($signed(h_out) > $signed(best.score)))) begin
+    if (take) begin
       best.score <= h_out;
       best.pass  <= candidate_pass;
       best.step  <= candidate_step;
     end
   end
+
+  // H of cell (Nq-1, Nt-1) in global mode, latched without a comparison
+  score_t corner_h;
+  always_ff @(posedge clk) begin
+    if (init) corner_h <= SCORE_NEG_INF;
+    else if (candidate_corner) corner_h <= h_out;
+  end
+
+  // the row best sits in the tracker for the cycle after the row's last compare
+  assign row_best.valid = row_ended;
+  assign row_best.h     = best.valid ? best.score : SCORE_NEG_INF;
+  assign row_best.step  = best.step;
+  assign row_best.end_h = corner_h;
 
   // first to last cell of the job. an adaptive row's flags of the next pass arrive with the
   // shadow, which can be after the row's last cell, so the PE waits counted until they say
@@ -295,6 +329,8 @@ module msw_pe
   logic finished;
   logic waiting;
   logic row_done;
+  logic row_closed;
+  logic stop_row;
   logic next_loaded;
   logic next_cells;
   logic next_end;
@@ -305,23 +341,32 @@ module msw_pe
   assign next_cells  = shadow_full ? row_shadow.row_cells : load_data.row_cells;
   assign next_end    = shadow_full ? row_shadow.row_end : load_data.row_end;
 
+  // a dropped job's last pass ends the count at the row's last cell, or at once when the drop
+  // is learned after it. the PE is then in that pass or the one before, so one bit tells them
+  // apart.
+  assign stop_row    = stop && (pass_count[0] == stop_pass);
+
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
-      started  <= 1'b0;
-      finished <= 1'b0;
-      waiting  <= 1'b0;
+      started    <= 1'b0;
+      finished   <= 1'b0;
+      waiting    <= 1'b0;
+      row_closed <= 1'b0;
     end else begin
+      if (advance && token_next.turn) row_closed <= 1'b0;
+      else if (row_done) row_closed <= 1'b1;
       if (advance && cell_computed) begin
         started <= 1'b1;
         waiting <= 1'b0;
       end
       if (row_done) begin
-        if (row_active.row_final || (next_loaded && next_end)) finished <= 1'b1;
+        if (row_active.row_final || stop_row || (next_loaded && next_end)) finished <= 1'b1;
         else if (!next_loaded || !next_cells) waiting <= 1'b1;
       end else if (waiting && load_shadow) begin
         if (load_data.row_end) finished <= 1'b1;
         else if (load_data.row_cells) waiting <= 1'b0;
       end
+      if ((stop_row && row_closed) || (stop_all && started)) finished <= 1'b1;
     end
   end
   assign active = (cell_computed || started) && !finished;
