@@ -97,15 +97,17 @@ module msw_pass_ctrl
   assign width_phase = $signed({1'b0, job.band_width});
 
   // pass offsets of the adaptive band, and the stall before a pass whose offset is missing
-  localparam int BAND_READERS = 5;
+  localparam int BAND_READERS = 6;
   localparam int READ_ISSUE = 0;
   localparam int READ_LOAD = 1;
   localparam int READ_SOURCE = 2;
   localparam int READ_SINK = 3;
   localparam int READ_FETCH = 4;
+  localparam int READ_ZDROP = 5;
 
   logic                         adaptive;
   pass_t                        read_pass         [BAND_READERS];
+  logic                         offset_known      [BAND_READERS];
   logic                         read_known        [BAND_READERS];
   band_off_t                    read_lo           [BAND_READERS];
   logic signed [BAND_SHIFT_W:0] read_shift        [BAND_READERS];
@@ -117,9 +119,26 @@ module msw_pass_ctrl
   logic                         next_offset_known;
   logic signed [BAND_SHIFT_W:0] next_shift;
 
+  // passes of a job with Z above 0 that the relays allow, and the last one that runs
+  logic                   zdrop_on;
+  logic                   dropped;
+  pass_t                  run_passes;
+  pass_t                  allowed;
+  logic signed [STEP_W:0] step_limit;
+  logic        [    21:0] spill_limit;
+  logic                   step_allowed;
+
+  for (genvar reader = 0; reader < BAND_READERS; reader++) begin : gen_known
+    assign read_known[reader] = offset_known[reader] &&
+        (!zdrop_on || (read_pass[reader] < allowed));
+  end
+
+  // the last step of the allowed passes waits for the relay that says whether more follow
+  assign step_allowed = !zdrop_on || (step < step_limit) || (dropped && (step == step_limit));
+
   assign read_pass[READ_ISSUE] = pass2 + 1'b1;
-  assign offset_ready = !(adaptive && (phase2 == period_last) && (pass2 + 1'b1 < job.passes) &&
-      !next_offset_known);
+  assign offset_ready = !((adaptive || zdrop_on) && (phase2 == period_last) &&
+      (pass2 + 1'b1 < run_passes) && !next_offset_known);
 
   always_ff @(posedge clk) begin
     next_offset_known <= read_known[READ_ISSUE];
@@ -147,10 +166,10 @@ module msw_pass_ctrl
   logic                     element_arriving;
   logic        [       3:0] sink_space;
 
-  assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < job.passes);
+  assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < run_passes);
   always_comb begin
     token_next = '0;
-    if (phase2 >= 0 && pass2 < job.passes) begin
+    if (phase2 >= 0 && pass2 < run_passes) begin
       token_next.in_band = phase2 < width_phase;
       token_next.first   = phase2 == 0;
       token_next.last    = phase2 == width_phase - 1;
@@ -160,17 +179,18 @@ module msw_pass_ctrl
   end
 
   // no PE turns to a pass that is not loaded, PE 0 never runs dry, the row out never overflows
-  assign turn_ready = !((phase1 == 0) && (pass1 != '0) && (pass1 < job.passes)) ||
+  assign turn_ready = !((phase1 == 0) && (pass1 != '0) && (pass1 < run_passes)) ||
       (passes_loaded > pass1);
   assign element_ready = !pop_next ||
       (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
   assign sink_ready = sink_space >= 4'd3;
   assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready && rows_ready && ptr_space && offset_ready && edge_ready;
+      element_ready && sink_ready && rows_ready && ptr_space && offset_ready && edge_ready &&
+      step_allowed;
 
   // after a left shift PE 0's last step of a pass reads one cell past the band, from the spill row
   assign edge_ready = !(adaptive && plan.first_core && (phase1 == width_phase - 1) && (pass1 != '0) &&
-      (pass1 < job.passes) && (source_edge_pass != pass1));
+      (pass1 < run_passes) && (source_edge_pass != pass1));
 
   // the first pass loads one row a cycle while the core already runs. PE k reads its row
   // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
@@ -268,6 +288,10 @@ module msw_pass_ctrl
   logic                       best_valid;
   pe_best_t                   best;
   logic       [ PES_LOG2-1:0] best_index;
+  row_best_t                  row_best;
+  logic       [ PES_LOG2-1:0] row_pe;
+  logic                       row_step_valid;
+  logic signed [  STEP_W:0]   row_step;
 
   msw_lane_array #(
       .PES(PES)
@@ -279,6 +303,11 @@ module msw_pass_ctrl
       .init_step      (plan.step_begin),
       .band_width     (job.band_width),
       .mode           (job.mode),
+      .zdrop          (zdrop_on),
+      .step           (executing_step),
+      .stop           (dropped),
+      .stop_pass      (!run_passes[0]),
+      .stop_all       (dropped && (state == JOB_DRAIN || state == JOB_REDUCE)),
       .gap_open_extend(job.gap_open_extend),
       .gap_extend     (job.gap_extend),
       .head_token     (head_token),
@@ -300,11 +329,16 @@ module msw_pass_ctrl
       .best_valid     (best_valid),
       .best           (best),
       .best_index     (best_index),
+      .row_best       (row_best),
+      .row_pe         (row_pe),
+      .row_step_valid (row_step_valid),
+      .row_step       (row_step),
       .perf_cells     (perf_cells),
       .perf_active    (perf_active)
   );
 
   // best row cells, decisions and offsets
+  logic        band_offset_valid;
   logic        row_cell_valid;
   pass_t       row_cell_pass;
   band_width_t row_cell_step;
@@ -338,10 +372,10 @@ module msw_pass_ctrl
       .evt_pending  (band_evt_pending),
       .evt_lo       (band_evt_lo),
       .evt_taken    (band_evt_taken),
-      .band_valid   (band_valid),
+      .band_valid   (band_offset_valid),
       .band_lo      (band_lo_in),
       .read_pass    (read_pass),
-      .read_known   (read_known),
+      .read_known   (offset_known),
       .read_lo      (read_lo),
       .read_shift   (read_shift),
       .table_read   (adaptive && state == JOB_DRAIN && best.valid),
@@ -363,7 +397,7 @@ module msw_pass_ctrl
   always_ff @(posedge clk) begin
     if (advance) begin
       ptr.step <= step_t'(executing_step);
-      ptr.last <= (executing_step == step_end);
+      ptr.last <= (executing_step == step_end) || (dropped && (executing_step == step_limit));
     end
   end
   assign ptr.word = ptr_word;
@@ -386,7 +420,14 @@ module msw_pass_ctrl
       .read_hold(read_hold)
   );
 
-  // PE 0's stream and the pass load
+  // PE 0's stream and the pass load, the spill read of a job with Z above 0 kept to its passes
+  logic [21:0] spill_run;
+  logic [21:0] source_spill_total;
+  always_ff @(posedge clk) begin
+    spill_run <= (spill_limit < plan.spill_total) ? spill_limit : plan.spill_total;
+  end
+  assign source_spill_total = zdrop_on ? spill_run : plan.spill_total;
+
   logic  ring_valid;
   logic  ring_ready;
   logic  source_poisoned;
@@ -409,7 +450,7 @@ module msw_pass_ctrl
       .boundary_col    (plan.boundary_col),
       .boundary_count  (plan.boundary_count),
       .boundary_gap_h  (plan.boundary_h),
-      .spill_total     (plan.spill_total),
+      .spill_total     (source_spill_total),
       .band_width      (job.band_width),
       .ring_first_step (plan.ring_first_step),
       .adaptive        (adaptive),
@@ -502,15 +543,18 @@ module msw_pass_ctrl
   assign read_pass[READ_FETCH]  = fetch_pass;
   assign read_pass[READ_SINK]   = sink_head_pass + 1'b1;
 
-  // spill steps written for the row at the sink's head, from the next pass's shift
+  // spill steps written for the row at the sink's head, from the next pass's shift. the spill
+  // row of a dropped job's last pass is written whole, since no pass reads it.
   pass_t       range_pass;
   logic        range_known;
   band_width_t range_last;
+  logic        range_unread;
+  assign range_unread = dropped && (sink_head_pass + 1'b1 >= run_passes);
 
   always_ff @(posedge clk) begin
     range_pass <= sink_head_pass;
-    range_known <= read_known[READ_SINK];
-    range_last  <= (read_shift[READ_SINK] < 0) ?
+    range_known <= read_known[READ_SINK] || range_unread;
+    range_last  <= (read_shift[READ_SINK] < 0 && !range_unread) ?
         job.band_width + band_width_t'(read_shift[READ_SINK]) : job.band_width - 1'b1;
   end
 
@@ -559,16 +603,59 @@ module msw_pass_ctrl
   );
   assign sbuf_wr.req_spill = 1'b1;
 
-  // best cell, events and clockwise send
+  // z-drop: the relay rule and the drop unit
   logic       zd_sum_valid;
   logic       zd_sum_ready;
   zdrop_sum_t zd_sum;
   logic       flit_sum_valid;
   zdrop_sum_t flit_sum;
-  logic       unused_zdrop;
-  assign zd_sum_valid = 1'b0;
-  assign zd_sum = '0;
-  assign unused_zdrop = ^{zd_sum_ready, flit_sum_valid, flit_sum, band_sum_in};
+  logic       zd_busy;
+
+  msw_pass_zdrop #(
+      .PES(PES)
+  ) u_zdrop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .clear         (clear),
+      .start_zdrop   (ctx.zdrop),
+      .start_passes  (ctx.passes),
+      .setup         (state == JOB_SETUP),
+      .mode          (job.mode),
+      .gap_extend    (job.gap_extend),
+      .zdrop         (job.zdrop),
+      .query_len     (job.query_len),
+      .target_len    (job.target_len),
+      .band_width    (job.band_width),
+      .passes        (job.passes),
+      .period        (job.period),
+      .group_log2    (job.group_log2),
+      .group_pos     (job.group_pos),
+      .first_core    (plan.first_core),
+      .band_valid    (band_valid),
+      .band_sum      (band_sum_in),
+      .flit_sum_valid(flit_sum_valid),
+      .flit_sum      (flit_sum),
+      .row_best      (row_best),
+      .row_pe        (row_pe),
+      .row_step_valid(row_step_valid),
+      .row_step      (row_step),
+      .offset_pass   (read_pass[READ_ZDROP]),
+      .offset_lo     (read_lo[READ_ZDROP]),
+      .sum_valid     (zd_sum_valid),
+      .sum_ready     (zd_sum_ready),
+      .sum           (zd_sum),
+      .zdrop_on      (zdrop_on),
+      .offset_valid  (band_offset_valid),
+      .dropped       (dropped),
+      .run_passes    (run_passes),
+      .allowed       (allowed),
+      .step_limit    (step_limit),
+      .spill_limit   (spill_limit),
+      .busy          (zd_busy)
+  );
+
+  // best cell, events and clockwise send
 
   logic reduce_start;
   logic reduce_done;
@@ -630,7 +717,8 @@ module msw_pass_ctrl
 
   // job sequence
   logic last_step_done;
-  assign last_step_done = advance && (executing_step == step_end);
+  assign last_step_done = advance && ((executing_step == step_end) ||
+      (dropped && (executing_step == step_limit)));
   assign reduce_start   = (state == JOB_REDUCE);
 
   always_ff @(posedge clk) begin
@@ -652,7 +740,7 @@ module msw_pass_ctrl
           if (last_step_done) state <= JOB_DRAIN;
         end
         JOB_DRAIN: begin
-          if (sink_idle && best_valid && !advance) state <= JOB_REDUCE;
+          if (sink_idle && best_valid && !advance && !zd_busy) state <= JOB_REDUCE;
         end
         JOB_REDUCE: begin
           if (reduce_done) state <= JOB_IDLE;

@@ -21,7 +21,8 @@ rtl/pe/msw_band_ctrl.sv
 rtl/pe/msw_best_reduce.sv
 rtl/pe/msw_pass_plan.sv
 rtl/pe/msw_pass_read.sv
-rtl/pe/msw_pass_result.sv
-rtl/pe/msw_pass_ctrl.sv
 rtl/pe/msw_zdrop_sel.sv
 rtl/pe/msw_zdrop_unit.sv
+rtl/pe/msw_pass_zdrop.sv
+rtl/pe/msw_pass_result.sv
+rtl/pe/msw_pass_ctrl.sv
