@@ -130,6 +130,7 @@ module msw_row_sink
   logic        flit_free;
   logic        flit_held;
   row_flit_t   flit_store;
+  logic        flit_store_end;
   logic        flit_new;
   row_flit_t   flit_next;
 
@@ -249,7 +250,12 @@ module msw_row_sink
 
   always_ff @(posedge clk) begin
     if (cell_pop && !last_core && !pair_hold && !row_end) pair_first <= cell_head;
-    if (flit_new && (flit_held || !row_ready)) flit_store <= flit_next;
+    if (clear) begin
+      flit_store_end <= 1'b0;
+    end else if (flit_new && (flit_held || !row_ready)) begin
+      flit_store     <= flit_next;
+      flit_store_end <= row_end;
+    end
 
     if (enable && !filled && write_free) begin
       for (int lane = 0; lane < SBUF_LANES; lane++) begin
@@ -274,6 +280,12 @@ module msw_row_sink
   assign idle = !queue_valid && !pair_hold && !flit_held && !wr_req_valid && filled;
 
   // passes whose row flits have all been sent
-  assign rows_sent = '0;
+  logic row_sent;
+  assign row_sent = flit_held ? (row_ready && flit_store_end) : (flit_new && row_ready && row_end);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) rows_sent <= '0;
+    else if (row_sent) rows_sent <= rows_sent + 1'b1;
+  end
 
 endmodule
