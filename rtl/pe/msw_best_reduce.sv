@@ -17,7 +17,15 @@ module msw_best_reduce
     input  qlen_t        row,
     input  tlen_t        col,
     input  logic         tb_overflow,
+    input  qlen_t        lost_row,
     input  logic         poisoned,
+    input  logic         zdrop,
+    input  logic         end_found,
+    input  score_t       end_score,
+    input  qlen_t        end_row,
+    input  tlen_t        end_col,
+    input  logic         dropped,
+    input  qlen_t        drop_row,
     input  logic         reduce_valid,
     input  reduce_flit_t reduce_in,
     output logic         reduce_taken,
@@ -63,12 +71,38 @@ module msw_best_reduce
     own.col         = col;
     own.tb_overflow = tb_overflow;
     own.poisoned    = poisoned;
+    own.lost_row    = lost_row;
+  end
+
+  // with Z above 0 the end cell comes from the last summary, and a dropped job needs only the
+  // rows up to its best cell
+  logic   final_found;
+  score_t final_score;
+  qlen_t  final_row;
+  tlen_t  final_col;
+  logic   final_overflow;
+  logic   final_dropped;
+  always_comb begin
+    final_found    = merged.found;
+    final_score    = merged.score;
+    final_row      = merged.row;
+    final_col      = merged.col;
+    final_overflow = merged.tb_overflow;
+    final_dropped  = 1'b0;
+    if (zdrop) begin
+      final_found   = end_found;
+      final_score   = end_score;
+      final_row     = end_row;
+      final_col     = end_col;
+      final_dropped = dropped;
+      if (dropped) final_overflow = merged.lost_row <= end_row;
+    end
   end
 
   logic empty;
   logic unreached;
-  assign empty = !merged.found || ((mode == MODE_LOCAL) && (merged.score == '0));
-  assign unreached = merged.found && (mode != MODE_LOCAL) && (merged.score == SCORE_NEG_INF);
+  assign empty = !final_found || ((mode == MODE_LOCAL) && (final_score == '0));
+  assign unreached = final_found && (mode != MODE_LOCAL) && (final_score == SCORE_NEG_INF);
   assign reduce_taken = (state == REDUCE_WAIT) && reduce_valid;
   assign tx_payload = merged;
   assign done = (state == REDUCE_DONE);
@@ -111,6 +145,8 @@ module msw_best_reduce
             end
             merged.tb_overflow <= reduce_in.tb_overflow || merged.tb_overflow;
             merged.poisoned    <= reduce_in.poisoned || merged.poisoned;
+            merged.lost_row    <= (reduce_in.lost_row < merged.lost_row) ? reduce_in.lost_row :
+                merged.lost_row;
             state <= REDUCE_MERGE;
           end
         end
@@ -126,7 +162,7 @@ module msw_best_reduce
         end
         REDUCE_RESULT: begin
           evt_valid <= 1'b1;
-          walk_start_valid <= !score_only && !merged.tb_overflow && !empty && !unreached;
+          walk_start_valid <= !score_only && !final_overflow && !empty && !unreached;
           state <= REDUCE_DONE;
         end
         default: ;
@@ -140,17 +176,19 @@ module msw_best_reduce
       evt.kind           <= CORE_EVT_RESULT;
       evt.slot           <= slot;
       evt.epoch          <= epoch;
-      evt.score          <= empty ? '0 : merged.score;
-      evt.query_end      <= empty ? '0 : merged.row + 1'b1;
-      evt.target_end     <= empty ? '0 : merged.col + 1'b1;
-      evt.tb_overflow    <= merged.tb_overflow;
+      evt.score          <= empty ? '0 : final_score;
+      evt.query_end      <= empty ? '0 : final_row + 1'b1;
+      evt.target_end     <= empty ? '0 : final_col + 1'b1;
+      evt.tb_overflow    <= final_overflow;
       evt.poisoned       <= merged.poisoned;
+      evt.dropped        <= final_dropped;
+      evt.drop_row       <= final_dropped ? drop_row : '0;
       walk_start.slot    <= slot;
       walk_start.epoch   <= epoch;
-      walk_start.score   <= merged.score;
-      walk_start.end_row <= merged.row;
-      walk_start.end_col <= merged.col;
-      walk_start.dropped <= 1'b0;
+      walk_start.score   <= final_score;
+      walk_start.end_row <= final_row;
+      walk_start.end_col <= final_col;
+      walk_start.dropped <= final_dropped;
     end
   end
 

@@ -49,9 +49,9 @@ module msw_pass_result
   logic     unused_best_lo_sign;
   logic     unused_job;
   assign unused_best_lo_sign = best_lo[BAND_OFF_W-1];
-  assign unused_job = ^{job.gap_open, job.gap_extend, job.gap_open_extend, job.matrix, job.band_lo,
-      job.band_width, job.query_len, job.target_len, job.group_log2, job.first_core, job.group_pos,
-      job.period, job.passes, job.band_step, job.clip_lo, job.clip_hi, job.zdrop};
+  assign unused_job = ^{job.gap_open, job.gap_extend, job.gap_open_extend, job.matrix,
+      job.band_width, job.target_len, job.group_log2, job.first_core, job.group_pos, job.period,
+      job.band_step, job.clip_lo, job.clip_hi};
 
   always_ff @(posedge clk) begin
     if (start) core <= core_id;
@@ -81,6 +81,128 @@ module msw_pass_result
     if (cw_rx.valid && cw_rx.ready && cw_rx.hdr.ftype == FLIT_REDUCE) reduce_in <= cw_rx.payload;
   end
 
+  // summaries of the previous core, taken at once because the drop unit holds room for two
+  summary_flit_t sum_rx;
+  logic          unused_sum_rx;
+  assign sum_rx = summary_flit_t'(cw_rx.payload);
+  assign unused_sum_rx = ^sum_rx.reserved;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) flit_sum_valid <= 1'b0;
+    else flit_sum_valid <= cw_rx.valid && flit_ours && cw_rx.hdr.ftype == FLIT_SUMMARY;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cw_rx.valid && cw_rx.hdr.ftype == FLIT_SUMMARY) flit_sum <= sum_rx.summary;
+  end
+
+  // summaries of this core: each pass's to the next core or as a band event, the last kept
+  logic       zdrop_on;
+  pass_t      sum_drop_pass;
+  logic       sum_last;
+  logic       sum_taken;
+  logic       sum_done;
+  zdrop_sum_t end_sum;
+  logic       sum_send;
+  logic       tx_waiting;
+  logic       band_sum_fire;
+  assign zdrop_on      = job.zdrop != '0;
+  assign sum_drop_pass = pass_t'(sum.drop_row >> plan.rows_log2);
+  assign sum_last      = (sum.pass == job.passes - 1'b1) ||
+      (sum.dropped && (sum.pass != sum_drop_pass));
+  assign sum_taken     = sum_valid && sum_ready;
+  assign tx_waiting    = cw_tx.valid && !cw_tx.ready;
+
+  always_comb begin
+    sum_ready = 1'b0;
+    if (zdrop_on && !plan.last_core) sum_ready = sum_send && cw_tx.ready;
+    else if (zdrop_on) sum_ready = sum_last ? !sum_done : band_sum_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) sum_done <= 1'b0;
+    else if (sum_taken && sum_last) sum_done <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_taken && sum_last) end_sum <= sum;
+  end
+
+  logic unused_end_pass;
+  assign unused_end_pass = ^end_sum.pass;
+
+  // the summary of a pass follows the pass's last row flit, and waits for a flit offered on the
+  // send to be taken, so an offered flit never changes
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      sum_send <= 1'b0;
+    end else if (sum_send) begin
+      if (cw_tx.ready) sum_send <= 1'b0;
+    end else begin
+      sum_send <= zdrop_on && !plan.last_core && sum_valid && (rows_sent > sum.pass) &&
+          !tx_waiting;
+    end
+  end
+
+  // decisions of the last core wait for their pass's summary, at most two passes ahead
+  logic      dec_taken;
+  logic      dec_pop;
+  logic      dec_flush;
+  logic      dec_valid  [2];
+  band_off_t dec_lo     [2];
+  logic      band_needs_dec;
+  logic      band_sum_ready;
+  logic      dropped_sent;
+  assign dec_taken = zdrop_on && band_evt_pending && !dec_valid[1];
+  assign band_needs_dec = adaptive && (sum.pass + pass_t'(2) < job.passes);
+  assign band_sum_ready = zdrop_on && plan.last_core && sum_valid && !sum_last &&
+      (!band_needs_dec || dec_valid[0]);
+  assign dec_pop = band_sum_fire && band_needs_dec;
+  assign dec_flush = dropped_sent || (band_sum_fire && sum.dropped);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      dropped_sent <= 1'b0;
+    end else if (band_sum_fire && sum.dropped) begin
+      dropped_sent <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start || dec_flush) begin
+      dec_valid[0] <= 1'b0;
+      dec_valid[1] <= 1'b0;
+    end else begin
+      case ({
+        dec_taken, dec_pop
+      })
+        2'b10: begin
+          if (dec_valid[0]) dec_valid[1] <= 1'b1;
+          else dec_valid[0] <= 1'b1;
+        end
+        2'b01: begin
+          dec_valid[0] <= dec_valid[1];
+          dec_valid[1] <= 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case ({
+      dec_taken, dec_pop
+    })
+      2'b10: begin
+        if (dec_valid[0]) dec_lo[1] <= band_evt_lo;
+        else dec_lo[0] <= band_evt_lo;
+      end
+      2'b01:   dec_lo[0] <= dec_lo[1];
+      2'b11:   dec_lo[0] <= band_evt_lo;
+      default: ;
+    endcase
+  end
+
   // group best cell
   logic         reduce_tx_valid;
   reduce_flit_t reduce_tx;
@@ -100,11 +222,29 @@ module msw_pass_result
     end
   end
 
+  // end cell of a job with Z above 0, from the last summary of the last core
+  logic   end_found;
+  score_t end_score;
+  qlen_t  end_row;
+  tlen_t  end_col;
+  always_comb begin
+    end_found = end_sum.best_found;
+    end_score = end_sum.best_h;
+    end_row   = end_sum.best_row;
+    end_col   = end_sum.best_col;
+    if (!end_sum.dropped && job.mode != MODE_LOCAL) begin
+      end_found = end_sum.end_found;
+      end_score = end_sum.end_h;
+      end_row   = job.query_len - 1'b1;
+      end_col   = end_sum.end_col;
+    end
+  end
+
   msw_best_reduce u_reduce (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear || start),
-      .start           (reduce_start),
+      .start           (reduce_start && (!zdrop_on || sum_done)),
       .first_position  (plan.first_core),
       .last_position   (plan.last_core),
       .mode            (job.mode),
@@ -116,12 +256,20 @@ module msw_pass_result
       .row             (best_row),
       .col             (best_col),
       .tb_overflow     (tb_overflow && !job.score_only),
+      .lost_row        (job.score_only ? LOST_ROW_NONE : lost_row),
       .poisoned        (poisoned),
+      .zdrop           (zdrop_on),
+      .end_found       (end_found),
+      .end_score       (end_score),
+      .end_row         (end_row),
+      .end_col         (end_col),
+      .dropped         (end_sum.dropped),
+      .drop_row        (end_sum.drop_row),
       .reduce_valid    (reduce_hold),
       .reduce_in       (reduce_in),
       .reduce_taken    (reduce_taken),
       .tx_valid        (reduce_tx_valid),
-      .tx_ready        (cw_tx.ready && !row_tx_valid),
+      .tx_ready        (cw_tx.ready && !row_tx_valid && !sum_send),
       .tx_payload      (reduce_tx),
       .evt_valid       (result_valid),
       .evt             (result_evt),
@@ -130,19 +278,39 @@ module msw_pass_result
       .done            (reduce_done)
   );
 
-  // clockwise send
-  assign cw_tx.valid  = row_tx_valid || reduce_tx_valid;
-  assign row_tx_ready = cw_tx.ready;
+  // clockwise send: a summary, then rows, then the reduction
+  summary_flit_t sum_tx;
+  always_comb begin
+    sum_tx         = '0;
+    sum_tx.summary = sum;
+  end
+
+  assign cw_tx.valid  = sum_send || row_tx_valid || reduce_tx_valid;
+  assign row_tx_ready = cw_tx.ready && !sum_send;
   always_comb begin
     cw_tx.hdr       = '0;
-    cw_tx.hdr.ftype = row_tx_valid ? FLIT_ROW : FLIT_REDUCE;
+    cw_tx.hdr.ftype = FLIT_REDUCE;
     cw_tx.hdr.dest  = core + 1'b1;
     cw_tx.hdr.slot  = job.slot;
     cw_tx.hdr.epoch = job.epoch;
-    cw_tx.payload   = row_tx_valid ? FLIT_PAYLOAD_W'(row_tx_flit) : FLIT_PAYLOAD_W'(reduce_tx);
+    cw_tx.payload   = FLIT_PAYLOAD_W'(reduce_tx);
+    if (sum_send) begin
+      cw_tx.hdr.ftype = FLIT_SUMMARY;
+      cw_tx.payload   = FLIT_PAYLOAD_W'(sum_tx);
+    end else if (row_tx_valid) begin
+      cw_tx.hdr.ftype = FLIT_ROW;
+      cw_tx.payload   = FLIT_PAYLOAD_W'(row_tx_flit);
+    end
   end
 
   // events: poison at once, the result at the end
+  logic poison_due;
+  logic band_due;
+  assign poison_due = busy && poisoned && !poison_reported;
+  assign band_due = zdrop_on ? band_sum_ready : band_evt_pending;
+  assign band_sum_fire = band_sum_ready && !poison_due && !result_valid;
+  assign band_evt_taken = zdrop_on ? dec_taken : band_evt_pending && !poison_due && !result_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       evt_valid       <= 1'b0;
@@ -150,20 +318,17 @@ module msw_pass_result
     end else begin
       evt_valid <= 1'b0;
       if (start) poison_reported <= 1'b0;
-      if (busy && poisoned && !poison_reported) begin
+      if (poison_due) begin
         evt_valid       <= 1'b1;
         poison_reported <= 1'b1;
-      end else if (result_valid || band_evt_pending) begin
+      end else if (result_valid || band_due) begin
         evt_valid <= 1'b1;
       end
     end
   end
 
-  assign band_evt_taken = band_evt_pending && !(busy && poisoned && !poison_reported) &&
-      !result_valid;
-
   always_ff @(posedge clk) begin
-    if (busy && poisoned && !poison_reported) begin
+    if (poison_due) begin
       evt          <= '0;
       evt.kind     <= CORE_EVT_ERROR;
       evt.slot     <= job.slot;
@@ -171,20 +336,17 @@ module msw_pass_result
       evt.poisoned <= 1'b1;
     end else if (result_valid) begin
       evt <= result_evt;
-    end else if (band_evt_pending) begin
+    end else if (band_due) begin
       evt         <= '0;
       evt.kind    <= CORE_EVT_BAND;
       evt.slot    <= job.slot;
       evt.epoch   <= job.epoch;
       evt.band_lo <= band_evt_lo;
+      if (zdrop_on) begin
+        evt.band_lo <= band_needs_dec ? dec_lo[0] : band_off_t'(job.band_lo);
+        evt.summary <= sum;
+      end
     end
   end
-
-  // z-drop summaries
-  logic unused_zdrop;
-  assign unused_zdrop = ^{lost_row, sum_valid, sum, rows_sent};
-  assign sum_ready = 1'b1;
-  assign flit_sum_valid = 1'b0;
-  assign flit_sum = '0;
 
 endmodule
