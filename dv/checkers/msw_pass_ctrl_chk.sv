@@ -37,7 +37,25 @@ module msw_pass_ctrl_chk
     input pass_t                            known,
     input pass_t                            issue_pass,
     input pass_t                            load_pass,
-    input logic                             table_read
+    input logic                             table_read,
+    input logic                             zdrop_on,
+    input logic                             dropped,
+    input pass_t                            allowed,
+    input pass_t                            run_passes,
+    input logic                             relay,
+    input zdrop_sum_t                       relay_sum,
+    input logic                             step_issue,
+    input pass_t                            step_pass,
+    input logic                             load_request,
+    input pass_t                            loading_pass,
+    input logic signed [          STEP_W:0] step_limit,
+    input logic                             sum_valid,
+    input logic                             sum_ready,
+    input zdrop_sum_t                       sum,
+    input logic                             queue_push,
+    input logic                             queue_ready,
+    input logic                             sum_push,
+    input logic                             sum_room
 );
 
   // requests are checked from the second edge of a reset, the first one having cleared them
@@ -119,8 +137,8 @@ module msw_pass_ctrl_chk
 
   // adaptive band
   band_event_from_decider :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_band |-> (adaptive && last_core))
-  else $error("%m: band decision outside the last core of an adaptive job");
+  assert property (@(posedge clk) disable iff (!rst_n) evt_band |-> ((adaptive || zdrop_on) && last_core))
+  else $error("%m: band event outside the last core of an adaptive job or one with Z above 0");
 
   pass_t next_announce;
   always_ff @(posedge clk) begin
@@ -141,5 +159,53 @@ module msw_pass_ctrl_chk
   table_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) table_read |-> !announce)
   else $error("%m: band table read during a write");
+
+  // z-drop: relays in pass order, no pass before the relay two passes back, none after the last
+  relay_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (relay && zdrop_on && busy) |-> (!dropped && (relay_sum.pass + pass_t'(2) == allowed)))
+  else $error("%m: relay of pass %0d with %0d passes allowed", relay_sum.pass, allowed);
+
+  no_step_before_relay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (zdrop_on && step_issue) |-> ((step_pass < allowed) && (step_pass < run_passes)))
+  else $error("%m: step of pass %0d with %0d passes allowed", step_pass, allowed);
+
+  no_load_before_relay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (zdrop_on && load_request) |-> ((loading_pass < allowed) && (loading_pass < run_passes)))
+  else $error("%m: load of pass %0d with %0d passes allowed", loading_pass, allowed);
+
+  no_step_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (zdrop_on && dropped && advance) |-> (executing_step <= step_limit))
+  else $error("%m: step past the last pass of a dropped job");
+
+  // drop unit summaries: held until taken, in pass order, and no row or summary lost
+  summary_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sum_valid && !sum_ready) |=> (sum_valid && $stable(
+      sum
+  )))
+  else $error("%m: summary changed before it was taken");
+
+  pass_t next_sum;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) next_sum <= '0;
+    else if (sum_valid && sum_ready) next_sum <= sum.pass + 1'b1;
+  end
+
+  summary_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sum_valid && sum_ready) |-> (sum.pass == next_sum))
+  else $error("%m: summary of pass %0d, %0d expected", sum.pass, next_sum);
+
+  no_row_into_full_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready)
+  else $error("%m: row best pushed into the drop unit's full queue");
+
+  no_summary_into_full_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_push |-> sum_room)
+  else $error("%m: summary arrived with the drop unit's two places taken");
 
 endmodule

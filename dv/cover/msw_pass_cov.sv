@@ -22,7 +22,12 @@ module msw_pass_cov
     input logic      band_running,
     input logic      band_offset_ready,
     input logic      band_edge_ready,
-    input logic      band_load_waiting
+    input logic      band_load_waiting,
+    input logic      zdrop_on,
+    input logic      zdrop_step_allowed,
+    input logic      zdrop_dropped,
+    input logic      zdrop_ended_early,
+    input logic      zdrop_last_core
 );
 
   job_ctx_t job;
@@ -98,6 +103,18 @@ module msw_pass_cov
   cov_band_edge_wait :
   cover property (@(posedge clk) rst_n && band_running && !band_edge_ready);
 
+  // z-drop: a summary late enough that the step sequence waits for its relay, and drops
+  cov_zdrop_late_summary :
+  cover property (@(posedge clk)
+    rst_n && zdrop_on && band_running && (!zdrop_step_allowed || !band_offset_ready));
+  cov_zdrop_dropped :
+  cover property (@(posedge clk) rst_n && zdrop_on && zdrop_dropped && zdrop_ended_early);
+  cov_zdrop_dropped_last_pass :
+  cover property (@(posedge clk) rst_n && zdrop_on && zdrop_dropped && !zdrop_ended_early);
+  cov_zdrop_dropped_multicore :
+  cover property (@(posedge clk)
+    rst_n && zdrop_on && zdrop_dropped && zdrop_last_core && job.group_log2 != '0);
+
 endmodule
 
 bind msw_pass_ctrl msw_pass_cov #(
@@ -123,5 +140,10 @@ bind msw_pass_ctrl msw_pass_cov #(
     .band_offset_ready(offset_ready),
     .band_edge_ready(edge_ready),
     .band_load_waiting(u_load.state == 2'd3 && !u_load.edge_skip && !u_load.next_known &&
-                       u_load.pass + 1'b1 < u_load.passes)
+                       u_load.pass + 1'b1 < u_load.passes),
+    .zdrop_on(zdrop_on),
+    .zdrop_step_allowed(step_allowed),
+    .zdrop_dropped(dropped),
+    .zdrop_ended_early(run_passes < job.passes),
+    .zdrop_last_core(last_core)
 );

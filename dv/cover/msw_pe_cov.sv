@@ -4,11 +4,24 @@ module msw_pe_cov
     input logic   clk,
     input logic   rst_n,
     input logic   computed,
-    input score_t h_out
+    input score_t h_out,
+    input logic   row_best_out,
+    input score_t row_best_h,
+    input logic   stop_at_row,
+    input logic   stop_after_row
 );
 
   cov_saturation_floor :
   cover property (@(posedge clk) rst_n && computed && h_out == SCORE_FLOOR);
+
+  // z-drop: a row handed without a computed cell, and the count of a dropped job's last pass
+  // ended at the row's last cell or after it, when the drop was learned late
+  cov_row_best_empty :
+  cover property (@(posedge clk) rst_n && row_best_out && row_best_h == SCORE_NEG_INF);
+  cov_stop_at_row_end :
+  cover property (@(posedge clk) rst_n && stop_at_row);
+  cov_stop_after_row_end :
+  cover property (@(posedge clk) rst_n && stop_after_row);
 
 endmodule
 
@@ -16,7 +29,11 @@ bind msw_pe msw_pe_cov u_pe_cov (
     .clk(clk),
     .rst_n(rst_n),
     .computed(computed),
-    .h_out(h_out)
+    .h_out(h_out),
+    .row_best_out(row_best.valid),
+    .row_best_h(row_best.h),
+    .stop_at_row(row_done && stop_row && !finished),
+    .stop_after_row(stop_row && row_closed && !row_done && !finished)
 );
 
 module msw_load_cov

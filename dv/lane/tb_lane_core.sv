@@ -46,6 +46,7 @@ module tb_lane_core
   msw_band_rd_if walk_table[NUM_CORES] ();
   logic                      band_valid;
   band_off_t                 band_lo;
+  zdrop_sum_t                band_sum;
 
   int                        group;
   logic      [NUM_CORES-1:0] start_core;
@@ -83,7 +84,7 @@ module tb_lane_core
         .ptr             (ptr[c]),
         .band_valid      (band_valid),
         .band_lo_in      (band_lo),
-        .band_sum_in     ('0),
+        .band_sum_in     (band_sum),
         .band            (band[c]),
         .walk_table      (walk_table[c]),
         .tb_overflow     (overflow),
@@ -269,6 +270,10 @@ module tb_lane_core
   int          jobs;
   longint      cells_seen;
   int          slices_written;
+  int          run_passes;
+  zdrop_sum_t  expect_sum       [$];
+  int          drops_seen;
+  int          zdrop_jobs_run;
   logic        result_seen;
   logic        walk_seen;
   epoch_t      epoch;
@@ -296,7 +301,7 @@ module tb_lane_core
     for (int k = 0; k < PES; k++) begin
       pass = -1;
       m = 0;
-      for (int p = 0; p < passes; p++) begin
+      for (int p = 0; p < run_passes; p++) begin
         if (step - p * period - 2 * k >= 0 && step - p * period - 2 * k < width) begin
           pass = p;
           m = step - p * period - 2 * k;
@@ -337,6 +342,11 @@ module tb_lane_core
   endtask
 
   task automatic check_event(input int core, input core_evt_t event_seen);
+    if (event_seen.kind == CORE_EVT_BAND && job.zdrop > 0) begin
+      check_summary_event(core, event_seen);
+      band_decisions++;
+      return;
+    end
     if (event_seen.kind == CORE_EVT_BAND) begin
       if (core != group - 1 || band_step == 0) begin
         fail($sformatf("band event from core %0d, step %0d", core, band_step));
@@ -366,6 +376,11 @@ module tb_lane_core
       fail($sformatf("overflow flag %b in the result, %p", event_seen.tb_overflow, event_seen));
     if (event_seen.poisoned !== error_seen) fail("poisoned flag in the result");
     if (core != group - 1) fail($sformatf("result from core %0d", core));
+    if (event_seen.dropped !== expect_result.dropped ||
+        int'(event_seen.drop_row) != (expect_result.dropped ? expect_result.drop_row : 0)) begin
+      fail($sformatf("result dropped %b at row %0d, expected %b at row %0d", event_seen.dropped,
+                     event_seen.drop_row, expect_result.dropped, expect_result.drop_row));
+    end
     result_seen = 1;
     if (int'($signed(
             event_seen.score
@@ -388,6 +403,7 @@ module tb_lane_core
   task automatic check_walk(input int core, input walk_start_t walk);
     walk_seen = 1;
     if (score_only || overflow) fail("walk start in a score-only or overflowed job");
+    if (walk.dropped !== expect_result.dropped) fail("dropped flag of the walk start");
     if (expect_result.empty || int'(walk.end_row) != expect_result.end_row ||
         int'(walk.end_col) != expect_result.end_col || walk.epoch != epoch) begin
       fail($sformatf(
@@ -401,11 +417,103 @@ module tb_lane_core
     end
   endtask
 
+  // Z-drop summaries from the model, one for each pass, as the last core hands them to the relay
+  function automatic void zdrop_expect();
+    ref_zdrop_t z;
+    ref_row_t   row;
+    ref_best_t  end_cell;
+    ref_job_t   end_job;
+    zdrop_sum_t sum;
+    int         last_row;
+    expect_sum.delete();
+    ref_zdrop_start(z);
+    last_row = job.query.size() - 1;
+    end_job = job;
+    if (end_job.mode == REF_MODE_LOCAL) end_job.mode = REF_MODE_SEMI;
+    end_cell.found = 0;
+    end_cell.score = 0;
+    end_cell.row = -1;
+    end_cell.col = -1;
+    ref_zdrop_dp_row(dp, last_row, row);
+    for (int m = 0; m < width; m++) begin
+      if (row.computed[m])
+        ref_best_offer(end_job, last_row, last_row + ref_dp_lo(job, dp, last_row) + m, row.h[m],
+                       end_cell);
+    end
+    for (int p = 0; p < passes; p++) begin
+      for (int i = p * group_rows; i < (p + 1) * group_rows && i <= last_row; i++) begin
+        ref_zdrop_dp_row(dp, i, row);
+        ref_zdrop_offer(job, i, ref_dp_lo(job, dp, i), row, z);
+      end
+      sum = '0;
+      sum.pass = pass_t'(p);
+      sum.best_found = z.best.found;
+      if (z.best.found) begin
+        sum.best_h   = score_t'(z.best.score);
+        sum.best_row = qlen_t'(z.best.row);
+        sum.best_col = tlen_t'(z.best.col);
+      end
+      sum.dropped = z.dropped;
+      if (z.dropped) sum.drop_row = qlen_t'(z.drop_row);
+      sum.end_found = last_row < (p + 1) * group_rows;
+      sum.end_h = SCORE_NEG_INF;
+      if (sum.end_found && end_cell.found && end_cell.score != REF_NEG_INF) begin
+        sum.end_h   = score_t'(end_cell.score);
+        sum.end_col = tlen_t'(end_cell.col);
+      end
+      expect_sum.push_back(sum);
+    end
+  endfunction
+
+  function automatic int zdrop_events();
+    if (!expect_result.dropped) return passes - 1;
+    return ref_min(expect_result.drop_row / group_rows, passes - 2) + 1;
+  endfunction
+
+  // the last core's event of pass p: its summary, and the offset of pass p+2 where there is one
+  task automatic check_summary_event(input int core, input core_evt_t event_seen);
+    int expect_lo;
+    int p;
+    p = band_decisions;
+    if (core != group - 1 || p >= zdrop_events()) begin
+      fail($sformatf("summary event %0d from core %0d, %0d expected", p, core, zdrop_events()));
+      return;
+    end
+    expect_lo = (band_step != 0 && p + 2 < passes) ? dp.pass_lo[p+2] : job.band_lo;
+    if (int'(event_seen.band_lo) != expect_lo || event_seen.epoch != epoch)
+      fail($sformatf("summary event %0d offset %0d expected %0d", p, event_seen.band_lo,
+                     expect_lo));
+    if (event_seen.summary !== expect_sum[p])
+      fail($sformatf("summary of pass %0d\n  seen     %s\n  expected %s", p, summary_string(
+                     event_seen.summary), summary_string(expect_sum[p])));
+  endtask
+
+  function automatic string summary_string(input zdrop_sum_t sum);
+    return $sformatf(
+        "pass %0d B %0s%0d (%0d,%0d) %s%0d end %0s%0d col %0d",
+        sum.pass,
+        sum.best_found ? "" : "none ",
+        $signed(
+            sum.best_h
+        ),
+        sum.best_row,
+        sum.best_col,
+        sum.dropped ? "drop " : "no drop ",
+        sum.drop_row,
+        sum.end_found ? "" : "none ",
+        $signed(
+            sum.end_h
+        ),
+        sum.end_col
+    );
+  endfunction
+
   // the scheduler's relay of band decisions to every core of the group, in order
   int     band_step;
   int     band_decisions;
   int     band_announced [NUM_CORES];
   int     band_relay_lo  [        $];
+  zdrop_sum_t band_relay_sum[$];
   longint band_relay_time[        $];
   longint band_now = 0;
   int     relay_min = 1;
@@ -415,6 +523,7 @@ module tb_lane_core
     band_now++;
     if (rst_n && evt_valid[group-1] && evt[group-1].kind == CORE_EVT_BAND) begin
       band_relay_lo.push_back(int'($signed(evt[group-1].band_lo)));
+      band_relay_sum.push_back(evt[group-1].summary);
       band_relay_time.push_back(band_now + $urandom_range(relay_min, relay_max));
     end
   end
@@ -424,6 +533,7 @@ module tb_lane_core
     if (band_relay_time.size() > 0 && band_relay_time[0] <= band_now) begin
       band_valid <= 1'b1;
       band_lo    <= band_off_t'(band_relay_lo.pop_front());
+      band_sum   <= band_relay_sum.pop_front();
       void'(band_relay_time.pop_front());
     end
   end
@@ -432,7 +542,8 @@ module tb_lane_core
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_announce
     always @(negedge clk) begin
       if (rst_n && checking && band[c].valid && c < group) begin
-        if (int'(band[c].pass) != band_announced[c] || band_announced[c] >= passes) begin
+        if (int'(band[c].pass) != band_announced[c] ||
+            band_announced[c] >= ((band_step == 0) ? passes : run_passes)) begin
           fail($sformatf(
                "core %0d announced pass %0d, expected %0d", c, band[c].pass, band_announced[c]));
         end else if (int'(band[c].lo) != ((band_step == 0) ? job.band_lo :
@@ -510,6 +621,16 @@ module tb_lane_core
     passes = (job.query.size() + group_rows - 1) / group_rows;
     ref_fill(job, dp);
     ref_best(job, dp, expect_result);
+    run_passes = passes;
+    if (job.zdrop > 0) begin
+      ref_zdrop_t z;
+      ref_zdrop_rows(job, dp, z);
+      ref_zdrop_end(job, z, expect_result);
+      zdrop_expect();
+      run_passes = ref_zdrop_passes(job, expect_result);
+      zdrop_jobs_run++;
+      if (expect_result.dropped) drops_seen++;
+    end
     errors = 0;
     cells_seen = 0;
     result_seen = 0;
@@ -518,6 +639,7 @@ module tb_lane_core
     checking = (abort_after < 0) && (reset_after < 0);
     epoch = epoch + 1'b1;
     band_relay_lo.delete();
+    band_relay_sum.delete();
     band_relay_time.delete();
     band_decisions = 0;
     for (int c = 0; c < NUM_CORES; c++) band_announced[c] = 0;
@@ -551,6 +673,7 @@ module tb_lane_core
       ctx[c].passes = pass_t'(passes);
       ctx[c].score_only = score_only;
       ctx[c].band_step = band_shift_t'(band_step);
+      ctx[c].zdrop = zdrop_t'(job.zdrop);
       ctx[c].clip_lo = {1'b1, {(BAND_OFF_W - 1) {1'b0}}};
       ctx[c].clip_hi = {1'b0, {(BAND_OFF_W - 1) {1'b1}}};
       if (band_step != 0 && job.mode != REF_MODE_LOCAL) begin
@@ -623,21 +746,24 @@ module tb_lane_core
       end
     end
     repeat (5) @(negedge clk);
-    if (band_step != 0 && band_decisions != ref_max(passes - 2, 0))
+    if (job.zdrop > 0 && band_decisions != zdrop_events())
+      fail($sformatf("%0d summary events for %0d passes, %0d expected", band_decisions, passes,
+                     zdrop_events()));
+    else if (job.zdrop == 0 && band_step != 0 && band_decisions != ref_max(passes - 2, 0))
       fail($sformatf("%0d band decisions for %0d passes", band_decisions, passes));
     for (int c = 0; c < group; c++) begin
-      if (band_announced[c] != passes)
+      if (band_announced[c] != ((band_step == 0) ? passes : run_passes))
         fail($sformatf("core %0d announced %0d of %0d passes", c, band_announced[c], passes));
     end
     if (!expect_result.empty && !walk_seen && !score_only && !overflow) fail("no walk start");
     if (poison_spill && passes > 1 && !error_seen) fail("no error event on poisoned data");
     if (poison_address >= 0 && !error_seen) fail("no error event on a poisoned lane in use");
-    if (perf_cells_total != ref_computed_cells(job)) begin
-      fail($sformatf("%0d cells counted, %0d computed", perf_cells_total, ref_computed_cells(job)));
+    if (perf_cells_total != job_cells()) begin
+      fail($sformatf("%0d cells counted, %0d computed", perf_cells_total, job_cells()));
     end
     if (perf_active_total < perf_cells_total) fail("fewer active PE cycles than cells");
-    if (!score_only && cells_seen != ref_computed_cells(job)) begin
-      fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, ref_computed_cells(job)));
+    if (!score_only && cells_seen != job_cells()) begin
+      fail($sformatf("%0d pointers seen, %0d cells computed", cells_seen, job_cells()));
     end
     for (int c = 0; c < group; c++) if (busy[c]) fail($sformatf("core %0d still busy", c));
     if (errors != 0) begin
@@ -658,6 +784,12 @@ module tb_lane_core
     total_errors += errors;
     jobs++;
   endtask
+
+  // cells of the passes that run
+  function automatic longint job_cells();
+    if (job.zdrop > 0) return ref_zdrop_cells(job, expect_result);
+    return ref_computed_cells(job);
+  endfunction
 
   function automatic ref_job_t make_job(input int mode, input int query_len, input int target_len,
                                         input int band_lo, input int band_width);
@@ -1049,6 +1181,155 @@ module tb_lane_core
     if (ref_valid(new_job, NUM_CORES, group_log2)) run_job(new_job, group_log2, "random pair");
   endtask
 
+  // Z-drop: pairs that align for a while and then diverge, with a threshold that drops some of
+  // them and one so high that none drops
+  task automatic zdrop_jobs(input int count, input int group_log2, input int shift = 0,
+                            input bit abort_some = 0);
+    ref_job_t new_job;
+    int rows;
+    int query_len;
+    int target_len;
+    int band_width;
+    int keep;
+    int tries;
+    rows  = PES << group_log2;
+    tries = 0;
+    for (int n = 0; n < count && tries < 50 * count; n++) begin
+      tries++;
+      query_len = $urandom_range(1, 6 * rows);
+      target_len = query_len + $urandom_range(0, 40) - 10;
+      if (target_len < 1) target_len = 1;
+      band_width = $urandom_range(4, 120);
+      new_job = make_job(n % 3, query_len, target_len, -band_width / 2, band_width);
+      keep = $urandom_range(0, query_len);
+      for (int i = keep; i < query_len; i++) begin
+        if ($urandom_range(0, 2) != 0) new_job.query[i] = byte'($urandom_range(0, 3));
+      end
+      if ($urandom_range(0, 5) == 0) new_job.band_lo = -int'($urandom_range(0, 2 * band_width));
+      if (shift > 0) ref_set_band(new_job, $urandom_range(1, shift), group_log2, PES);
+      case ($urandom_range(0, 5))
+        0: new_job.zdrop = $urandom_range(5000, 65535);
+        1: new_job.zdrop = 1;
+        default: new_job.zdrop = $urandom_range(2, 60);
+      endcase
+      if (!ref_valid(new_job, NUM_CORES, group_log2)) begin
+        n--;
+        continue;
+      end
+      if (abort_some && n % 3 == 2)
+        run_job(new_job, group_log2, $sformatf("aborted z-drop %0d", n), $urandom_range(0, 1500));
+      else run_job(new_job, group_log2, $sformatf("z-drop %0d, Z %0d", n, new_job.zdrop));
+    end
+  endtask
+
+  // Z-drop jobs on a quiet memory and ring with the relay 3 cycles behind the event: the
+  // summaries keep up with the step sequence, and PERF_ACTIVE of the passes that run follows the
+  // schedule apart from the cycles the cores stalled
+  task automatic zdrop_rate_jobs();
+    ref_job_t new_job;
+    ref_job_t run_rows;
+    int       no_offsets[$];
+    int       rows;
+    longint   expected;
+    longint   stalls;
+    busy_permille = 0;
+    read_latency_max = 8;
+    ring_latency_min = 5;
+    ring_latency_max = 5;
+    relay_min = 3;
+    relay_max = 3;
+    for (int group_log2 = 0; group_log2 < 3; group_log2++) begin
+      rows = PES << group_log2;
+      for (int n = 0; n < 4; n++) begin
+        new_job = make_job(n % 3, 6 * rows, 6 * rows, -16, 32 + 64 * (n % 2));
+        new_job.gap_open = 4;
+        new_job.gap_extend = 1;
+        for (int q = 0; q < 5; q++)
+          for (int t = 0; t < 5; t++)
+            new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+        new_job.query = new_job.target;
+        for (int i = 0; i < new_job.query.size(); i++) begin
+          if ((n < 2 && i >= 2 * rows + 5 * n) || $urandom_range(0, 19) == 0)
+            new_job.query[i] = byte'((new_job.target[i] + 1) % 4);
+        end
+        new_job.zdrop = (n < 2) ? 20 : 60000;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          run_cycles[c] = 0;
+          run_steps[c]  = 0;
+        end
+        run_job(new_job, group_log2, $sformatf("z-drop rate %0d cores, %0d", 1 << group_log2, n));
+        stalls = 0;
+        for (int c = 0; c < (1 << group_log2); c++) stalls += run_cycles[c] - run_steps[c];
+        run_rows = job;
+        while (run_rows.query.size() > run_passes * group_rows) void'(run_rows.query.pop_back());
+        expected = ref_active_steps(run_rows, period, no_offsets);
+        $display("core: %0d-core Z-drop job, %0d of %0d passes: PERF_ACTIVE %0d, schedule %0d, %0d stalled cycles",
+                 1 << group_log2, run_passes, passes, perf_active_total, expected, stalls);
+        if (perf_active_total < expected || perf_active_total > expected + stalls * rows) begin
+          fail($sformatf("PERF_ACTIVE %0d, the schedule gives %0d with %0d stalled cycles",
+                         perf_active_total, expected, stalls));
+          total_errors++;
+        end
+        if (stalls > 8 * (1 << group_log2)) begin
+          fail($sformatf("the cores stalled %0d cycles", stalls));
+          total_errors++;
+        end
+      end
+    end
+    busy_permille = 200;
+    read_latency_max = 12;
+    ring_latency_min = 1;
+    ring_latency_max = HOP_LATENCY_MAX;
+    relay_min = 1;
+    relay_max = 24;
+  endtask
+
+  // directed Z-drop jobs: the examples of the specification and drops at pass edges
+  task automatic zdrop_directed_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    rows = PES << group_log2;
+    for (int mode = 0; mode < 3; mode++) begin
+      new_job = make_job(mode, 10, 10, -1, 3);
+      new_job.gap_open = 4;
+      new_job.gap_extend = 1;
+      for (int q = 0; q < 5; q++)
+        for (int t = 0; t < 5; t++)
+          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+      new_job.query  = {0, 1, 2, 3, 0, 1, 2, 2, 2, 2};
+      new_job.target = {0, 1, 2, 3, 0, 1, 3, 3, 3, 3};
+      new_job.zdrop  = 6;
+      run_job(new_job, group_log2, $sformatf("example drop at row 7, mode %0d", mode));
+    end
+    new_job = make_job(1, 4, 5, -1, 4);
+    new_job.gap_open = 4;
+    new_job.gap_extend = 1;
+    for (int q = 0; q < 5; q++)
+      for (int t = 0; t < 5; t++)
+        new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+    new_job.query  = {0, 1, 2, 3};
+    new_job.target = {0, 1, 2, 3, 0};
+    new_job.zdrop  = 3;
+    run_job(new_job, group_log2, "example global end cell");
+
+    // a drop in the last row of a pass, in the first row of a pass, and in the next to last pass
+    for (int place = 0; place < 3; place++) begin
+      int drop_at;
+      drop_at = (place == 0) ? rows - 1 : (place == 1) ? 2 * rows : 3 * rows + rows / 2;
+      new_job = make_job(place, 5 * rows, 5 * rows, -8, 17);
+      new_job.gap_open = 2;
+      new_job.gap_extend = 1;
+      for (int q = 0; q < 5; q++)
+        for (int t = 0; t < 5; t++)
+          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 3 : -6);
+      new_job.query = new_job.target;
+      for (int i = drop_at; i < new_job.query.size(); i++)
+        new_job.query[i] = byte'((new_job.target[i] + 1 + i % 3) % 4);
+      new_job.zdrop = 10;
+      run_job(new_job, group_log2, $sformatf("divergence at row %0d", drop_at));
+    end
+  endtask
+
   string test;
   initial begin
     score_only = 0;
@@ -1160,6 +1441,33 @@ module tb_lane_core
         ref_set_band(new_job, 8, 0, PES);
         run_job(new_job, 0, "300 passes on one core");
       end
+      "core_zdrop": begin
+        zdrop_directed_jobs(0);
+        zdrop_directed_jobs(1);
+        zdrop_jobs(12, 0);
+        zdrop_jobs(8, 1);
+      end
+      "core_zdrop4": zdrop_jobs(6, 2);
+      "core_zdrop_rate": zdrop_rate_jobs();
+      "core_zdrop_band": begin
+        zdrop_jobs(8, 0, 16);
+        zdrop_jobs(6, 1, 8);
+        zdrop_jobs(4, 2, 8);
+      end
+      "core_zdrop_late": begin
+        // relays held long enough that the cores wait for them before pass p+2
+        relay_min = 150;
+        relay_max = 400;
+        zdrop_jobs(6, 0);
+        zdrop_jobs(4, 1);
+        zdrop_jobs(4, 1, 8);
+        zdrop_jobs(6, 1, 0, 1);
+      end
+      "core_zdrop_score_only": begin
+        score_only = 1;
+        zdrop_jobs(6, 0);
+        zdrop_jobs(4, 1);
+      end
       "core_band_hold": begin
         band_hold_jobs(0);
         band_hold_jobs(1);
@@ -1173,6 +1481,13 @@ module tb_lane_core
         $fatal(1);
       end
     endcase
+    if (zdrop_jobs_run != 0) begin
+      $display("core: %0d of %0d Z-drop jobs dropped", drops_seen, zdrop_jobs_run);
+      if (drops_seen == 0 || drops_seen == zdrop_jobs_run) begin
+        $display("core: the Z-drop jobs reached one outcome only");
+        total_errors++;
+      end
+    end
     if (total_errors == 0) begin
       $display("TEST lane_%s%s PASS", test, (PES == 16) ? "" : $sformatf("_%0d", PES));
     end else begin

@@ -36,3 +36,11 @@ $(call msw_test,lane_core_band_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_
 $(call msw_test,lane_core_band_long,dv/lane/lane_core.f,tb_lane_core,+test=core_band_long,1)
 # decisions relayed 150 to 400 cycles late, so the step sequence and the load wait for offsets
 $(call msw_test,lane_core_band_late,dv/lane/lane_core.f,tb_lane_core,+test=core_band_late,3)
+$(call msw_test,lane_core_zdrop,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop,1)
+$(call msw_test,lane_core_zdrop4,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop4,2)
+$(call msw_test,lane_core_zdrop_band,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_band,3)
+# relays held 150 to 400 cycles, so the cores wait for the summary of pass p before pass p+2
+$(call msw_test,lane_core_zdrop_late,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_late,4)
+$(call msw_test,lane_core_zdrop_score_only,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_score_only,5)
+$(call msw_test,lane_core_zdrop_64,dv/lane/lane_core_64.f,tb_lane_core_64,+test=core_zdrop,6)
+$(call msw_test,lane_core_zdrop_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_rate,1)
