@@ -1284,6 +1284,34 @@ module tb_lane_core
     relay_max = 24;
   endtask
 
+  // Z-drop rows that start at the column -1 boundary under a busy memory, whose cells all lie
+  // below the boundary value, so that a stall after the boundary step meets a row best restarted
+  task automatic zdrop_edge_jobs(input int count, input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    int width;
+    busy_permille = 700;
+    read_latency_max = 30;
+    rows = PES << group_log2;
+    for (int n = 0; n < count; n++) begin
+      width = $urandom_range(4, 40);
+      new_job = make_job(n % 3, $urandom_range(rows, 3 * rows), 0, 0, width);
+      new_job.band_lo = -int'($urandom_range(1, width - 1));
+      new_job.gap_open = $urandom_range(1, 4);
+      new_job.gap_extend = 1;
+      for (int q = 0; q < 5; q++)
+        for (int t = 0; t < 5; t++)
+          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -8);
+      new_job.target.delete();
+      foreach (new_job.query[i]) new_job.target.push_back(byte'((new_job.query[i] + 2) % 4));
+      new_job.zdrop = (n % 2 == 0) ? 60000 : $urandom_range(20, 200);
+      run_job(new_job, group_log2, $sformatf("z-drop boundary rows %0d, lo %0d", n,
+                                             new_job.band_lo));
+    end
+    busy_permille = 200;
+    read_latency_max = 12;
+  endtask
+
   // directed Z-drop jobs: the examples of the specification and drops at pass edges
   task automatic zdrop_directed_jobs(input int group_log2);
     ref_job_t new_job;
@@ -1448,6 +1476,11 @@ module tb_lane_core
         zdrop_jobs(8, 1);
       end
       "core_zdrop4": zdrop_jobs(6, 2);
+      "core_zdrop_edge": begin
+        zdrop_edge_jobs(12, 0);
+        zdrop_edge_jobs(8, 1);
+        zdrop_jobs(8, 0);
+      end
       "core_zdrop_rate": zdrop_rate_jobs();
       "core_zdrop_band": begin
         zdrop_jobs(8, 0, 16);

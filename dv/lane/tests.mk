@@ -44,3 +44,5 @@ $(call msw_test,lane_core_zdrop_late,dv/lane/lane_core.f,tb_lane_core,+test=core
 $(call msw_test,lane_core_zdrop_score_only,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_score_only,5)
 $(call msw_test,lane_core_zdrop_64,dv/lane/lane_core_64.f,tb_lane_core_64,+test=core_zdrop,6)
 $(call msw_test,lane_core_zdrop_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_rate,1)
+# rows from the column -1 boundary under a busy memory, whose row bests restart at that step
+$(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
