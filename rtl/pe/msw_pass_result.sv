@@ -104,18 +104,34 @@ module msw_pass_result
   logic       sum_done;
   zdrop_sum_t end_sum;
   logic       sum_send;
-  logic       tx_waiting;
+  zdrop_sum_t sum_held;
+  logic       sum_load;
   logic       band_sum_fire;
   assign zdrop_on      = job.zdrop != '0;
   assign sum_drop_pass = pass_t'(sum.drop_row >> plan.rows_log2);
   assign sum_last      = (sum.pass == job.passes - 1'b1) ||
       (sum.dropped && (sum.pass != sum_drop_pass));
   assign sum_taken     = sum_valid && sum_ready;
-  assign tx_waiting    = cw_tx.valid && !cw_tx.ready;
+
+  // A summary follows the last row flit of its pass, and is loaded only while no flit waits on
+  // the send, so an offered flit never changes. Like a row flit it is held until taken, also
+  // through an abort.
+  assign sum_load = zdrop_on && !plan.last_core && sum_valid && (rows_sent > sum.pass) &&
+      !sum_send && !(cw_tx.valid && !cw_tx.ready) && !clear && !start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sum_send <= 1'b0;
+    else if (sum_load) sum_send <= 1'b1;
+    else if (cw_tx.ready) sum_send <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_load) sum_held <= sum;
+  end
 
   always_comb begin
     sum_ready = 1'b0;
-    if (zdrop_on && !plan.last_core) sum_ready = sum_send && cw_tx.ready;
+    if (zdrop_on && !plan.last_core) sum_ready = sum_load;
     else if (zdrop_on) sum_ready = sum_last ? !sum_done : band_sum_fire;
   end
 
@@ -131,76 +147,27 @@ module msw_pass_result
   logic unused_end_pass;
   assign unused_end_pass = ^end_sum.pass;
 
-  // the summary of a pass follows the pass's last row flit, and waits for a flit offered on the
-  // send to be taken, so an offered flit never changes
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear || start) begin
-      sum_send <= 1'b0;
-    end else if (sum_send) begin
-      if (cw_tx.ready) sum_send <= 1'b0;
-    end else begin
-      sum_send <= zdrop_on && !plan.last_core && sum_valid && (rows_sent > sum.pass) &&
-          !tx_waiting;
-    end
-  end
-
-  // decisions of the last core wait for their pass's summary, at most two passes ahead
+  // The last core's decision of a pass waits here for the pass's summary, and the next one in the
+  // band controller. A third cannot come before the event of the first, because the core does
+  // not start pass p+2 until it has the event of pass p.
+  logic      dec_valid;
+  band_off_t dec_lo;
   logic      dec_taken;
-  logic      dec_pop;
-  logic      dec_flush;
-  logic      dec_valid  [2];
-  band_off_t dec_lo     [2];
   logic      band_needs_dec;
   logic      band_sum_ready;
-  logic      dropped_sent;
-  assign dec_taken = zdrop_on && band_evt_pending && !dec_valid[1];
+  assign dec_taken = zdrop_on && band_evt_pending && !dec_valid;
   assign band_needs_dec = adaptive && (sum.pass + pass_t'(2) < job.passes);
   assign band_sum_ready = zdrop_on && plan.last_core && sum_valid && !sum_last &&
-      (!band_needs_dec || dec_valid[0]);
-  assign dec_pop = band_sum_fire && band_needs_dec;
-  assign dec_flush = dropped_sent || (band_sum_fire && sum.dropped);
+      (!band_needs_dec || dec_valid);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || start) begin
-      dropped_sent <= 1'b0;
-    end else if (band_sum_fire && sum.dropped) begin
-      dropped_sent <= 1'b1;
-    end
+    if (!rst_n || clear || start) dec_valid <= 1'b0;
+    else if (dec_taken) dec_valid <= 1'b1;
+    else if (band_sum_fire && band_needs_dec) dec_valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || start || dec_flush) begin
-      dec_valid[0] <= 1'b0;
-      dec_valid[1] <= 1'b0;
-    end else begin
-      case ({
-        dec_taken, dec_pop
-      })
-        2'b10: begin
-          if (dec_valid[0]) dec_valid[1] <= 1'b1;
-          else dec_valid[0] <= 1'b1;
-        end
-        2'b01: begin
-          dec_valid[0] <= dec_valid[1];
-          dec_valid[1] <= 1'b0;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case ({
-      dec_taken, dec_pop
-    })
-      2'b10: begin
-        if (dec_valid[0]) dec_lo[1] <= band_evt_lo;
-        else dec_lo[0] <= band_evt_lo;
-      end
-      2'b01:   dec_lo[0] <= dec_lo[1];
-      2'b11:   dec_lo[0] <= band_evt_lo;
-      default: ;
-    endcase
+    if (dec_taken) dec_lo <= band_evt_lo;
   end
 
   // group best cell
@@ -282,7 +249,7 @@ module msw_pass_result
   summary_flit_t sum_tx;
   always_comb begin
     sum_tx         = '0;
-    sum_tx.summary = sum;
+    sum_tx.summary = sum_held;
   end
 
   assign cw_tx.valid  = sum_send || row_tx_valid || reduce_tx_valid;
@@ -343,7 +310,7 @@ module msw_pass_result
       evt.epoch   <= job.epoch;
       evt.band_lo <= band_evt_lo;
       if (zdrop_on) begin
-        evt.band_lo <= band_needs_dec ? dec_lo[0] : band_off_t'(job.band_lo);
+        evt.band_lo <= band_needs_dec ? dec_lo : band_off_t'(job.band_lo);
         evt.summary <= sum;
       end
     end
