@@ -36,3 +36,5 @@ $(call msw_test,lane_core_band_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_
 $(call msw_test,lane_core_band_long,dv/lane/lane_core.f,tb_lane_core,+test=core_band_long,1)
 # decisions relayed 150 to 400 cycles late, so the step sequence and the load wait for offsets
 $(call msw_test,lane_core_band_late,dv/lane/lane_core.f,tb_lane_core,+test=core_band_late,3)
+# the pass result of one to four cores with Z above 0, from drawn summaries and decisions
+$(call msw_test,lane_pass_result,dv/lane/pass_result.f,tb_pass_result,+jobs=600 +name=lane_pass_result,1)
