@@ -356,8 +356,15 @@ module tb_ring;
         int slot;
         int epoch;
         int tag;
-        ftype = (d == CW) ? ($urandom_range(1) ? FLIT_ROW : FLIT_REDUCE) :
-            ($urandom_range(1) ? FLIT_WALK_START : FLIT_HANDOFF);
+        if (d == CW) begin
+          case ($urandom_range(2))
+            0: ftype = FLIT_REDUCE;
+            1: ftype = FLIT_ROW;
+            default: ftype = FLIT_SUMMARY;
+          endcase
+        end else begin
+          ftype = $urandom_range(1) ? FLIT_WALK_START : FLIT_HANDOFF;
+        end
         vc = 1'($urandom_range(1));
         slot = $urandom_range(15);
         epoch = $urandom_range(3);
