@@ -113,11 +113,11 @@ module msw_pass_result
       (sum.dropped && (sum.pass != sum_drop_pass));
   assign sum_taken     = sum_valid && sum_ready;
 
-  // A summary follows the last row flit of its pass, and is loaded only while no flit waits on
-  // the send, so an offered flit never changes. Like a row flit it is held until taken, also
-  // through an abort.
+  // A summary follows the last row flit of its pass. It is loaded only in a cycle in which the
+  // send takes whatever it is offered, so an offered flit never changes, and like a row flit it
+  // is held until taken, also through an abort.
   assign sum_load = zdrop_on && !plan.last_core && sum_valid && (rows_sent > sum.pass) &&
-      !sum_send && !(cw_tx.valid && !cw_tx.ready) && !clear && !start;
+      !sum_send && cw_tx.ready && !clear && !start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) sum_send <= 1'b0;
