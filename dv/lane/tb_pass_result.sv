@@ -81,9 +81,22 @@ module tb_pass_result
   logic       [CORES-1:0] tx_busy;
   string      name;
 
+  task automatic finish();
+    $display("pass_result: %0d jobs, %0d dropped, %0d aborted, %0d checks", jobs_done, drops,
+             aborts, checks);
+    if (errors == 0 && checks != 0) begin
+      $display("TEST %s PASS", name);
+    end else begin
+      $display("TEST %s FAIL %0d mismatches", name, errors);
+      $error("pass result test failed");
+    end
+    $finish;
+  endtask
+
   task automatic fail(input string why);
     errors++;
     if (errors <= 20) $display("pass_result: job %0d: %s", jobs_done, why);
+    if (errors == 100) finish();
   endtask
 
   for (genvar c = 0; c < CORES; c++) begin : gen_core
@@ -454,6 +467,20 @@ module tb_pass_result
     return s;
   endfunction
 
+  // flits on their way out leave before the next start, as a busy core is not started
+  task automatic wait_quiet();
+    int cycles;
+    cycles = 0;
+    while (tx_busy != '0 && cycles < WATCHDOG) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= WATCHDOG) begin
+      fail("watchdog: flits still offered after the job");
+      finish();
+    end
+  endtask
+
   task automatic run_job(input int n);
     int rows_per_pass;
     int rows;
@@ -575,7 +602,7 @@ module tb_pass_result
         @(negedge clk);
         clear   = 0;
         running = 0;
-        while (tx_busy != '0) @(negedge clk);
+        wait_quiet();
         repeat (5) @(negedge clk);
         aborts++;
         jobs_done++;
@@ -588,13 +615,16 @@ module tb_pass_result
         cycles++;
       end
     end
-    if (cycles >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d band events, result %0d",
-                                           next_event, events, result_seen));
+    if (cycles >= WATCHDOG) begin
+      fail($sformatf("watchdog: %0d of %0d band events, result %0d", next_event, events,
+                     result_seen));
+      finish();
+    end
     repeat (3) @(negedge clk);
     if (walk_seen != expect_walk) fail($sformatf("walk start %0d, expected %0d", walk_seen,
                                                  expect_walk));
     running = 0;
-    while (tx_busy != '0) @(negedge clk);
+    wait_quiet();
     repeat (5) @(negedge clk);
     jobs_done++;
   endtask
@@ -624,15 +654,7 @@ module tb_pass_result
     rst_n = 1;
     repeat (2) @(negedge clk);
     for (int n = 0; n < jobs; n++) run_job(n);
-    $display("pass_result: %0d jobs, %0d dropped, %0d aborted, %0d checks", jobs_done, drops,
-             aborts, checks);
-    if (errors == 0 && checks != 0) begin
-      $display("TEST %s PASS", name);
-    end else begin
-      $display("TEST %s FAIL %0d mismatches", name, errors);
-      $error("pass result test failed");
-    end
-    $finish;
+    finish();
   end
 
 endmodule
