@@ -25,7 +25,9 @@ module msw_tb_store_chk
     input logic  [                 PES-1:0] active_mask,
     input logic                             ptr_space,
     input logic                             rec_valid,
-    input logic                             queue_ready
+    input logic                             queue_ready,
+    input logic                             lose,
+    input qlen_t                            lost_row
 );
 
   // last step taken in this job
@@ -101,6 +103,28 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && !clear) |-> queue_ready)
   else $error("%m: record lost, queue full");
 
+  // the lost row is set with the overflow and only falls after it
+  lost_row_with_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !tb_overflow |-> lost_row == LOST_ROW_NONE)
+  else $error("%m: lost row %0d without an overflow", lost_row);
+
+  lost_row_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lost_row <= $past(lost_row))
+  else $error("%m: lost row rose from %0d to %0d", $past(lost_row), lost_row);
+
+  // the lost row's history of eight blocks reaches back to the block the packer loses
+  logic [31:0] coded_steps;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) coded_steps <= '0;
+    else if (coded_valid) coded_steps <= coded_steps + 1'b1;
+  end
+
+  lost_history :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      lose |-> coded_steps != '0 && (coded_steps - 1) / TB_BLOCK_STEPS - 32'(blocks) < 8)
+  else $error("%m: block %0d lost %0d steps in", blocks, coded_steps);
+
 endmodule
 
 bind msw_tb_store msw_tb_store_chk #(
@@ -128,5 +152,7 @@ bind msw_tb_store msw_tb_store_chk #(
     .active_mask    (active_mask),
     .ptr_space      (ptr_space),
     .rec_valid      (rec_valid),
-    .queue_ready    (queue_ready)
+    .queue_ready    (queue_ready),
+    .lose           (pack_lose),
+    .lost_row       (lost_row)
 );

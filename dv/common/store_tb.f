@@ -8,5 +8,6 @@ rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_lost.sv
 rtl/tb_store/msw_tb_store.sv
 dv/common/tb_common_store_read.sv

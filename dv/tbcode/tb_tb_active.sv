@@ -24,6 +24,7 @@ module tb_tb_active #(
   logic     [    PES-1:0] out_last_row;
   logic     [COUNT_W-1:0] out_count;
   logic     [   PE_W-1:0] out_first_pe;
+  logic [ACTIVE_PASS_W-1:0] out_first_pass;
   logic                   out_row_step;
   logic                   lookup;
   logic [ACTIVE_PASS_W-1:0] lookup_pass;
@@ -73,6 +74,7 @@ module tb_tb_active #(
       .out_last_row(out_last_row),
       .out_count   (out_count),
       .out_first_pe(out_first_pe),
+      .out_first_pass(out_first_pass),
       .out_row_step(out_row_step)
   );
 
@@ -151,11 +153,12 @@ module tb_tb_active #(
       if (latency != ACTIVE_LATENCY || out_step != step_t'(step) ||
           out_mask != active.mask[PES-1:0] || out_start != active.start[PES-1:0] ||
           out_last_row != active.last_row[PES-1:0] || out_count != COUNT_W'(active.count) ||
-          out_first_pe != PE_W'(active.first_pe) || out_row_step != row_step) begin
+          out_first_pe != PE_W'(active.first_pe) || out_row_step != row_step ||
+          (active.count != 0 && out_first_pass != ACTIVE_PASS_W'(active.first_row / PES))) begin
         errors++;
         if (errors < 10)
           $error(
-              "step %0d (load %0b, latency %0d): mask %h start %h last row %h count %0d first %0d row step %0b, expected %h %h %h %0d %0d %0b",
+              "step %0d (load %0b, latency %0d): mask %h start %h last row %h count %0d first %0d pass %0d row step %0b, expected %h %h %h %0d %0d %0d %0b",
               step,
               load,
               latency,
@@ -164,12 +167,14 @@ module tb_tb_active #(
               out_last_row,
               out_count,
               out_first_pe,
+              out_first_pass,
               out_row_step,
               active.mask[PES-1:0],
               active.start[PES-1:0],
               active.last_row[PES-1:0],
               active.count,
               active.first_pe,
+              active.first_row / PES,
               row_step
           );
       end

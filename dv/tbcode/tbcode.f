@@ -12,6 +12,7 @@ rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_lost.sv
 rtl/tb_store/msw_tb_store.sv
 dv/checkers/msw_tb_store_chk.sv
 dv/checkers/msw_fifo_chk.sv

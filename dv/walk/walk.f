@@ -13,6 +13,7 @@ rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_lost.sv
 rtl/tb_store/msw_tb_store.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_rr_arb.sv

@@ -25,6 +25,7 @@ module msw_tb_active
     output logic      [          PES-1:0] out_last_row,
     output logic      [      COUNT_W-1:0] out_count,
     output logic      [         PE_W-1:0] out_first_pe,
+    output logic      [ACTIVE_PASS_W-1:0] out_first_pass,
     output logic                          out_row_step
 );
 
@@ -371,6 +372,7 @@ module msw_tb_active
       out_count <= (new_any ? COUNT_W'(new_high - new_low + 1'b1) : '0) +
           (old_any ? COUNT_W'(old_high - old_low + 1'b1) : '0);
       out_first_pe <= old_any ? old_low[PE_W-1:0] : new_any ? new_low[PE_W-1:0] : '0;
+      out_first_pass <= first_row[ROW_W-1:PE_W];
       out_row_step <= !bound_load && last_any && (new_any || old_any) && (first_row == next_row);
       last_any <= new_any || old_any;
       next_row <= first_row + 1'b1;

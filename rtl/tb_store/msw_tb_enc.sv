@@ -10,6 +10,7 @@ module msw_tb_enc
     input  logic                              rst_n,
     input  logic                              clear,
     input  mode_e                             mode,
+    input  logic                              every_end,
     input  logic                              in_valid,
     input  logic         [     PES*PTR_W-1:0] in_word,
     input  logic         [           PES-1:0] in_mask,
@@ -213,9 +214,10 @@ module msw_tb_enc
         below2_f = below2_in && x_after.word[(pe+2)%PES][3];
       end
 
-      // a walk can reach the cell in state H from its own start, from the diagonal, or as an
-      // E run from the right or an F run from below closes on it
-      end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO : x_q.last_row[pe];
+      // A walk can reach the cell in state H from its own start, from the diagonal, or as an
+      // E run from the right or an F run from below closes on it. With Z-drop any cell can
+      // be the running best that a dropped walk starts from.
+      end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO : x_q.last_row[pe] || every_end;
       e_closes = right_in && !right_e && (right_src == SRC_E || right2_e);
       f_closes = below_in && !below_f && (below_src == SRC_F || below2_f || pe + 2 == PES);
       keep_source = end_cell || last_pe || diag_diagonal || e_closes || f_closes;

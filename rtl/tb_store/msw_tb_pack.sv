@@ -22,6 +22,7 @@ module msw_tb_pack
     output logic         [     BLOCK_INDEX_W-1:0] index_addr,
     output index_entry_t                          index_data,
     output logic                                  overflow,
+    output logic                                  lose,
     output logic                                  done,
     output logic         [       BLOCK_INDEX_W:0] blocks,
     output logic         [     LANE_ADDR_MAX_W:0] end_lane
@@ -88,6 +89,7 @@ module msw_tb_pack
 
   assign rec_ready = stopped || full || fits;
   assign accept = rec_valid && !stopped && !full && fits;
+  assign lose = rec_valid && !stopped && full;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -119,7 +121,7 @@ module msw_tb_pack
           stopped  <= 1'b1;
           flushing <= 1'b1;
         end
-      end else if (rec_valid && !stopped && full) begin
+      end else if (lose) begin
         stopped  <= 1'b1;
         flushing <= 1'b1;
         overflow <= 1'b1;

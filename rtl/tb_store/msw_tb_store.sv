@@ -91,15 +91,16 @@ module msw_tb_store
 
   // active set of every step, and the pointer words held until it arrives
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                active_valid;
-  step_t               active_step;
+  logic                      active_valid;
+  step_t                     active_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [    PES-1:0] active_mask;
-  logic  [    PES-1:0] active_start;
-  logic  [    PES-1:0] active_last_row;
-  logic  [COUNT_W-1:0] active_count;
-  logic  [   PE_W-1:0] active_first_pe;
-  logic                active_row_step;
+  logic  [          PES-1:0] active_mask;
+  logic  [          PES-1:0] active_start;
+  logic  [          PES-1:0] active_last_row;
+  logic  [      COUNT_W-1:0] active_count;
+  logic  [         PE_W-1:0] active_first_pe;
+  logic  [ACTIVE_PASS_W-1:0] active_first_pass;
+  logic                      active_row_step;
 
   // Offsets of the last eight announced passes. An announcement can run two passes ahead of
   // the pointer words, and a lookup reads the pass of a word and the pass before it.
@@ -126,24 +127,25 @@ module msw_tb_store
   msw_tb_active #(
       .PES(PES)
   ) u_active (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx         (job),
-      .step_valid  (ptr.valid && enabled),
-      .step_load   (!first_seen),
-      .step_value  (ptr.step),
-      .lookup      (lookup),
-      .lookup_pass (lookup_pass),
-      .lookup_lo   (lookup_lo),
-      .lookup_prev (lookup_prev),
-      .out_valid   (active_valid),
-      .out_step    (active_step),
-      .out_mask    (active_mask),
-      .out_start   (active_start),
-      .out_last_row(active_last_row),
-      .out_count   (active_count),
-      .out_first_pe(active_first_pe),
-      .out_row_step(active_row_step)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx           (job),
+      .step_valid    (ptr.valid && enabled),
+      .step_load     (!first_seen),
+      .step_value    (ptr.step),
+      .lookup        (lookup),
+      .lookup_pass   (lookup_pass),
+      .lookup_lo     (lookup_lo),
+      .lookup_prev   (lookup_prev),
+      .out_valid     (active_valid),
+      .out_step      (active_step),
+      .out_mask      (active_mask),
+      .out_start     (active_start),
+      .out_last_row  (active_last_row),
+      .out_count     (active_count),
+      .out_first_pe  (active_first_pe),
+      .out_first_pass(active_first_pass),
+      .out_row_step  (active_row_step)
   );
 
   logic [ACTIVE_LATENCY-1:0]                valid_delay;
@@ -195,6 +197,7 @@ module msw_tb_store
   logic         [ BLOCK_INDEX_W-1:0] index_addr;
   index_entry_t                      index_data;
   logic                              pack_overflow;
+  logic                              pack_lose;
   logic                              pack_done;
 
   msw_tb_enc #(
@@ -204,6 +207,7 @@ module msw_tb_store
       .rst_n            (rst_n),
       .clear            (clear),
       .mode             (job.mode),
+      .every_end        (job.zdrop != '0),
       .in_valid         (valid_delay[ACTIVE_LATENCY-1]),
       .in_word          (word_delay[ACTIVE_LATENCY-1]),
       .in_mask          (active_mask),
@@ -321,13 +325,34 @@ module msw_tb_store
       .index_addr (index_addr),
       .index_data (index_data),
       .overflow   (pack_overflow),
+      .lose       (pack_lose),
       .done       (pack_done),
       .blocks     (info_blocks),
       .end_lane   (info_end_lane)
   );
 
   assign tb_overflow = pack_overflow;
-  assign info_done   = pack_done && !pack_overflow;
+
+  // A dropped job can walk a store that lost blocks after its end cell's row, so the stream
+  // counts as written once the packer has flushed, whether or not it overflowed.
+  assign info_done = pack_done;
+
+  msw_tb_lost #(
+      .PES(PES)
+  ) u_lost (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .group_log2(job.group_log2),
+      .group_pos (job.group_pos),
+      .step_valid(valid_delay[ACTIVE_LATENCY-1]),
+      .step_any  (active_count != '0),
+      .step_pass (active_first_pass),
+      .step_pe   (active_first_pe),
+      .lose      (pack_lose),
+      .lose_block(info_blocks[2:0]),
+      .lost_row  (lost_row)
+  );
 
   // store array, SECDED on every lane
   logic [      CODE_W-1:0] store_code_in;
@@ -549,8 +574,5 @@ module msw_tb_store
   always_ff @(posedge clk) begin
     if (index_report && (word_report || index_pending)) index_held <= index_event;
   end
-
-  // smallest row of a lost block
-  assign lost_row = LOST_ROW_NONE;
 
 endmodule

@@ -11,4 +11,5 @@ rtl/tb_store/msw_tb_active.sv
 rtl/tb_store/msw_tb_enc.sv
 rtl/tb_store/msw_tb_rec.sv
 rtl/tb_store/msw_tb_pack.sv
+rtl/tb_store/msw_tb_lost.sv
 rtl/tb_store/msw_tb_store.sv

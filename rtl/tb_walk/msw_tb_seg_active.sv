@@ -134,27 +134,33 @@ module msw_tb_seg_active
     end
   end
 
+  // the pass of the first cell serves the store's lost row only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACTIVE_PASS_W-1:0] first_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   msw_tb_active #(
       .PES(PES)
   ) u_active (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx         (ctx),
-      .step_valid  (issue),
-      .step_load   (issue_step_load),
-      .step_value  (issue_step),
-      .lookup      (lookup),
-      .lookup_pass (lookup_pass),
-      .lookup_lo   (lookup_lo),
-      .lookup_prev (lookup_prev),
-      .out_valid   (out_valid),
-      .out_step    (out_step),
-      .out_mask    (out_mask),
-      .out_start   (out_start),
-      .out_last_row(out_last_row),
-      .out_count   (out_count),
-      .out_first_pe(out_first_pe),
-      .out_row_step(out_row_step)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx           (ctx),
+      .step_valid    (issue),
+      .step_load     (issue_step_load),
+      .step_value    (issue_step),
+      .lookup        (lookup),
+      .lookup_pass   (lookup_pass),
+      .lookup_lo     (lookup_lo),
+      .lookup_prev   (lookup_prev),
+      .out_valid     (out_valid),
+      .out_step      (out_step),
+      .out_mask      (out_mask),
+      .out_start     (out_start),
+      .out_last_row  (out_last_row),
+      .out_count     (out_count),
+      .out_first_pe  (out_first_pe),
+      .out_first_pass(first_pass),
+      .out_row_step  (out_row_step)
   );
 
   // results of steps issued before a clear are dropped by their own flag
