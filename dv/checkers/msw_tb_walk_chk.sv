@@ -7,6 +7,8 @@ module msw_tb_walk_chk
 ) (
     input logic                                                clk,
     input logic                                                rst_n,
+    input logic                                                drop_place,
+    input logic                                                drop_clip,
     input logic                                                ccw_valid,
     input logic                                                ccw_ready,
     input flit_hdr_t                                           ccw_hdr,
@@ -382,6 +384,11 @@ module msw_tb_walk_chk
       );
   end
 
+  // B of a dropped job lies above the drop row, so its walk always ends in a trailing clip
+  drop_clipped :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_place |-> drop_clip)
+  else $error("%m: dropped walk without a trailing clip");
+
 endmodule
 
 bind msw_tb_walk msw_tb_walk_chk #(
@@ -389,6 +396,8 @@ bind msw_tb_walk msw_tb_walk_chk #(
 ) u_tb_walk_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .drop_place(phase == WALK_PLACE && !from_handoff && dropped),
+    .drop_clip(end_clip != '0),
     .ccw_valid(ccw_tx.valid),
     .ccw_ready(ccw_tx.ready),
     .ccw_hdr(ccw_tx.hdr),

@@ -91,6 +91,7 @@ module msw_tb_walk
 
   // walk context, from the walk start or a handoff
   score_t                          score;
+  logic                            dropped;
   qlen_t                           query_end;
   tlen_t                           target_end;
   row_t                            row;
@@ -357,6 +358,7 @@ module msw_tb_walk
 
   // ends of the path
   logic             local_mode;
+  logic             clipped;
   logic  [QLEN_W:0] end_clip;
   qlen_t            query_start;
   tlen_t            target_start;
@@ -367,7 +369,8 @@ module msw_tb_walk
   logic             abort_held;
 
   assign local_mode = (job.mode == MODE_LOCAL);
-  assign end_clip   = (QLEN_W + 1)'(job.query_len) - (QLEN_W + 1)'(query_end);
+  assign clipped = local_mode || dropped;
+  assign end_clip = (QLEN_W + 1)'(job.query_len) - (QLEN_W + 1)'(query_end);
 
   always_comb begin
     stage_load = 1'b0;
@@ -380,7 +383,7 @@ module msw_tb_walk
     case (phase)
       WALK_BEGIN: stage_load = 1'b1;
       WALK_PLACE: begin
-        if (!from_handoff && local_mode && end_clip != '0) begin
+        if (!from_handoff && clipped && end_clip != '0) begin
           stage_word_valid = stage_ready;
           stage_word = '{len: 28'(end_clip), op: CIGAR_S};
         end
@@ -444,6 +447,7 @@ module msw_tb_walk
           WALK_WAIT: begin
             if (walk_start_valid && walk_start.slot == job.slot && walk_start.epoch == job.epoch) begin
               score <= walk_start.score;
+              dropped <= walk_start.dropped;
               query_end <= walk_start.end_row + 1'b1;
               target_end <= walk_start.end_col + 1'b1;
               row <= row_t'({1'b0, walk_start.end_row});
@@ -469,6 +473,7 @@ module msw_tb_walk
             end else if (rx_take && rx_match) begin
               if (ccw_rx.hdr.ftype == FLIT_WALK_START) begin
                 score <= rx_start.score;
+                dropped <= rx_start.dropped;
                 query_end <= rx_start.end_row + 1'b1;
                 target_end <= rx_start.end_col + 1'b1;
                 row <= row_t'({1'b0, rx_start.end_row});
@@ -477,6 +482,7 @@ module msw_tb_walk
                 from_handoff <= 1'b0;
               end else begin
                 score <= rx_handoff.score;
+                dropped <= 1'b0;
                 query_end <= rx_handoff.query_end;
                 target_end <= rx_handoff.target_end;
                 row <= row_t'({1'b0, rx_handoff.row});
@@ -591,7 +597,12 @@ module msw_tb_walk
   walk_start_payload_t tx_start;
   handoff_payload_t    tx_handoff;
 
-  assign tx_start = '{score: score, end_row: qlen_t'(row), end_col: tlen_t'(col)};
+  assign tx_start = '{
+          dropped: dropped,
+          score: score,
+          end_row: qlen_t'(row),
+          end_col: tlen_t'(col)
+      };
   assign tx_handoff = '{
           score: score,
           query_end: query_end,
@@ -613,8 +624,5 @@ module msw_tb_walk
           epoch: job.epoch
       };
   assign ccw_tx.payload = (phase == WALK_SEND_START) ? FLIT_PAYLOAD_W'(tx_start) : FLIT_PAYLOAD_W'(tx_handoff);
-
-  logic unused_dropped;
-  assign unused_dropped = walk_start.dropped;
 
 endmodule

@@ -149,6 +149,7 @@ package msw_trace_pkg;
 
   // flit payloads, zero-extended to FLIT_PAYLOAD_W
   typedef struct packed {
+    logic   dropped;
     score_t score;
     qlen_t  end_row;
     tlen_t  end_col;
