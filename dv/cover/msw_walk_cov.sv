@@ -16,7 +16,10 @@ module msw_walk_cov
     input run_op_e                        first_op,
     input logic                           jumped,
     input run_op_e                        jump_op,
-    input rel_step_t                      jump_shift
+    input rel_step_t                      jump_shift,
+    input logic                           place,
+    input logic                           dropped,
+    input logic                           end_clip
 );
 
   job_ctx_t         job;
@@ -68,6 +71,26 @@ module msw_walk_cov
   cov_jump_up_left :
   cover property (@(posedge clk) rst_n && jumped && jump_op == RUN_I && jump_shift < 0);
 
+  // Walks of jobs with Z above 0, dropped from B or kept. A dropped walk always has a trailing
+  // clip, because the drop row lies below B and no later than row Nq-1.
+  logic drop_start;
+  logic kept_start;
+  assign drop_start = rst_n && place && dropped;
+  assign kept_start = rst_n && place && !dropped && job.zdrop != '0;
+
+  cov_drop_local :
+  cover property (@(posedge clk) drop_start && job.mode == MODE_LOCAL && end_clip);
+  cov_drop_semi :
+  cover property (@(posedge clk) drop_start && job.mode == MODE_SEMI && end_clip);
+  cov_drop_global :
+  cover property (@(posedge clk) drop_start && job.mode == MODE_GLOBAL && end_clip);
+  cov_kept_local :
+  cover property (@(posedge clk) kept_start && job.mode == MODE_LOCAL);
+  cov_kept_semi :
+  cover property (@(posedge clk) kept_start && job.mode == MODE_SEMI && !end_clip);
+  cov_kept_global :
+  cover property (@(posedge clk) kept_start && job.mode == MODE_GLOBAL && !end_clip);
+
 endmodule
 
 bind msw_tb_walk msw_walk_cov u_walk_cov (
@@ -85,5 +108,8 @@ bind msw_tb_walk msw_walk_cov u_walk_cov (
     .first_op(stage_run_op),
     .jumped(path_wrapped),
     .jump_op(path_op),
-    .jump_shift(u_offsets.pass_shift[0])
+    .jump_shift(u_offsets.pass_shift[0]),
+    .place(phase == WALK_PLACE && !from_handoff),
+    .dropped(dropped),
+    .end_clip(end_clip != '0)
 );

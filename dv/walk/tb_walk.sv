@@ -24,6 +24,8 @@ module tb_walk #(
   logic        [        CORES-1:0] walk_start_valid;
   walk_start_t                     walk_start;
   logic        [        CORES-1:0] tb_overflow;
+  qlen_t                           lost_row         [CORES];
+  logic        [  BLOCK_INDEX_W:0] blocks_written   [CORES];
   logic        [        CORES-1:0] evt_valid;
   logic        [        CORES-1:0] walker_busy;
   core_evt_t                       evt              [CORES];
@@ -70,7 +72,7 @@ module tb_walk #(
         .core_id            (core_id_t'(c)),
         .ptr_space          (),
         .tb_overflow        (tb_overflow[c]),
-        .lost_row           (),
+        .lost_row           (lost_row[c]),
         .index_req_valid    (index_req_valid),
         .index_req_ready    (index_req_ready),
         .index_req_addr     (index_req_addr),
@@ -89,6 +91,8 @@ module tb_walk #(
         .info_end_lane      (info_end_lane),
         .ras                (ras[c])
     );
+
+    assign blocks_written[c] = info_blocks;
 
     msw_tb_walk #(
         .NUM_CORES   (NUM_CORES),

@@ -43,3 +43,11 @@ $(call msw_test,walk_band_diag,dv/walk/walk.f,tb_walk,+test=band_diag +jobs=8 +n
 $(call msw_test,walk_band_diag_64,dv/walk/walk.f,tb_walk,+test=band_diag +jobs=6 -G PES=64 +name=walk_band_diag_64,23)
 $(call msw_test,walk_band_gap,dv/walk/walk.f,tb_walk,+test=band_gap +jobs=8 +name=walk_band_gap,24)
 $(call msw_test,walk_band_gap_64,dv/walk/walk.f,tb_walk,+test=band_gap +jobs=6 -G PES=64 +name=walk_band_gap_64,25)
+
+# Z-drop: walks from B with the trailing clip on groups of one, two and four cores, and dropped
+# jobs whose stores lose blocks before, at and after the end cell's row
+$(call msw_test,walk_zdrop,dv/walk/walk.f,tb_walk,+test=zdrop +jobs=45,26)
+$(call msw_test,walk_zdrop_64,dv/walk/walk.f,tb_walk,+test=zdrop +jobs=18 -G PES=64 +name=walk_zdrop_64,27)
+$(call msw_test,walk_zdrop_lost,dv/walk/walk.f,tb_walk,+test=zdrop_lost +jobs=27,28)
+$(call msw_test,walk_zdrop_keep,dv/walk/walk.f,tb_walk,+test=zdrop_keep +jobs=12,29)
+$(call msw_test,walk_zdrop_keep_64,dv/walk/walk.f,tb_walk,+test=zdrop_keep +jobs=6 -G PES=64 +name=walk_zdrop_keep_64,30)

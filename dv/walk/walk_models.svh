@@ -9,6 +9,8 @@
   int          group_cores = 1;
   int          period;
   int          passes;
+  // passes whose steps are driven, fewer than passes after a drop
+  int          passes_run;
   int          stall_percent = 0;
   int          drain_stall_percent = 0;
   int          ack_delay = 3;
@@ -79,7 +81,27 @@
   endfunction
 
   function automatic int last_step();
-    return (passes - 1) * period + 2 * (PES - 1) + job.band_width - 1;
+    return (passes_run - 1) * period + 2 * (PES - 1) + job.band_width - 1;
+  endfunction
+
+  // smallest row with a cell at steps from_step to last_step() of core c, 65535 for none
+  function automatic int stream_min_row(input int c, input int from_step);
+    int rows_per_pass;
+    int smallest;
+    logic [PES*PTR_W-1:0] word;
+    logic [PES-1:0] mask;
+    rows_per_pass = group_cores * PES;
+    smallest = 65535;
+    for (int s = from_step; s <= last_step(); s++) begin
+      step_word(c, s, word, mask);
+      for (int k = 0; k < PES; k++) begin
+        int row;
+        if (!mask[k]) continue;
+        row = ((s - 2 * k) / period) * rows_per_pass + c * PES + k;
+        if (row < smallest) smallest = row;
+      end
+    end
+    return smallest;
   endfunction
 
   // pointer streams, one word a step with optional gaps

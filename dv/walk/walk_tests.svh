@@ -161,27 +161,97 @@
     else job.band_lo = -(width / 2) + $urandom_range(0, flank);
   endtask
 
-  // one job through the stores and walkers of a group
-  task automatic run_job(input int group_log2, input bit expect_overflow = 0);
-    int rows_per_pass;
-    int last;
-    int unsigned got[$];
-    core_evt_t done;
-    bit seen;
-    int timeout;
+  // dropped jobs whose lost row lay before, at and after their end cell's row
+  int lost_outcomes[3];
 
-    jobs_run++;
+  // geometry of a job and its expected result, and after a drop the passes that run
+  task automatic plan_job(input int group_log2);
+    int rows_per_pass;
     group_cores = 1 << group_log2;
     rows_per_pass = group_cores * PES;
     period = (job.band_width > 2 * rows_per_pass + wrap_margin(group_log2) + band_step) ?
         job.band_width : 2 * rows_per_pass + wrap_margin(group_log2) + band_step;
     passes = (job.query.size() + rows_per_pass - 1) / rows_per_pass;
+    passes_run = passes;
     // a uniform stream is checked only for its overflow, so the reference is not filled
     if (uniform_steps == 0 && !crafted) begin
       ref_fill(job, dp);
-      ref_best(job, dp, expected);
-      ref_walk(job, dp, expected);
+      if (job.zdrop > 0) begin
+        job.pass_rows = rows_per_pass;
+        ref_zdrop_align(job, expected);
+        passes_run = ref_zdrop_passes(job, expected);
+      end else begin
+        ref_best(job, dp, expected);
+        ref_walk(job, dp, expected);
+      end
     end
+  endtask
+
+  // smallest row of each step of core c, from step 0 to the last one driven, 65535 for none
+  function automatic void stream_rows(input int c, output int rows[$]);
+    int rows_per_pass;
+    logic [PES*PTR_W-1:0] word;
+    logic [PES-1:0] mask;
+    rows_per_pass = group_cores * PES;
+    rows.delete();
+    for (int s = 0; s <= last_step(); s++) begin
+      int smallest;
+      smallest = 65535;
+      step_word(c, s, word, mask);
+      for (int k = PES - 1; k >= 0; k--) begin
+        int row;
+        if (!mask[k]) continue;
+        row = ((s - 2 * k) / period) * rows_per_pass + c * PES + k;
+        if (row < smallest) smallest = row;
+      end
+      rows.push_back(smallest);
+    end
+  endfunction
+
+  // first step that core c stores, the driver's first step with a cell
+  function automatic int stream_first(input int rows[$]);
+    foreach (rows[s]) if (rows[s] != 65535) return s;
+    return rows.size() - 1;
+  endfunction
+
+  // smallest row from block b of core c's stream on
+  function automatic int lost_from(input int rows[$], input int block);
+    int smallest;
+    smallest = 65535;
+    for (int s = stream_first(rows) + BLOCK_STEPS * block; s < rows.size(); s++)
+      if (rows[s] < smallest) smallest = rows[s];
+    return smallest;
+  endfunction
+
+  // each core's lost row against the stream, and the group's smallest
+  task automatic check_lost_rows(output int group_lost);
+    group_lost = 65535;
+    for (int c = 0; c < CORES; c++) begin
+      int want;
+      want = 65535;
+      if (c < group_cores && tb_overflow[c]) begin
+        int rows[$];
+        stream_rows(c, rows);
+        want = lost_from(rows, int'(blocks_written[c]));
+      end
+      if (int'(lost_row[c]) != want)
+        fail($sformatf("core %0d lost row %0d after %0d blocks, expected %0d", c, lost_row[c],
+                       blocks_written[c], want));
+      if (want < group_lost) group_lost = want;
+    end
+  endtask
+
+  // one job through the stores and walkers of a group
+  task automatic run_job(input int group_log2, input bit expect_overflow = 0);
+    int last;
+    int unsigned got[$];
+    core_evt_t done;
+    bit seen;
+    int timeout;
+    int group_lost;
+
+    jobs_run++;
+    plan_job(group_log2);
 
     epoch = epoch + 1'b1;
     for (int c = 0; c < CORES; c++) begin
@@ -200,6 +270,7 @@
       ctx[c].period = period_t'(period);
       ctx[c].passes = pass_t'(passes);
       ctx[c].score_only = score_only;
+      ctx[c].zdrop = zdrop_t'(job.zdrop);
     end
     ring_base = REGION_CIGAR;
     ring_words = group_cores * SLOT_WORDS - REGION_CIGAR;
@@ -227,6 +298,7 @@
     // the top level can send the walk start before the store has written its stream
     repeat (walk_start_delay) @(posedge clk);
 
+    check_lost_rows(group_lost);
     if (|tb_overflow[CORES-1:0] != expect_overflow) begin
       fail($sformatf("overflow flag %b, expected %0d", tb_overflow, expect_overflow));
       return;
@@ -236,7 +308,12 @@
         fail("score-only job wrote the store");
       return;
     end
-    if (expect_overflow) return;
+    // a dropped job walks when every lost block lies after its end cell's row
+    if (expect_overflow && !(expected.dropped && group_lost > expected.end_row)) begin
+      if (expected.dropped) lost_outcomes[group_lost == expected.end_row ? 1 : 0]++;
+      return;
+    end
+    if (expect_overflow) lost_outcomes[2]++;
     if (flip_bits > 0 && !expected.empty) corrupt_end_block(flip_bits);
     if (lane_flip) begin
       int bit_index;
@@ -254,7 +331,8 @@
         epoch: epoch,
         score: score_t'(expected.score),
         end_row: qlen_t'(expected.end_row),
-        end_col: tlen_t'(expected.end_col)
+        end_col: tlen_t'(expected.end_col),
+        dropped: expected.dropped
     };
     walk_start_valid[last] <= 1'b1;
     draining = 1;
@@ -443,6 +521,156 @@
             (expected.end_col - expected.end_row - job.band_lo) -
             int'(gen_core[0].u_store.info_first_step)) / BLOCK_STEPS;
   endfunction
+
+  // A pair that aligns up to keep_rows and whose query is random after it, so a threshold of a few
+  // gap extensions drops the job soon after, or with keep_rows past the query not at all.
+  task automatic make_drop_job(input int mode, input int query_len, input int width,
+                               input int keep_rows);
+    make_job(mode, query_len, $urandom_range(0, width / 4), width, 0);
+    for (int i = keep_rows; i < query_len; i++) job.query[i] = byte'($urandom_range(0, 3));
+    job.zdrop = $urandom_range(3, 30);
+  endtask
+
+  // walks of jobs with Z above 0 by mode, that did not and that did drop
+  int drops_seen[3][2];
+
+  task automatic drop_job(input int group_log2, input int mode);
+    int rows;
+    rows = $urandom_range(40, 60 * (1 << group_log2));
+    make_drop_job(mode, rows, $urandom_range(12, 64), $urandom_range(rows / 4, rows + 10));
+    run_job(group_log2);
+    drops_seen[mode][expected.dropped]++;
+  endtask
+
+  // Blocks from lose_block[c] on find core c's store full. The forced packer check stands in for
+  // a full store, which these short jobs never reach, so a test can put each core's loss where it
+  // wants it relative to the end cell. lost_outcomes counts dropped jobs whose lost row lay before,
+  // at and after their end cell's row.
+  int lose_block[CORES];
+  bit lose_forced = 0;
+
+  for (genvar c = 0; c < CORES; c++) begin : gen_lose
+    initial begin
+      lose_block[c] = -1;
+      wait (lose_forced);
+      force gen_core[c].u_store.u_pack.full = lose_block[c] >= 0 &&
+          gen_core[c].u_store.u_pack.slot == '0 &&
+          int'(gen_core[c].u_store.u_pack.block) >= lose_block[c];
+    end
+  end
+
+  // A dropped job whose stream loses blocks on one or more cores: where = 0 puts the group's lost
+  // row before the end cell's row, 1 on it and 2 after it, and the last finds more than one core
+  // losing blocks in a group. Returns 0 when the job did not drop or no block fits the case.
+  task automatic lost_job(input int group_log2, input int mode, input int where, output bit ran);
+    int rows;
+    int end_row;
+    int choices[$];
+    ran = 0;
+    rows = $urandom_range(60, 80 * (1 << group_log2));
+    make_drop_job(mode, rows, $urandom_range(12, 48), $urandom_range(rows / 3, rows - 20));
+    plan_job(group_log2);
+    if (!expected.dropped) return;
+    end_row = expected.end_row;
+
+    // blocks of every core, as core * 4096 + block, whose loss gives the case
+    for (int c = 0; c < group_cores; c++) begin
+      int stream[$];
+      int blocks;
+      stream_rows(c, stream);
+      blocks = (int'(stream.size()) - stream_first(stream) + BLOCK_STEPS - 1) / BLOCK_STEPS;
+      for (int b = 0; b < blocks; b++) begin
+        int lost;
+        lost = lost_from(stream, b);
+        if (lost == 65535) continue;
+        if ((where == 0 && lost < end_row) || (where == 1 && lost == end_row) ||
+            (where == 2 && lost > end_row))
+          choices.push_back(c * 4096 + b);
+      end
+    end
+    if (choices.size() == 0) return;
+
+    for (int c = 0; c < CORES; c++) lose_block[c] = -1;
+    begin
+      int pick;
+      pick = choices[$urandom_range(0, choices.size() - 1)];
+      lose_block[pick/4096] = pick % 4096;
+      // after the end cell every core can lose blocks, each from a block past it
+      if (where == 2) begin
+        foreach (choices[n]) begin
+          if (lose_block[choices[n]/4096] < 0 || $urandom_range(0, 3) == 0)
+            lose_block[choices[n]/4096] = choices[n] % 4096;
+        end
+      end
+    end
+    ran = 1;
+    run_job(group_log2, 1);
+    for (int c = 0; c < CORES; c++) lose_block[c] = -1;
+  endtask
+
+  // A dropped job whose end cell B has a diagonal source and an E extension bit, with an E
+  // extension to its right and an E source below right, so B keeps its source only because any
+  // cell of a job with Z above 0 can be B. The path runs diagonally from B to row 0.
+  task automatic keep_job(input int mode);
+    int query_len;
+    int width;
+    int i;
+    int j;
+    int end_row;
+    int end_col;
+    ref_dp_t band_dp;
+
+    query_len = $urandom_range(2 * PES, 4 * PES);
+    width = $urandom_range(16, 40);
+    job = blank_job;
+    job.mode = mode;
+    set_matrix(job);
+    for (int n = 0; n < query_len; n++) job.query.push_back(byte'($urandom_range(0, 3)));
+    for (int n = 0; n < query_len + width; n++) job.target.push_back(byte'($urandom_range(0, 3)));
+    job.band_width = width;
+    job.band_lo = int'(job.target.size()) - query_len - width / 2;
+    job.zdrop = $urandom_range(1, 50);
+    plan_job(0);
+    pass_lo.delete();
+    for (int p = 0; p <= passes; p++) pass_lo.push_back(job.band_lo);
+
+    do end_row = $urandom_range(PES, query_len - 3); while (end_row % PES == PES - 1);
+    // B and the cell to its right lie inside the target, below column Nt - 1
+    end_col = end_row + job.band_lo + $urandom_range(1, width / 2 + 1);
+    crafted_ptr.delete();
+    crafted_ptr[end_row*65536+end_col] = 8'h5;
+    crafted_ptr[end_row*65536+end_col+1] = 8'h5;
+    crafted_ptr[(end_row+1)*65536+end_col+1] = 8'h2;
+    for (i = end_row - 1, j = end_col - 1; i >= 0 && j >= 0; i--, j--) crafted_ptr[i*65536+j] = 8'h1;
+
+    expected = blank_result;
+    expected.score = 60;
+    expected.end_row = end_row;
+    expected.end_col = end_col;
+    expected.query_end = end_row + 1;
+    expected.target_end = end_col + 1;
+    expected.dropped = 1;
+    expected.drop_row = end_row + 1;
+    band_dp.rows = query_len;
+    band_dp.width = width;
+    band_dp.ptr = new[query_len * width];
+    band_dp.lo = new[query_len];
+    for (int row = 0; row < query_len; row++) band_dp.lo[row] = job.band_lo;
+    foreach (crafted_ptr[key]) begin
+      int row;
+      int col;
+      row = key / 65536;
+      col = key % 65536;
+      band_dp.ptr[row*width+col-row-job.band_lo] = crafted_ptr[key];
+    end
+    ref_walk(job, band_dp, expected);
+    ref_zdrop_clip(job, expected);
+
+    crafted = 1;
+    run_job(0);
+    crafted = 0;
+    pass_lo.delete();
+  endtask
 
   // global pair whose query holds an insertion across the given row, so the walk leaves rows inside a gap
   task automatic gap_job(input int group_log2, input int gap_row, input int gap_len, input int query_len);
@@ -1013,6 +1241,30 @@
           make_job(n % 3, $urandom_range(40, 120), 10, $urandom_range(16, 64));
           run_job(0);
         end
+      end
+      "zdrop": begin
+        for (int n = 0; n < count; n++) drop_job(n % 3, (n / 3) % 3);
+        $display("jobs dropped and kept: local %0d %0d, semi-global %0d %0d, global %0d %0d",
+                 drops_seen[0][1], drops_seen[0][0], drops_seen[1][1], drops_seen[1][0],
+                 drops_seen[2][1], drops_seen[2][0]);
+        for (int mode = 0; mode < 3; mode++)
+          if (drops_seen[mode][1] == 0 || drops_seen[mode][0] == 0)
+            fail($sformatf("no dropped or no kept job in mode %0d", mode));
+      end
+      "zdrop_keep": begin
+        for (int n = 0; n < count; n++) keep_job((n % 2 == 0) ? REF_MODE_GLOBAL : REF_MODE_SEMI);
+      end
+      "zdrop_lost": begin
+        lose_forced = 1;
+        for (int n = 0; n < count; n++) begin
+          bit ran;
+          ran = 0;
+          for (int tries = 0; tries < 20 && !ran; tries++) lost_job(n % 3, n % 3, (n / 3) % 3, ran);
+        end
+        $display("dropped jobs with the lost row before, at and after the end cell's row: %0d %0d %0d",
+                 lost_outcomes[0], lost_outcomes[1], lost_outcomes[2]);
+        if (lost_outcomes[0] == 0 || lost_outcomes[1] == 0 || lost_outcomes[2] == 0)
+          fail("a case of lost row never ran");
       end
       default: fail({"unknown test ", test_name});
     endcase
