@@ -1,35 +1,35 @@
 // Z-drop under memory latency, faults, retries, the adaptive band and a full traceback store
 
 // +zdrop_off=1 runs every case with Z = 0, as a job without Z-drop runs
-bit zdrop_off = 0;
+bit without_zdrop = 0;
 
 // query reads that touch one address range
-longint unsigned zdrop_watch_lo = 1;
-longint unsigned zdrop_watch_hi = 0;
-int zdrop_watch_reads = 0;
+longint unsigned fault_watch_lo = 1;
+longint unsigned fault_watch_hi = 0;
+int fault_watch_reads = 0;
 
 always @(posedge clk) begin
-  if (m_axi_arvalid && m_axi_arready && m_axi_araddr <= zdrop_watch_hi &&
-      m_axi_araddr + 32 * (m_axi_arlen + 1) - 1 >= zdrop_watch_lo)
-    zdrop_watch_reads++;
+  if (m_axi_arvalid && m_axi_arready && m_axi_araddr <= fault_watch_hi &&
+      m_axi_araddr + 32 * (m_axi_arlen + 1) - 1 >= fault_watch_lo)
+    fault_watch_reads++;
 end
 
-task automatic zdrop_start(input int dq_size_log2, input int cq_size_log2);
-  zdrop_off = plusarg_int("zdrop_off", 0) != 0;
+task automatic fault_start(input int dq_size_log2, input int cq_size_log2);
+  without_zdrop = plusarg_int("zdrop_off", 0) != 0;
   start(dq_size_log2, cq_size_log2);
 endtask
 
-function automatic int zdrop_rows(input tb_job_t t);
+function automatic int fault_rows(input tb_job_t t);
   return PES_PER_CORE << t.group_log2;
 endfunction
 
 // pass of the drop row, or -1
-function automatic int zdrop_pass(input tb_job_t t);
-  return t.expected.dropped ? t.expected.drop_row / zdrop_rows(t) : -1;
+function automatic int fault_pass(input tb_job_t t);
+  return t.expected.dropped ? t.expected.drop_row / fault_rows(t) : -1;
 endfunction
 
 // PERF_CELLS of one run of the job, the passes that run
-function automatic longint zdrop_cells(input tb_job_t t);
+function automatic longint fault_cells(input tb_job_t t);
   int unsigned runs;
   runs = 1 << STATUS_OK | 1 << STATUS_TB_OVERFLOW | 1 << STATUS_CIGAR_OVERFLOW |
       1 << STATUS_UNREACHED;
@@ -37,7 +37,7 @@ function automatic longint zdrop_cells(input tb_job_t t);
   return ref_zdrop_cells(t.job, t.expected);
 endfunction
 
-function automatic bit zdrop_same(input ref_result_t a, input ref_result_t b);
+function automatic bit fault_same(input ref_result_t a, input ref_result_t b);
   if (a.score != b.score || a.query_start != b.query_start || a.query_end != b.query_end ||
       a.target_start != b.target_start || a.target_end != b.target_end || a.empty != b.empty ||
       a.end_row != b.end_row || a.end_col != b.end_col || a.dropped != b.dropped ||
@@ -47,21 +47,21 @@ function automatic bit zdrop_same(input ref_result_t a, input ref_result_t b);
   return 1;
 endfunction
 
-function automatic string zdrop_text(input tb_job_t t);
+function automatic string fault_text(input tb_job_t t);
   return $sformatf("%s Z %0d: expected %s, dropped %0d drop row %0d", describe(t), t.job.zdrop,
                    ref_result_string(t.expected), t.expected.dropped, t.expected.drop_row);
 endfunction
 
-// With +zdrop_off the case keeps its sequences and runs with Z = 0.
-task automatic zdrop_plan(inout tb_job_t t);
-  if (zdrop_off) begin
+// With +without_zdrop the case keeps its sequences and runs with Z = 0.
+task automatic fault_plan(inout tb_job_t t);
+  if (without_zdrop) begin
     t.job.zdrop = 0;
     plan_job(t);
   end
-  $display("zdrop case %s", zdrop_text(t));
+  $display("zdrop case %s", fault_text(t));
 endtask
 
-task automatic zdrop_check_cells(input longint expected, input string what);
+task automatic fault_check_cells(input longint expected, input string what);
   longint unsigned cells;
   read_counter(REG_PERF_CELLS_LO, cells);
   $display("%s: PERF_CELLS %0d, the passes that run give %0d", what, cells, expected);
@@ -71,7 +71,7 @@ endtask
 
 // only the first cores of the ring take jobs, so that each job waits for the slot of the one
 // before it
-task automatic zdrop_cores(input int count);
+task automatic fault_cores(input int count);
   logic [15:0] mask;
   logic [31:0] value;
   longint start_cycle;
@@ -90,7 +90,7 @@ endtask
 // A pair that follows one diagonal, or drifts off it, for `aligned` query bases and has
 // unrelated bases after them, where the row bests fall behind B. A global job's end cell is in
 // its band.
-function automatic void zdrop_pair(input int mode, input int query_len, input int aligned,
+function automatic void fault_pair(input int mode, input int query_len, input int aligned,
                                    input int drift, input int flank, output byte unsigned q[$],
                                    output byte unsigned s[$]);
   int target_len;
@@ -106,7 +106,7 @@ endfunction
 
 // A job of `passes` passes at most that drops in pass drop_pass, or one aligned to its end that
 // does not drop when drop_pass is -1. An adaptive job's pair drifts so that its band moves.
-task automatic zdrop_job(input int mode, input int group_log2, input bit score_only,
+task automatic fault_job(input int mode, input int group_log2, input bit score_only,
                          input int passes, input int drop_pass, input int band_width,
                          input int band_shift, output tb_job_t t);
   byte unsigned q[$];
@@ -127,7 +127,7 @@ task automatic zdrop_job(input int mode, input int group_log2, input bit score_o
   for (int attempt = 0; attempt < 60 && !found; attempt++) begin
     if (drop_pass < 0) aligned = query_len;
     else aligned = ref_max(4, drop_pass * rows + $urandom_range(0, rows * 3 / 4) - 10);
-    zdrop_pair(mode, query_len, aligned, drift, band_width / 2 + 16, q, s);
+    fault_pair(mode, query_len, aligned, drift, band_width / 2 + 16, q, s);
     t = new_job(mode, group_log2, score_only, q, s, -band_width / 2, band_width);
     ref_set_band(t.job, band_shift, group_log2, PES_PER_CORE);
     band_lo = -band_width / 2;
@@ -138,12 +138,12 @@ task automatic zdrop_job(input int mode, input int group_log2, input bit score_o
     if (ref_job_invalid(t.job, group_log2)) continue;
     place_job(t, -1);
     if (drop_pass < 0) found = !t.expected.dropped && !ref_unreached(t.job, t.expected);
-    else found = t.expected.dropped && zdrop_pass(t) == drop_pass;
+    else found = t.expected.dropped && fault_pass(t) == drop_pass;
   end
   if (!found)
     fail($sformatf("no case found for mode %0d on %0d rows with a drop in pass %0d", mode, rows,
                    drop_pass));
-  zdrop_plan(t);
+  fault_plan(t);
 endtask
 
 // (d) dropping jobs against a slow memory, each with the next job of its slot queued behind it
@@ -152,7 +152,7 @@ task automatic test_zdrop_latency();
   tb_job_t t;
   longint cells;
   int rows;
-  zdrop_start(6, 6);
+  fault_start(6, 6);
   u_mem.latency_min = 200;
   u_mem.latency_max = 320;
   u_mem.ready_permille = 150;
@@ -160,36 +160,36 @@ task automatic test_zdrop_latency();
   u_mem.interleave = 1;
   for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
     rows = PES_PER_CORE << group_log2;
-    zdrop_cores(1 << group_log2);
+    fault_cores(1 << group_log2);
     reg_write(REG_PERF_CTRL, 2);
     cells = 0;
     for (int mode = 0; mode < 3; mode++) begin
-      zdrop_job(mode, group_log2, mode == group_log2, 6, 1 + mode % 2, 128, 0, t);
+      fault_job(mode, group_log2, mode == group_log2, 6, 1 + mode % 2, 128, 0, t);
       queue_job(t);
-      cells += zdrop_cells(t);
+      cells += fault_cells(t);
       random_job(t, (mode + 1) % 3, group_log2, 0, 3 * rows - 3, 3 * rows + 40, 96);
       queue_job(t);
-      cells += zdrop_cells(t);
+      cells += fault_cells(t);
     end
     ring_tail();
     wait_all(2000000);
     wait_idle(5000);
-    zdrop_check_cells(cells, $sformatf("%0d-core jobs", 1 << group_log2));
+    fault_check_cells(cells, $sformatf("%0d-core jobs", 1 << group_log2));
   end
-  zdrop_cores(NUM_CORES);
+  fault_cores(NUM_CORES);
 endtask
 
 // (d) A SLVERR, a DECERR or a double-bit error in the query slices after the last pass of a
 // dropped job. Each job is followed by a clean one in its slot.
 
 // shared-buffer word of base 0 of query slice k of a group whose first core is 0
-function automatic int zdrop_slice_word(input int slice);
+function automatic int fault_slice_word(input int slice);
   return 768 + 16 * (slice % 2);
 endfunction
 
 // The query is placed again so that the given base starts a 32-byte beat, and no beat holds
 // bases of the passes on either side of it.
-task automatic zdrop_align_query(inout tb_job_t t, input int first_base);
+task automatic fault_align_query(inout tb_job_t t, input int first_base);
   longint unsigned addr;
   addr = allocate((t.job.query.size() + 1) / 2 + 64, 32, 0);
   addr += (32 - (first_base / 2) % 32) % 32;
@@ -213,7 +213,7 @@ task automatic test_zdrop_slice_err();
   logic [31:0] value;
   bit seen;
   expect_clean_ras = 0;
-  zdrop_start(5, 5);
+  fault_start(5, 5);
   flipped = 0;
   reads_seen = 0;
 
@@ -224,17 +224,17 @@ task automatic test_zdrop_slice_err();
   u_mem.ready_permille = 100;
   u_mem.valid_gap_permille = 100;
   for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
-    zdrop_cores(1 << group_log2);
+    fault_cores(1 << group_log2);
     for (int mode = 0; mode < 3; mode++) begin
       kind = (mode + group_log2) % 3;
-      zdrop_job(mode, group_log2, 0, 6, 2, 128, 0, t);
+      fault_job(mode, group_log2, 0, 6, 2, 128, 0, t);
       slice = 4;
-      zdrop_align_query(t, slice * zdrop_rows(t));
-      lo = t.query_addr + slice * zdrop_rows(t) / 2;
+      fault_align_query(t, slice * fault_rows(t));
+      lo = t.query_addr + slice * fault_rows(t) / 2;
       hi = t.query_addr + (t.job.query.size() + 1) / 2 - 1;
-      zdrop_watch_lo = lo;
-      zdrop_watch_hi = hi;
-      zdrop_watch_reads = 0;
+      fault_watch_lo = lo;
+      fault_watch_hi = hi;
+      fault_watch_reads = 0;
       ras_entries.delete();
       collect_ras_log();
       ras_entries.delete();
@@ -245,12 +245,12 @@ task automatic test_zdrop_slice_err();
       endcase
 
       // without Z-drop the slice runs, so the error fails it
-      if (zdrop_off && kind == 0) begin
+      if (without_zdrop && kind == 0) begin
         t.allowed = 1 << STATUS_DMA_SLVERR;
         t.retried = 1;
-      end else if (zdrop_off && kind == 1) begin
+      end else if (without_zdrop && kind == 1) begin
         t.allowed = 1 << STATUS_DMA_DECERR;
-      end else if (zdrop_off) begin
+      end else if (without_zdrop) begin
         t.retried = 1;
       end
       $display("slice %0d on: %s", slice, (kind == 0) ? "SLVERR" : (kind == 1) ? "DECERR" :
@@ -260,7 +260,7 @@ task automatic test_zdrop_slice_err();
       // slice k is written over the word of slice k-2 once that slice has been taken
       waiter = null;
       if (kind == 2) begin
-        word = zdrop_slice_word(slice);
+        word = fault_slice_word(slice);
         writes = slice / 2 + 1;
         fork
           begin
@@ -289,28 +289,28 @@ task automatic test_zdrop_slice_err();
       collect_ras_log();
       errors_logged = ras_kind_count(4) + ras_kind_count(5);
       $display("%0d reads of the slices after the last pass, %0d DMA errors logged",
-               zdrop_watch_reads, errors_logged);
-      if (kind < 2 && zdrop_watch_reads > 0) reads_seen++;
-      if (kind < 2 && zdrop_watch_reads > 0 && errors_logged == 0)
+               fault_watch_reads, errors_logged);
+      if (kind < 2 && fault_watch_reads > 0) reads_seen++;
+      if (kind < 2 && fault_watch_reads > 0 && errors_logged == 0)
         fail("a failed read of a slice after the last pass was not logged");
-      if (kind < 2 && zdrop_watch_reads == 0 && errors_logged != 0)
+      if (kind < 2 && fault_watch_reads == 0 && errors_logged != 0)
         fail($sformatf("%0d DMA errors logged without a read of the failing range", errors_logged));
       reg_read(REG_RAS_UNCORR, value);
-      if (!zdrop_off && value != 0)
+      if (!without_zdrop && value != 0)
         fail($sformatf("RAS_UNCORR reads %0d after a flip in a slice that no pass reads", value));
       reg_write(REG_RAS_UNCORR, 0);
-      zdrop_watch_lo = 1;
-      zdrop_watch_hi = 0;
+      fault_watch_lo = 1;
+      fault_watch_hi = 0;
 
       // the next job of the slot
-      rows = zdrop_rows(t);
+      rows = fault_rows(t);
       random_job(t, mode, group_log2, 0, 3 * rows - 3, 3 * rows + 40, 96);
       submit(t);
       wait_all(1000000);
       wait_idle(5000);
     end
   end
-  zdrop_cores(NUM_CORES);
+  fault_cores(NUM_CORES);
   $display("%0d error ranges read, %0d slices flipped", reads_seen, flipped);
   if (reads_seen == 0) fail("no read of a failing slice after the last pass was made");
   if (flipped == 0) fail("no slice after the last pass was written, so none was flipped");
@@ -322,24 +322,24 @@ task automatic test_zdrop_band();
   tb_job_t t;
   longint cells;
   int offsets[$];
-  zdrop_start(6, 6);
+  fault_start(6, 6);
   reg_write(REG_PERF_CTRL, 2);
   cells = 0;
   for (int shift = 16; shift <= 64; shift *= 4) begin
     for (int mode = 0; mode < 3; mode++) begin
       for (int drops = 0; drops < 2; drops++) begin
-        zdrop_job(mode, (mode + drops) % 2, mode == 2 && drops == 1, 6, drops ? 2 : -1, 128, shift,
+        fault_job(mode, (mode + drops) % 2, mode == 2 && drops == 1, 6, drops ? 2 : -1, 128, shift,
                   t);
         ref_pass_offsets(t.job, offsets);
         $display("offsets %s", offsets_text(offsets));
-        cells += zdrop_cells(t);
+        cells += fault_cells(t);
         submit(t);
       end
     end
   end
   wait_all(2000000);
   wait_idle(5000);
-  zdrop_check_cells(cells, "adaptive jobs");
+  fault_check_cells(cells, "adaptive jobs");
 endtask
 
 // (g) retries and an abort while summaries are in flight, and score-only jobs that drop
@@ -354,7 +354,7 @@ task automatic wait_summary_flit(input int pair, input longint timeout, output b
     @(posedge clk);
 `ifndef MSW_GATE_LEVEL
     seen = u_top.ring_cw[pair].body.data &&
-        u_top.ring_cw[pair].body.hdr.ftype == (zdrop_off ? FLIT_ROW : FLIT_SUMMARY);
+        u_top.ring_cw[pair].body.hdr.ftype == (without_zdrop ? FLIT_ROW : FLIT_SUMMARY);
 `endif
   end
 endtask
@@ -368,10 +368,10 @@ task automatic test_zdrop_retry();
   int pairs[$];
   int slots[$];
   expect_clean_ras = 0;
-  zdrop_start(5, 5);
+  fault_start(5, 5);
 
   // the link of a two-core group fails in pass 1, after a summary crossed it
-  zdrop_job(REF_MODE_LOCAL, 1, 0, 6, 3, 128, 0, t);
+  fault_job(REF_MODE_LOCAL, 1, 0, 6, 3, 128, 0, t);
   submit(t);
   pending[t.tag].retried = 1;
   wait_summary_flit(0, 200000, seen);
@@ -389,8 +389,8 @@ task automatic test_zdrop_retry();
 
   // The read of the query slice of the drop pass is held, so the cores wait at its load with
   // the summaries of the passes before it sent, until the watchdog stops the run.
-  zdrop_job(REF_MODE_SEMI, 0, 0, 6, 3, 128, 0, t);
-  u_mem.add_hold(t.query_addr + 3 * zdrop_rows(t) / 2, t.query_addr + 4 * zdrop_rows(t) / 2 - 1,
+  fault_job(REF_MODE_SEMI, 0, 0, 6, 3, 128, 0, t);
+  u_mem.add_hold(t.query_addr + 3 * fault_rows(t) / 2, t.query_addr + 4 * fault_rows(t) / 2 - 1,
                  0);
   submit(t);
   pending[t.tag].retried = 1;
@@ -407,7 +407,7 @@ task automatic test_zdrop_retry();
   ras_entries.delete();
 
   // a host abort in pass 2 of a global job, and the same job again on the same cores
-  zdrop_job(REF_MODE_GLOBAL, 0, 0, 6, 3, 128, 0, t);
+  fault_job(REF_MODE_GLOBAL, 0, 0, 6, 3, 128, 0, t);
   again = t;
   submit(t);
   pending[t.tag].allowed = 1 << STATUS_ABORTED;
@@ -426,20 +426,20 @@ task automatic test_zdrop_retry();
   cells = 0;
   for (int mode = 0; mode < 3; mode++) begin
     for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
-      zdrop_job(mode, group_log2, 1, 5, 1 + (mode + group_log2) % 2, 96, 0, t);
-      cells += zdrop_cells(t);
+      fault_job(mode, group_log2, 1, 5, 1 + (mode + group_log2) % 2, 96, 0, t);
+      cells += fault_cells(t);
       submit(t);
     end
   end
   wait_all(1000000);
   wait_idle(5000);
-  zdrop_check_cells(cells, "score-only jobs");
+  fault_check_cells(cells, "score-only jobs");
 endtask
 
 // targets with a Z that never drops
 
 // the smallest Z in a doubling series from 64 at which the model does not drop the job
-task automatic zdrop_never(inout tb_job_t t);
+task automatic fault_never(inout tb_job_t t);
   t.job.zdrop = 64;
   forever begin
     plan_job(t);
@@ -447,7 +447,7 @@ task automatic zdrop_never(inout tb_job_t t);
     t.job.zdrop *= 2;
   end
   if (t.expected.dropped) fail($sformatf("%s: every Z drops the job", describe(t)));
-  zdrop_plan(t);
+  fault_plan(t);
 endtask
 
 task automatic test_perf_score16_zdrop();
@@ -459,14 +459,14 @@ task automatic test_perf_score16_zdrop();
   longint expected;
   int offsets[$];
   real active_ratio;
-  zdrop_start(4, 4);
+  fault_start(4, 4);
   u_mem.set_fixed_latency(200);
   score16_job(plusarg_int("query_len", 8192), 0, t);
   plain = t.expected;
-  zdrop_never(t);
+  fault_never(t);
 
   // the completion is that of Z = 0
-  if (!zdrop_same(plain, t.expected))
+  if (!fault_same(plain, t.expected))
     fail($sformatf("the model gives %s with Z %0d and %s with Z = 0", ref_result_string(t.expected),
                    t.job.zdrop, ref_result_string(plain)));
   run_score16(t, cycles, cells, active);
@@ -494,7 +494,7 @@ task automatic test_perf_onecore16_zdrop();
   longint expected;
   longint unsigned active;
   real utilization;
-  zdrop_start(5, 5);
+  fault_start(5, 5);
   u_mem.set_fixed_latency(200);
   quiet_monitor = 1;
   cells = 0;
@@ -504,8 +504,8 @@ task automatic test_perf_onecore16_zdrop();
     t = new_job(0, 0, 0, q, s, -150, 1024);
     place_job(t, 64);
     plain = t;
-    zdrop_never(t);
-    if (!zdrop_same(t.expected, plain.expected) || t.allowed != plain.allowed)
+    fault_never(t);
+    if (!fault_same(t.expected, plain.expected) || t.allowed != plain.allowed)
       fail($sformatf("%s: the model gives %s with Z %0d and %s with Z = 0", describe(t),
                      ref_result_string(t.expected), t.job.zdrop, ref_result_string(plain.expected)));
     cells += ref_computed_cells(t.job);
@@ -529,7 +529,7 @@ task automatic test_perf_onecore16_zdrop();
            longint'(active) - expected);
   if (active < expected)
     fail($sformatf("PERF_ACTIVE %0d, below the schedule's %0d", active, expected));
-  zdrop_check_cells(cells, "16 one-core jobs");
+  fault_check_cells(cells, "16 one-core jobs");
 endtask
 
 // (e) dropped jobs whose traceback store fills before B's block, in it, or only after row i_B.
@@ -544,9 +544,9 @@ typedef struct {
   int lost_block;
   int lost_row;
   int block_lane[$];
-} zdrop_fill_t;
+} fault_fill_t;
 
-function automatic code_geom_t zdrop_geometry(input tb_job_t t, const ref ref_dp_t dp,
+function automatic code_geom_t fault_geometry(input tb_job_t t, const ref ref_dp_t dp,
                                               input int core);
   code_geom_t geom;
   geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
@@ -558,11 +558,11 @@ endfunction
 // The first block that finds the store or its index full, as in band_store_lanes, and the
 // smallest row with a computed cell from that block on. Blocks count from the store's first
 // step, `lead` steps before the core's first step with a cell and not before step 0.
-function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_dp_t dp,
+function automatic fault_fill_t fault_core_fill(input tb_job_t t, const ref ref_dp_t dp,
                                                 input int core, input longint lead);
   code_geom_t geom;
   code_pack_t pack;
-  zdrop_fill_t fill;
+  fault_fill_t fill;
   longint first;
   longint last;
   longint block_lanes;
@@ -570,7 +570,7 @@ function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_
   int row;
   int band_step;
   int core_row;
-  geom = zdrop_geometry(t, dp, core);
+  geom = fault_geometry(t, dp, core);
   passes = t.expected.dropped ? ref_zdrop_passes(t.job, t.expected) : geom.passes;
   first = code_first_step(geom);
   last = longint'(passes - 1) * geom.period + 2 * (PES_PER_CORE - 1) + geom.width - 1;
@@ -607,10 +607,10 @@ function automatic zdrop_fill_t zdrop_core_fill(input tb_job_t t, const ref ref_
 endfunction
 
 // step of B on its own core
-function automatic longint zdrop_b_step(input tb_job_t t, output int core);
+function automatic longint fault_b_step(input tb_job_t t, output int core);
   int rows;
   int row;
-  rows = zdrop_rows(t);
+  rows = fault_rows(t);
   row  = t.expected.end_row;
   core = (row % rows) / PES_PER_CORE;
   return longint'(row / rows) * plan_period(t) + 2 * (row % PES_PER_CORE) + t.expected.end_col -
@@ -622,17 +622,17 @@ endfunction
 // blocks after B's step only, one of them with a row at or before i_B, 2 the group lost blocks
 // with rows after i_B only, -1 no block was lost in the passes that run. The status follows
 // from the smallest lost row over the group's cores.
-task automatic zdrop_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input longint lead,
-                                output int kind, output zdrop_fill_t fill_of_b);
-  zdrop_fill_t fill;
+task automatic fault_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input longint lead,
+                                output int kind, output fault_fill_t fill_of_b);
+  fault_fill_t fill;
   int lost_row;
   int core;
   longint b_step;
   longint b_block;
   lost_row = -1;
-  b_step = zdrop_b_step(t, core);
+  b_step = fault_b_step(t, core);
   for (int c = 0; c < (1 << t.group_log2); c++) begin
-    fill = zdrop_core_fill(t, dp, c, lead);
+    fill = fault_core_fill(t, dp, c, lead);
     if (c == core) fill_of_b = fill;
     if (fill.lost_row >= 0 && (lost_row < 0 || fill.lost_row < lost_row)) lost_row = fill.lost_row;
   end
@@ -649,7 +649,7 @@ task automatic zdrop_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input l
            fill_of_b.origin, lost_row, kind, t.allowed[STATUS_TB_OVERFLOW] ? "TB_OVERFLOW" : "OK");
 endtask
 
-function automatic int zdrop_store_order(input int kind);
+function automatic int fault_store_order(input int kind);
   case (kind)
     0: return 0;
     1: return 1;
@@ -660,7 +660,7 @@ function automatic int zdrop_store_order(input int kind);
 endfunction
 
 // the model's steps of ref_align, with the matrix kept for the store's fill
-function automatic void zdrop_store_expect(inout tb_job_t t, const ref ref_dp_t dp);
+function automatic void fault_store_expect(inout tb_job_t t, const ref ref_dp_t dp);
   ref_zdrop_t z;
   ref_best(t.job, dp, t.expected);
   if (t.job.zdrop > 0) begin
@@ -674,24 +674,24 @@ endfunction
 // Bases of one store case, drawn once so that moving B or adding substitutions changes
 // nothing else: the target, the related query's substitutions, the rows that may take an
 // extra substitution in their order, and the unrelated bases.
-byte unsigned store_target[$];
-bit store_substituted[$];
-int store_extra_rows[$];
-byte unsigned store_unrelated[$];
+byte unsigned fault_target[$];
+bit fault_substituted[$];
+int fault_extra_rows[$];
+byte unsigned fault_unrelated[$];
 
-task automatic zdrop_store_draw(input int length);
-  random_bases(length, store_target);
-  random_bases(length, store_unrelated);
-  store_substituted.delete();
-  repeat (length) store_substituted.push_back($urandom_range(0, 99) < 3);
-  store_extra_rows.delete();
+task automatic fault_store_draw(input int length);
+  random_bases(length, fault_target);
+  random_bases(length, fault_unrelated);
+  fault_substituted.delete();
+  repeat (length) fault_substituted.push_back($urandom_range(0, 99) < 3);
+  fault_extra_rows.delete();
 endtask
 
 // a base that matches the target on none of diagonals -1, 0 and 1
-function automatic byte unsigned zdrop_store_mismatch(const ref byte unsigned s[$], input int i);
+function automatic byte unsigned fault_store_mismatch(const ref byte unsigned s[$], input int i);
   byte unsigned base;
   for (int k = 0; k < 4; k++) begin
-    base = byte'((store_unrelated[i] + k) % 4);
+    base = byte'((fault_unrelated[i] + k) % 4);
     if (base != s[i] && base != s[i-1] && (i + 1 >= s.size() || base != s[i+1])) return base;
   end
   return byte'((s[i] + 1) % 4);
@@ -699,9 +699,9 @@ endfunction
 
 // The query follows diagonal 0 up to row `row`, whose last four bases match so that B lies
 // there, and has unrelated bases after it, of which the first four are mismatches. The first
-// `extra` rows of store_extra_rows take one more substitution each. Diagonal 0 lies at band
+// `extra` rows of fault_extra_rows take one more substitution each. Diagonal 0 lies at band
 // step band_step.
-task automatic zdrop_store_job(input int mode, input int group_log2, input int row,
+task automatic fault_store_job(input int mode, input int group_log2, input int row,
                                input int extra, input int band_step, input int band_width,
                                input int zdrop, output tb_job_t t, output ref_dp_t dp);
   byte unsigned q[$];
@@ -714,17 +714,17 @@ task automatic zdrop_store_job(input int mode, input int group_log2, input int r
   query_len = ((row + 200) / rows + 3) * rows;
   target_len = query_len + ((mode == REF_MODE_GLOBAL) ? (band_width - 1 - band_step) / 2 :
                             band_width);
-  if (store_target.size() < target_len) fail("the store case's bases are too short");
-  s = store_target[0:target_len-1];
-  for (int k = 0; k < extra && k < store_extra_rows.size(); k++)
-    substituted[store_extra_rows[k]] = 1;
+  if (fault_target.size() < target_len) fail("the store case's bases are too short");
+  s = fault_target[0:target_len-1];
+  for (int k = 0; k < extra && k < fault_extra_rows.size(); k++)
+    substituted[fault_extra_rows[k]] = 1;
   q.delete();
   for (int i = 0; i < query_len; i++) begin
-    if (i <= row - 4 && (store_substituted[i] || substituted.exists(i)))
-      q.push_back(byte'((s[i] + 1 + store_unrelated[i] % 3) % 4));
+    if (i <= row - 4 && (fault_substituted[i] || substituted.exists(i)))
+      q.push_back(byte'((s[i] + 1 + fault_unrelated[i] % 3) % 4));
     else if (i <= row) q.push_back(s[i]);
-    else if (i <= row + 4) q.push_back(zdrop_store_mismatch(s, i));
-    else q.push_back(store_unrelated[i]);
+    else if (i <= row + 4) q.push_back(fault_store_mismatch(s, i));
+    else q.push_back(fault_unrelated[i]);
   end
   t = new_job(mode, group_log2, 0, q, s, -band_step, band_width);
   t.job.zdrop = zdrop;
@@ -739,12 +739,12 @@ task automatic zdrop_store_job(input int mode, input int group_log2, input int r
   t.retried = 0;
   t.check_result = 1;
   ref_fill(t.job, dp);
-  zdrop_store_expect(t, dp);
+  fault_store_expect(t, dp);
 endtask
 
 // row whose diagonal-0 cell on the group's last core lies at the last step of the band step's
 // schedule at or before `step`
-function automatic int zdrop_store_row(input int group_log2, input longint step,
+function automatic int fault_store_row(input int group_log2, input longint step,
                                        input int band_step, input int period);
   int pass;
   int pe;
@@ -757,11 +757,11 @@ endfunction
 // 1 and 3 then take an extra substitution on every fourth row of the passes well before B's,
 // which adds lanes to every block from B's pass on alike, as many as bring the overflow to
 // the block wanted: B's, or two after it.
-task automatic zdrop_store_case(input int mode, input int group_log2, input int want,
+task automatic fault_store_case(input int mode, input int group_log2, input int want,
                                 input longint lead, inout longint overflow, output tb_job_t t,
                                 output ref_dp_t dp);
-  zdrop_fill_t fill;
-  zdrop_fill_t plain;
+  fault_fill_t fill;
+  fault_fill_t plain;
   longint aim;
   longint estimate;
   longint b_step;
@@ -786,7 +786,7 @@ task automatic zdrop_store_case(input int mode, input int group_log2, input int 
   zdrop = $urandom_range(12, 24);
   capacity = longint'(TB_STORE_KIB) * 256;
   block_lanes = (CODE_BLOCK_STEPS * (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) + 31) / 32 + 3;
-  zdrop_store_draw(int'((overflow * 3 / period + 12) * rows + period));
+  fault_store_draw(int'((overflow * 3 / period + 12) * rows + period));
   kind = -2;
   extra = 0;
   tries = 0;
@@ -796,16 +796,16 @@ task automatic zdrop_store_case(input int mode, input int group_log2, input int 
       1, 3: aim = overflow - 3 * CODE_BLOCK_STEPS;
       default: aim = overflow - period - period / 2;
     endcase
-    row = zdrop_store_row(group_log2, aim, band_step, period);
+    row = fault_store_row(group_log2, aim, band_step, period);
     extra = 0;
-    zdrop_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
+    fault_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
     placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
     if (!placed) begin
-      $display("store case attempt %0d: %s has B away from row %0d", attempt, zdrop_text(t), row);
+      $display("store case attempt %0d: %s has B away from row %0d", attempt, fault_text(t), row);
       zdrop = zdrop / 2 + 6;
       continue;
     end
-    zdrop_store_plan(t, dp, lead, kind, fill);
+    fault_store_plan(t, dp, lead, kind, fill);
     estimate = fill.origin + (fill.last - fill.origin) * capacity / ref_max(1, int'(fill.end_lane));
     if (kind == want) break;
 
@@ -814,7 +814,7 @@ task automatic zdrop_store_case(input int mode, input int group_log2, input int 
       overflow = ref_max(int'(estimate), int'(overflow + period / 2));
       continue;
     end
-    if (zdrop_store_order(kind) < zdrop_store_order(want) || want == 0 || want == 2) begin
+    if (fault_store_order(kind) < fault_store_order(want) || want == 0 || want == 2) begin
       overflow = fill.origin + CODE_BLOCK_STEPS * fill.lost_block;
       if (want == 2) overflow -= period / 2;
       continue;
@@ -822,7 +822,7 @@ task automatic zdrop_store_case(input int mode, input int group_log2, input int 
 
     // lanes to add so that the block wanted finds the store full and the one before it not
     plain = fill;
-    b_step = zdrop_b_step(t, core);
+    b_step = fault_b_step(t, core);
     goal = int'((b_step - plain.origin) / CODE_BLOCK_STEPS) + ((want == 3) ? 2 : 0);
     if (goal >= plain.block_lane.size()) begin
       overflow += period / 2;
@@ -830,27 +830,27 @@ task automatic zdrop_store_case(input int mode, input int group_log2, input int 
     end
     needed = int'(capacity - block_lanes - plain.block_lane[goal]) +
         (plain.block_lane[goal] - plain.block_lane[goal-1]) / 2;
-    store_extra_rows.delete();
-    for (int i = 0; i < ref_max(0, row / rows - 2) * rows; i += 4) store_extra_rows.push_back(i);
-    store_extra_rows.shuffle();
-    extra = ref_min(store_extra_rows.size(), 40);
+    fault_extra_rows.delete();
+    for (int i = 0; i < ref_max(0, row / rows - 2) * rows; i += 4) fault_extra_rows.push_back(i);
+    fault_extra_rows.shuffle();
+    extra = ref_min(fault_extra_rows.size(), 40);
     for (int step = 0; step < 5 && kind != want; step++) begin
-      zdrop_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
+      fault_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
       tries++;
       placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
       if (!placed) break;
-      zdrop_store_plan(t, dp, lead, kind, fill);
+      fault_store_plan(t, dp, lead, kind, fill);
       if (kind == want || goal >= fill.block_lane.size()) break;
       added = fill.block_lane[goal] - plain.block_lane[goal];
       $display("%0d extra substitutions add %0d lanes of %0d needed", extra, added, needed);
       if (added <= 0) break;
-      extra = ref_min(store_extra_rows.size(), ref_max(1, int'(longint'(extra) * needed / added)));
+      extra = ref_min(fault_extra_rows.size(), ref_max(1, int'(longint'(extra) * needed / added)));
     end
     band_step = (band_step - 5) % 7 + 6;
   end
   if (kind != want)
     fail($sformatf("no store case of kind %0d found for mode %0d on %0d rows", want, mode, rows));
-  $display("store case kind %0d with %0d extra substitutions: %s", kind, extra, zdrop_text(t));
+  $display("store case kind %0d with %0d extra substitutions: %s", kind, extra, fault_text(t));
 endtask
 
 // The store's first step is read once its first block is indexed, and the status is planned
@@ -858,7 +858,7 @@ endtask
 task automatic test_zdrop_store();
   tb_job_t t;
   ref_dp_t dp;
-  zdrop_fill_t fill;
+  fault_fill_t fill;
   longint lead;
   longint first;
   longint planned;
@@ -867,22 +867,22 @@ task automatic test_zdrop_store();
   int kind;
   int core;
   int kinds[$];
-  zdrop_start(5, 5);
+  fault_start(5, 5);
   lead = 0;
   kinds = '{0, 1, 2, 3};
   for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
     // a first guess at the overflow: the store's raw records, twice over
     overflow = longint'(TB_STORE_KIB) * 256 * 32 / (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) * 2;
     foreach (kinds[k]) begin
-      zdrop_store_case((k + group_log2) % 3, group_log2, kinds[k], lead, overflow, t, dp);
-      if (zdrop_off) begin
+      fault_store_case((k + group_log2) % 3, group_log2, kinds[k], lead, overflow, t, dp);
+      if (without_zdrop) begin
         t.job.zdrop = 0;
-        zdrop_store_expect(t, dp);
-        zdrop_store_plan(t, dp, lead, kind, fill);
+        fault_store_expect(t, dp);
+        fault_store_plan(t, dp, lead, kind, fill);
       end
-      $display("zdrop case %s", zdrop_text(t));
-      void'(zdrop_b_step(t, core));
-      first = code_first_step(zdrop_geometry(t, dp, core));
+      $display("zdrop case %s", fault_text(t));
+      void'(fault_b_step(t, core));
+      first = code_first_step(fault_geometry(t, dp, core));
       planned = (first > lead) ? first - lead : 0;
       watch_store(core);
       submit(t);
@@ -892,8 +892,8 @@ task automatic test_zdrop_store();
       else if (watch_origin != planned) begin
         $display("the store's first step is %0d, planned %0d", watch_origin, planned);
         lead = first - watch_origin;
-        zdrop_store_plan(t, dp, lead, kind, fill);
-        if (kind != kinds[k] && !zdrop_off)
+        fault_store_plan(t, dp, lead, kind, fill);
+        if (kind != kinds[k] && !without_zdrop)
           fail($sformatf("kind %0d planned for the store's first step, %0d wanted", kind, kinds[k]));
         pending[t.tag].allowed = t.allowed;
       end

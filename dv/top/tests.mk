@@ -63,10 +63,10 @@ $(call msw_test,top_c4p16s32_band_unreached,dv/top/top_tb.f,tb_top,+test=band_un
 # Z-drop against a slow memory, errors after the last pass, the adaptive band, retries and a
 # full traceback store, at the default build and at 4 cores of 16 PEs, and the targets with a Z
 # that never drops
-TOP_ZDROP_TESTS := zdrop_latency zdrop_slice_err zdrop_band zdrop_retry
+TOP_ZDROP_FAULT_TESTS := zdrop_latency zdrop_slice_err zdrop_band zdrop_retry
 TOP_ZDROP_TARGETS := perf_score16_zdrop perf_onecore16_zdrop
 
-$(foreach t,$(TOP_ZDROP_TESTS), \
+$(foreach t,$(TOP_ZDROP_FAULT_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
 $(call msw_test,top_zdrop_store,dv/top/top_tb.f,tb_top,+test=zdrop_store +define+MSW_TB_CODE_MODEL,1,msw_top)
