@@ -1048,8 +1048,8 @@ module tb_top;
   // tests
   `include "msw_top_tests.svh"
   `include "msw_top_link_tests.svh"
-  `include "msw_top_band_tests.svh"
   `include "msw_top_zdrop_fault_tests.svh"
+  `include "msw_top_band_tests.svh"
 
   initial begin
     int seed;
