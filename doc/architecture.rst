@@ -64,7 +64,8 @@ Units
    * - Wavefront lane array
      - ``msw_lane_array``
      - per core
-     - ``PES_PER_CORE`` instances of ``msw_pe``, pointer word out
+     - ``PES_PER_CORE`` instances of ``msw_pe``, pointer word out, row bests
+       of a job with Z above 0 out
    * - Traceback store
      - ``msw_tb_store``
      - per core
@@ -159,8 +160,13 @@ share ``msw_row_segment_if``.
    * - ``msw_pass_result``
      - Clockwise receive and send, the group's best cell reduction
        (``msw_best_reduce``) and the core's events
+   * - ``msw_pass_zdrop``
+     - The drop unit (``msw_zdrop_unit``) of a job with Z above 0, its
+       summaries in from the band relay or the previous core, the passes that
+       the relays allow and the last pass of a dropped job
    * - ``msw_lane_array``
-     - The core's PEs
+     - The core's PEs, and the selection of their row bests
+       (``msw_zdrop_sel``) with the step of each row's end beside it
 
 Loop latency and R
 ~~~~~~~~~~~~~~~~~~
