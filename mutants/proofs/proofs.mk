@@ -2,7 +2,7 @@ PROOF_DIR := $(BUILD_DIR)/proofs
 PROOF_TIMEOUT ?= 1800
 
 # invariant proofs of mutants recorded as equivalent, as <sby file>.<task>
-MUTANT_PROOFS := m22.pes16 m22.pes32 m22.pes64 m22.reach16 m22.unchecked16
+MUTANT_PROOFS := m22.pes16 m22.pes32 m22.pes64 m22.reach16 m22.unchecked16 m106.drawn m106.mutant m106.reach
 
 MUTANT_PROOF_RESULTS := $(foreach p,$(MUTANT_PROOFS),$(PROOF_DIR)/$(p).result)
 
