@@ -1,4 +1,4 @@
-module m106_result
+module m114_result
   import msw_pkg::*;
   import msw_wave_pkg::*;
 (
@@ -66,8 +66,8 @@ module m106_result
   assign cw_rx.payload = rx_payload;
   assign cw_tx.ready = tx_ready;
 
-`ifdef M106_MUTANT
-  msw_pass_result_m106 #(
+`ifdef M114_MUTANT
+  msw_pass_result_m114 #(
 `else
   msw_pass_result #(
 `endif
@@ -116,7 +116,7 @@ module m106_result
 
 endmodule
 
-module m106_chk
+module m114_chk
   import msw_pkg::*;
 (
     input logic       clk,
@@ -150,17 +150,17 @@ module m106_chk
     if (rst_n && !reduce_idle && zdrop_on) assert (sum_done);
   end
 
-`ifdef M106_REACH
+`ifdef M114_REACH
   // a result of a job with Z above 0 from a kept summary
   always @* cover (rst_n && result && zdrop_on && sum_done && end_sum.dropped);
 `endif
 
 endmodule
 
-`ifdef M106_MUTANT
-bind msw_pass_result_m106 m106_chk u_m106 (
+`ifdef M114_MUTANT
+bind msw_pass_result_m114 m114_chk u_m114 (
 `else
-bind msw_pass_result m106_chk u_m106 (
+bind msw_pass_result m114_chk u_m114 (
 `endif
     .clk         (clk),
     .rst_n       (rst_n),
