@@ -149,6 +149,20 @@ module msw_tb_enc
     else x_q.valid <= advance && ahead_one.valid;
   end
 
+  // mask of the step before the one being coded, for the first cell of each row
+  logic [PES-1:0] x_before;
+  logic           x_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_before <= '0;
+      x_held   <= 1'b0;
+    end else if (advance) begin
+      x_before <= x_held ? x_q.mask : '0;
+      x_held   <= ahead_one.valid;
+    end
+  end
+
   // stage n: stored pointers, the bits that no walk can read replaced
   typedef struct packed {
     logic               valid;
@@ -179,6 +193,7 @@ module msw_tb_enc
       logic  diag_diagonal;
       logic  last_pe;
       logic  end_cell;
+      logic  running_best;
       logic  e_closes;
       logic  f_closes;
       logic  keep_source;
@@ -215,9 +230,14 @@ module msw_tb_enc
       end
 
       // A walk can reach the cell in state H from its own start, from the diagonal, or as an
-      // E run from the right or an F run from below closes on it. With Z-drop any cell can
-      // be the running best that a dropped walk starts from.
-      end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO : x_q.last_row[pe] || every_end;
+      // E run from the right or an F run from below closes on it. A dropped walk starts from
+      // the running best, which beats the cells left of it and above it, so its source is
+      // diagonal unless a boundary cell feeds it. Row 0 lies in PE 0, and column 0 holds the
+      // first cell of its row.
+      running_best = value.src == SRC_DIAG || (value.src == SRC_F && pe == 0) ||
+          (value.src == SRC_E && (x_q.start[pe] || !x_before[pe]));
+      end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO :
+          x_q.last_row[pe] || (every_end && running_best);
       e_closes = right_in && !right_e && (right_src == SRC_E || right2_e);
       f_closes = below_in && !below_f && (below_src == SRC_F || below2_f || pe + 2 == PES);
       keep_source = end_cell || last_pe || diag_diagonal || e_closes || f_closes;
