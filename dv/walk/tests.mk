@@ -51,3 +51,7 @@ $(call msw_test,walk_zdrop_64,dv/walk/walk.f,tb_walk,+test=zdrop +jobs=18 -G PES
 $(call msw_test,walk_zdrop_lost,dv/walk/walk.f,tb_walk,+test=zdrop_lost +jobs=27,28)
 $(call msw_test,walk_zdrop_keep,dv/walk/walk.f,tb_walk,+test=zdrop_keep +jobs=12,29)
 $(call msw_test,walk_zdrop_keep_64,dv/walk/walk.f,tb_walk,+test=zdrop_keep +jobs=6 -G PES=64 +name=walk_zdrop_keep_64,30)
+
+# store bits of global and semi-global pairs with Z = 0 and with a threshold that never drops,
+# printed without a threshold
+$(call msw_test,walk_zdrop_code,dv/walk/walk.f,tb_walk,+test=zdrop_code +jobs=4,31)

@@ -608,10 +608,12 @@
     for (int c = 0; c < CORES; c++) lose_block[c] = -1;
   endtask
 
-  // A dropped job whose end cell B has a diagonal source and an E extension bit, with an E
-  // extension to its right and an E source below right, so B keeps its source only because any
-  // cell of a job with Z above 0 can be B. The path runs diagonally from B to row 0.
-  task automatic keep_job(input int mode);
+  // Dropped jobs whose end cell B keeps its source only because it can be the running best of a
+  // job with Z above 0. Kind 0: B has a diagonal source and an E extension bit, with an E
+  // extension to its right and an E source below right, and the path runs diagonally to row 0.
+  // Kind 1: B lies on row 0 with an F source from the boundary row. Kind 2: B lies in column 0
+  // with an E source from the boundary column. No neighbour keeps B's source by another rule.
+  task automatic keep_job(input int mode, input int kind);
     int query_len;
     int width;
     int i;
@@ -628,20 +630,34 @@
     for (int n = 0; n < query_len; n++) job.query.push_back(byte'($urandom_range(0, 3)));
     for (int n = 0; n < query_len + width; n++) job.target.push_back(byte'($urandom_range(0, 3)));
     job.band_width = width;
-    job.band_lo = int'(job.target.size()) - query_len - width / 2;
     job.zdrop = $urandom_range(1, 50);
+    if (kind == 0) begin
+      job.band_lo = int'(job.target.size()) - query_len - width / 2;
+      do end_row = $urandom_range(PES, query_len - 3); while (end_row % PES == PES - 1);
+      // B and the cell to its right lie inside the target, below column Nt - 1
+      end_col = end_row + job.band_lo + $urandom_range(1, width / 2 + 1);
+    end else if (kind == 1) begin
+      job.band_lo = -$urandom_range(0, width / 2);
+      end_row = 0;
+      end_col = $urandom_range(0, width / 2 - 2);
+    end else begin
+      do end_row = $urandom_range(1, query_len - 3); while (end_row % PES == PES - 1);
+      end_col = 0;
+      job.band_lo = -end_row - $urandom_range(0, width - 3);
+    end
     plan_job(0);
     pass_lo.delete();
     for (int p = 0; p <= passes; p++) pass_lo.push_back(job.band_lo);
 
-    do end_row = $urandom_range(PES, query_len - 3); while (end_row % PES == PES - 1);
-    // B and the cell to its right lie inside the target, below column Nt - 1
-    end_col = end_row + job.band_lo + $urandom_range(1, width / 2 + 1);
     crafted_ptr.delete();
-    crafted_ptr[end_row*65536+end_col] = 8'h5;
-    crafted_ptr[end_row*65536+end_col+1] = 8'h5;
     crafted_ptr[(end_row+1)*65536+end_col+1] = 8'h2;
-    for (i = end_row - 1, j = end_col - 1; i >= 0 && j >= 0; i--, j--) crafted_ptr[i*65536+j] = 8'h1;
+    if (kind == 0) begin
+      crafted_ptr[end_row*65536+end_col] = 8'h5;
+      crafted_ptr[end_row*65536+end_col+1] = 8'h5;
+      for (i = end_row - 1, j = end_col - 1; i >= 0 && j >= 0; i--, j--) crafted_ptr[i*65536+j] = 8'h1;
+    end else begin
+      crafted_ptr[end_row*65536+end_col] = (kind == 1) ? 8'h3 : 8'h2;
+    end
 
     expected = blank_result;
     expected.score = 60;
@@ -1244,7 +1260,7 @@
       end
       "zdrop": begin
         for (int n = 0; n < count; n++) drop_job(n % 3, (n / 3) % 3);
-        $display("jobs dropped and kept: local %0d %0d, semi-global %0d %0d, global %0d %0d",
+        $display("jobs dropped and kept: local %0d %0d, global %0d %0d, semi-global %0d %0d",
                  drops_seen[0][1], drops_seen[0][0], drops_seen[1][1], drops_seen[1][0],
                  drops_seen[2][1], drops_seen[2][0]);
         for (int mode = 0; mode < 3; mode++)
@@ -1252,7 +1268,26 @@
             fail($sformatf("no dropped or no kept job in mode %0d", mode));
       end
       "zdrop_keep": begin
-        for (int n = 0; n < count; n++) keep_job((n % 2 == 0) ? REF_MODE_GLOBAL : REF_MODE_SEMI);
+        for (int n = 0; n < count; n++) keep_job((n % 2 == 0) ? REF_MODE_GLOBAL : REF_MODE_SEMI, (n / 2) % 3);
+      end
+      "zdrop_code": begin
+        // store bits of the same pairs without and with a threshold that never drops, which keeps
+        // every source in global and semi-global mode
+        for (int n = 0; n < count; n++) begin
+          int lanes[2];
+          longint cells;
+          if (n % 2 == 0) make_job(REF_MODE_GLOBAL, 1000, 0, 128);
+          else make_job(REF_MODE_SEMI, 1000, 100, 128);
+          for (int z = 0; z < 2; z++) begin
+            job.zdrop = z * 500000;
+            run_job(0);
+            lanes[z] = int'(gen_core[0].u_store.info_end_lane);
+          end
+          cells = 0;
+          foreach (dp.computed[k]) cells += dp.computed[k];
+          $display("zdrop code mode %0d: %.1f%% of the raw pointer bits with Z = 0, %.1f%% with Z above 0",
+                   job.mode, 100.0 * 32 * lanes[0] / (4.0 * cells), 100.0 * 32 * lanes[1] / (4.0 * cells));
+        end
       end
       "zdrop_lost": begin
         lose_forced = 1;
