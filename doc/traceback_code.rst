@@ -123,6 +123,10 @@ step before.
      - out
      - Set when the first cell's core row is one above that of the previous
        step. Zero after a load and when either step has no active PE
+   * - out_first_pass
+     - out
+     - Pass of the first cell's PE, which with out_first_pe gives the
+       smallest row of the step. Not read when n is zero
 
 A load divides the step by the period, which takes most of the latency. The
 division is a restoring one in ACTIVE_DIV_STAGES (4) register stages of three
@@ -161,8 +165,9 @@ core or pass, and that PE keeps more bits.
 
 X keeps its source when
 
-* X can end a walk: its source is not zero in local mode, and X is on the last
-  query row in global and semi-global mode,
+* X can end a walk: its source is not zero in local mode, and in global and
+  semi-global mode X is on the last query row or X can be the running best B
+  of a job with a Z-drop threshold above 0 (see below),
 * X is in PE PES_PER_CORE - 1,
 * D has a diagonal source,
 * R has no E extension bit and either an E source or R2 has an E extension bit
@@ -175,6 +180,17 @@ bit, and its F extension bit when it keeps an F source, B has an F extension
 bit or X is in PE PES_PER_CORE - 1. A bit that is not kept is replaced. A
 replaced extension bit is zero, and a replaced source is F when the stored F
 bit is set, E when the stored E bit is set and diagonal otherwise.
+
+A dropped job's walk starts at B, whose H is larger than that of every cell
+to its left in its row and of every computed cell in the rows above it. B therefore has a diagonal source,
+unless a boundary cell feeds it, which only an F source on row 0 or an E
+source in column 0 can reflect. With Z above 0 the encoder counts as a
+possible B every cell with a diagonal source, every cell of PE 0 with an F
+source, and every cell with an E source that starts its row or whose PE had
+no cell in the step before. On two global 1,000-base pairs with a 128-column
+band at 16 PEs this raises the store's share of the raw pointer bits from
+32.8% to 44.3% and from 35.1% to 46.0%
+(``make build/test/walk_zdrop_code/result``).
 
 The rules test the lane array's pointers, not the stored ones. Every cell that
 a walk reaches in a given state keeps the bits that the walk reads there, so a
@@ -436,6 +452,10 @@ record with its padding has no queue, and its ptr_space is always high.
    * - tb_overflow
      - out
      - Store or index full, held until the next job starts
+   * - lost_row
+     - out
+     - Smallest row with a computed cell in a block that the store could not
+       keep, ``LOST_ROW_NONE`` while no block is lost, cleared when a job starts
    * - core_id, ras
      - in, out
      - Core number and the error events of walker reads
@@ -459,6 +479,20 @@ When a block would not fit or the index is full, the store stops writing,
 flushes the complete words it holds and raises tb_overflow until the next job
 starts. It takes and drops the records that follow, so the lane array is not
 held back after an overflow. A score-only job writes nothing.
+
+Because the store stops at the first block that does not fit, the blocks it
+loses are that block and every later one, and the lost row is the smallest row
+of a computed cell from that block's first step on. A small unit
+(msw_tb_lost) takes the pass and PE of each step's first cell from the active
+set, which holds the step's smallest row, and forms the row as
+p·N + c·PES_PER_CORE + k with shifts and ORs. For each of the last eight blocks
+it keeps the smallest row from the block's first step on. The packer lags the
+active set by the encoder, the assembly and at most a full record queue, fewer
+than 100 steps, so when the packer finds block b full, the entry of block b is
+still held. The store then keeps that entry and lowers it with every later
+step. lost_row leaves a flop and is set in the cycle in which tb_overflow
+rises. Every later step passes the active set before its record reaches the
+packer, so lost_row is final once tb_overflow can no longer change.
 
 Every walker read of the store and the block index is checked by SECDED on
 each 32-bit lane. The response carries the corrected data and one flag per
@@ -518,7 +552,7 @@ taken when its ready is high and the response follows two cycles later.
      - Blocks indexed and the lane after the last record
    * - info_done
      - out
-     - Stream written completely without overflow
+     - Stream written completely, or up to the block that overflowed
 
 Decoded steps are held in RAMs, never in flops. Three segment decoders
 (msw_tb_seg_dec) each take one segment of any block at a time and write its
@@ -603,7 +637,10 @@ so a late response of an old job is dropped.
 
 A walk starts only once the store reports its stream written (info_done),
 because the last block's index entry and the store's end lane are final only
-then, and the walk start can arrive earlier.
+then, and the walk start can arrive earlier. A dropped job whose lost row lies
+after B walks a store that overflowed, because every block its walk reads
+holds a cell at or above B's row and was therefore kept. info_done is
+therefore also set once the blocks before an overflow are written.
 
 Pass offsets
 ~~~~~~~~~~~~
@@ -869,6 +906,9 @@ unused high payload bits are zero.
    * - Field
      - Bits
      - Content
+   * - dropped
+     - 52
+     - Set when the job dropped and the end cell is B
    * - score
      - 51:32
      - Best score
@@ -915,7 +955,9 @@ unused high payload bits are zero.
      - 15:0
      - CIGAR words written and acknowledged so far in the job
 
-The walk start reaches the core that holds the end row. A handoff goes to the
+The walk start reaches the core that holds the end row. That core emits the
+trailing soft clip of Nq - ``query_end`` bases before any run, in local mode
+and for a dropped job in every mode. A handoff goes to the
 core that holds the next row, which is the previous core of the group, or the
 group's last core when the walk leaves the first core for the previous pass.
 In a one-core group the walker jumps to the previous pass itself. A walker
