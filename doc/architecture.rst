@@ -153,12 +153,13 @@ share ``msw_row_segment_if``.
      - Segment plan of an adaptive pass for the row source, with its window
        reads and the elements that it generates or skips
    * - ``msw_row_sink``
-     - The last PE's row to the ring or to the spill row
+     - The last PE's row to the ring or to the spill row, and the count of
+       passes whose row flits have all been sent
    * - ``msw_band_ctrl``
      - Band decisions, the offset ring and the band table
    * - ``msw_pass_result``
-     - Clockwise receive and send, the group's best cell reduction
-       (``msw_best_reduce``) and the core's events
+     - Clockwise receive and send, the Z-drop summaries of the core, the
+       group's best cell reduction (``msw_best_reduce``) and the core's events
    * - ``msw_lane_array``
      - The core's PEs
 
