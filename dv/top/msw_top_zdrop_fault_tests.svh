@@ -555,6 +555,29 @@ function automatic code_geom_t fault_geometry(input tb_job_t t, const ref ref_dp
   return geom;
 endfunction
 
+// One step into the code model's pack. With Z above 0 in global and semi-global mode the
+// store keeps the source of every cell that can be B, as if it could end a walk: a diagonal
+// source, an F source in PE 0, and an E source that starts its row or whose PE had no cell in
+// the step before (Stored pointers, in Traceback code). The model takes them as last-row
+// cells, whose sources it keeps.
+function automatic void fault_pack_step(ref code_pack_t pack, input code_geom_t geom,
+                                        input code_row_t row, input bit every_best,
+                                        inout code_mask_t previous_mask);
+  code_active_t active;
+  int source;
+  active = code_active(geom, pack.first_step + pack.steps + pack.ahead.size());
+  for (int pe = 0; pe < geom.pes && every_best; pe++) begin
+    source = code_nibble(row, pe) % 4;
+    if (active.mask[pe] && (source == CODE_SRC_DIAG || (source == CODE_SRC_F && pe == 0) ||
+                            (source == CODE_SRC_E && (active.start[pe] || !previous_mask[pe]))))
+      active.last_row[pe] = 1'b1;
+  end
+  previous_mask = active.mask;
+  pack.ahead_rows.push_back(row);
+  pack.ahead.push_back(active);
+  if (pack.ahead.size() == 3) code_pack_code(pack);
+endfunction
+
 // The first block that finds the store or its index full, as in band_store_lanes, and the
 // smallest row with a computed cell from that block on. Blocks count from the store's first
 // step, `lead` steps before the core's first step with a cell and not before step 0.
@@ -563,6 +586,7 @@ function automatic fault_fill_t fault_core_fill(input tb_job_t t, const ref ref_
   code_geom_t geom;
   code_pack_t pack;
   fault_fill_t fill;
+  code_mask_t previous_mask;
   longint first;
   longint last;
   longint block_lanes;
@@ -582,8 +606,10 @@ function automatic fault_fill_t fault_core_fill(input tb_job_t t, const ref ref_
   fill.lost_row = -1;
   if (first > last) return fill;
   code_pack_start(pack, fill.origin, PES_PER_CORE, t.job.mode);
+  previous_mask = '0;
   for (longint step = fill.origin; step <= last; step++)
-  code_pack_step(pack, geom, code_dp_row(geom, step, dp.ptr, t.job.band_width));
+  fault_pack_step(pack, geom, code_dp_row(geom, step, dp.ptr, t.job.band_width),
+                  t.job.zdrop > 0 && t.job.mode != REF_MODE_LOCAL, previous_mask);
   code_pack_end(pack);
   fill.end_lane = code_end_lane(pack);
   foreach (pack.index[block]) fill.block_lane.push_back(pack.index[block].seg0_lane);
@@ -759,8 +785,7 @@ endfunction
 // the block wanted: B's, or two after it.
 task automatic fault_store_case(input int mode, input int group_log2, input int want,
                                 input longint lead, inout longint overflow, output tb_job_t t,
-                                output ref_dp_t dp);
-  fault_fill_t fill;
+                                output ref_dp_t dp, output fault_fill_t fill);
   fault_fill_t plain;
   longint aim;
   longint estimate;
@@ -874,7 +899,7 @@ task automatic test_zdrop_store();
     // a first guess at the overflow: the store's raw records, twice over
     overflow = longint'(TB_STORE_KIB) * 256 * 32 / (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) * 2;
     foreach (kinds[k]) begin
-      fault_store_case((k + group_log2) % 3, group_log2, kinds[k], lead, overflow, t, dp);
+      fault_store_case((k + group_log2) % 3, group_log2, kinds[k], lead, overflow, t, dp, fill);
       if (without_zdrop) begin
         t.job.zdrop = 0;
         fault_store_expect(t, dp);
@@ -899,6 +924,20 @@ task automatic test_zdrop_store();
       end
       wait_all(1000000);
       wait_idle(5000);
+
+      // the block index of B's core against the model's lanes, up to the first lost block
+      foreach (fill.block_lane[b]) begin
+        if (fill.lost_block >= 0 && b >= fill.lost_block) break;
+        if (!watch_index.exists(b)) begin
+          fail($sformatf("index entry %0d of core %0d was never written", b, core));
+          break;
+        end
+        if (watch_index[b][14:0] != fill.block_lane[b]) begin
+          fail($sformatf("block %0d of core %0d starts at lane %0d, the code model gives %0d", b,
+                         core, watch_index[b][14:0], fill.block_lane[b]));
+          break;
+        end
+      end
     end
   end
 endtask
