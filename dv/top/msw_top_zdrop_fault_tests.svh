@@ -124,9 +124,9 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
     drift = ($urandom_range(0, 1) ? 1 : -1) *
         ref_min(250, 500 * ref_min(band_shift, band_width / 2) / rows);
   found = 0;
-  for (int attempt = 0; attempt < 60 && !found; attempt++) begin
+  for (int attempt = 0; attempt < 100 && !found; attempt++) begin
     if (drop_pass < 0) aligned = query_len;
-    else aligned = ref_max(4, drop_pass * rows + $urandom_range(0, rows * 3 / 4) - 10);
+    else aligned = ref_max(4, drop_pass * rows + $urandom_range(0, rows) - rows / 2 - 4);
     fault_pair(mode, query_len, aligned, drift, band_width / 2 + 16, q, s);
     t = new_job(mode, group_log2, score_only, q, s, -band_width / 2, band_width);
     ref_set_band(t.job, band_shift, group_log2, PES_PER_CORE);
@@ -134,7 +134,8 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
     if (mode == REF_MODE_GLOBAL) band_lo = int'(s.size()) - query_len - band_width / 2;
     t.job.band_lo = band_lo;
     if (band_shift > 0) t.job.band_lo = band_lo_within_reach(t.job, band_lo);
-    t.job.zdrop = (drop_pass < 0) ? $urandom_range(40, 120) : $urandom_range(10, 40);
+    t.job.zdrop = (drop_pass < 0) ? $urandom_range(40, 120) :
+        $urandom_range(4 + rows / 16, 10 + rows * 30 / 64);
     if (ref_job_invalid(t.job, group_log2)) continue;
     place_job(t, -1);
     if (drop_pass < 0) found = !t.expected.dropped && !ref_unreached(t.job, t.expected);
