@@ -133,8 +133,11 @@ module msw_pass_ctrl
         (!zdrop_on || (read_pass[reader] < allowed));
   end
 
-  // the last step of the allowed passes waits for the relay that says whether more follow
-  assign step_allowed = !zdrop_on || (step < step_limit) || (dropped && (step == step_limit));
+  // the last step of the allowed passes waits for the relay that says whether more follow,
+  // except in the job's last pass
+  logic last_known;
+  assign last_known = dropped || (allowed >= job.passes);
+  assign step_allowed = !zdrop_on || (step < step_limit) || (last_known && (step == step_limit));
 
   assign read_pass[READ_ISSUE] = pass2 + 1'b1;
   assign offset_ready = !((adaptive || zdrop_on) && (phase2 == period_last) &&
