@@ -77,6 +77,8 @@ module tb_pass_result
   int         checks = 0;
   int         drops = 0;
   int         jobs_done = 0;
+  int         poison_core;
+  int         poisons_seen;
   int         aborts = 0;
   logic       [CORES-1:0] tx_busy;
   string      name;
@@ -141,7 +143,7 @@ module tb_pass_result
         .best            (best[c]),
         .best_index      (best_index[c]),
         .best_lo         ('0),
-        .poisoned        (1'b0),
+        .poisoned        (running && c == poison_core),
         .tb_overflow     (tb_overflow[c]),
         .lost_row        (lost_row[c]),
         .sum_valid       (sum_valid[c]),
@@ -361,7 +363,13 @@ module tb_pass_result
     // events
     always @(posedge clk) begin
       if (rst_n && evt_valid[c]) begin
-        if (c != last || !running) begin
+        if (running && evt[c].kind == CORE_EVT_ERROR && evt[c].poisoned && c == poison_core) begin
+          checks++;
+          if (poisons_seen != 0) fail($sformatf("core %0d: second poison event", c));
+          if (evt[c].slot != ctx[c].slot || evt[c].epoch != ctx[c].epoch)
+            fail("poison event of another run");
+          poisons_seen <= poisons_seen + 1;
+        end else if (c != last || !running) begin
           fail($sformatf("core %0d: event of kind %0d", c, evt[c].kind));
         end else if (evt[c].kind == CORE_EVT_BAND) begin
           checks++;
@@ -550,6 +558,8 @@ module tb_pass_result
       end
     end
 
+    poison_core = ($urandom_range(9) == 0) ? $urandom_range(group - 1) : -1;
+
     // the result from the last core's last summary
     final_sum = summary[last][run_last];
     found = final_sum.best_found;
@@ -579,11 +589,13 @@ module tb_pass_result
     expect_evt.query_end = empty ? '0 : row + 1'b1;
     expect_evt.target_end = empty ? '0 : col + 1'b1;
     expect_evt.tb_overflow = overflow;
+    expect_evt.poisoned = poison_core >= 0;
     expect_evt.dropped = final_sum.dropped;
     expect_evt.drop_row = final_sum.dropped ? final_sum.drop_row : '0;
     expect_walk = !score_only && !overflow && !empty && !unreached;
 
     abort_at = ($urandom_range(7) == 0) ? $urandom_range(400) + 5 : -1;
+    poisons_seen = 0;
     next_event = 0;
     result_seen = 0;
     walk_seen = 0;
@@ -623,6 +635,7 @@ module tb_pass_result
     repeat (3) @(negedge clk);
     if (walk_seen != expect_walk) fail($sformatf("walk start %0d, expected %0d", walk_seen,
                                                  expect_walk));
+    if (poisons_seen != (poison_core >= 0)) fail($sformatf("%0d poison events", poisons_seen));
     running = 0;
     wait_quiet();
     repeat (5) @(negedge clk);
@@ -636,6 +649,7 @@ module tb_pass_result
     running = 0;
     group = 1;
     last = 0;
+    poison_core = -1;
     run_last = 0;
     passes = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 200;
