@@ -53,7 +53,9 @@ module msw_pass_result_chk
 
   summary_held :
   assert property (@(posedge clk) disable iff (!rst_n) (sum_send && !tx_ready) |=>
-      (sum_send && $stable(sum_held)))
+      (sum_send && $stable(
+      sum_held
+  )))
   else $error("%m: summary flit changed before it was taken");
 
   summary_not_from_last :
@@ -70,15 +72,19 @@ module msw_pass_result_chk
   rows_before_zdrop_reduction :
   assert property (@(posedge clk) disable iff (!rst_n)
       (reduce_start && sum_done && !last_core && zdrop_on) |-> (rows_sent == end_sum.pass + 1'b1))
-  else $error("%m: reduction after %0d passes of rows, last summary of pass %0d", rows_sent,
-              end_sum.pass);
+  else
+    $error(
+        "%m: reduction after %0d passes of rows, last summary of pass %0d", rows_sent, end_sum.pass
+    );
 
   // band events of a job with Z above 0 carry their pass's summary, and the result the last one
   band_summary_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (evt_valid && evt.kind == CORE_EVT_BAND && zdrop_on) |-> (evt.summary.pass == bands_sent))
-  else $error("%m: band event with the summary of pass %0d as number %0d", evt.summary.pass,
-              bands_sent);
+  else
+    $error(
+        "%m: band event with the summary of pass %0d as number %0d", evt.summary.pass, bands_sent
+    );
 
   result_after_last_summary :
   assert property (@(posedge clk) disable iff (!rst_n)

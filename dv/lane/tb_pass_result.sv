@@ -2,7 +2,7 @@ module tb_pass_result
   import msw_pkg::*;
   import msw_wave_pkg::*;
 #(
-    parameter int PES = 16,
+    parameter int PES   = 16,
     parameter int CORES = 4
 );
 
@@ -50,38 +50,38 @@ module tb_pass_result
   msw_pass_plan_if plan[CORES] ();
 
   // the job as the bench draws it
-  int         group;
-  int         last;
-  int         passes;
-  int         run_last;
-  int         drop_pass;
-  int         drop_core;
-  int         events;
-  int         mode;
-  bit         adaptive;
-  bit         score_only;
-  bit         running;
-  int         flits       [CORES]    [MAX_PASSES];
-  zdrop_sum_t summary     [CORES]    [MAX_PASSES];
-  band_off_t  decision    [MAX_PASSES];
-  bit         relayed     [MAX_PASSES];
-  bit         received    [CORES]    [MAX_PASSES];
-  int         next_event;
-  int         next_summary[CORES];
-  bit         result_seen;
-  bit         walk_seen;
-  bit         core_done   [CORES];
-  core_evt_t  expect_evt;
-  bit         expect_walk;
-  int         errors = 0;
-  int         checks = 0;
-  int         drops = 0;
-  int         jobs_done = 0;
-  int         poison_core;
-  int         poisons_seen;
-  int         aborts = 0;
+  int                     group;
+  int                     last;
+  int                     passes;
+  int                     run_last;
+  int                     drop_pass;
+  int                     drop_core;
+  int                     events;
+  int                     mode;
+  bit                     adaptive;
+  bit                     score_only;
+  bit                     running;
+  int                     flits         [     CORES] [MAX_PASSES];
+  zdrop_sum_t             summary       [     CORES] [MAX_PASSES];
+  band_off_t              decision      [MAX_PASSES];
+  bit                     relayed       [MAX_PASSES];
+  bit                     received      [     CORES] [MAX_PASSES];
+  int                     next_event;
+  int                     next_summary  [     CORES];
+  bit                     result_seen;
+  bit                     walk_seen;
+  bit                     core_done     [     CORES];
+  core_evt_t              expect_evt;
+  bit                     expect_walk;
+  int                     errors = 0;
+  int                     checks = 0;
+  int                     drops = 0;
+  int                     jobs_done = 0;
+  int                     poison_core;
+  int                     poisons_seen;
+  int                     aborts = 0;
   logic       [CORES-1:0] tx_busy;
-  string      name;
+  string                  name;
 
   task automatic finish();
     $display("pass_result: %0d jobs, %0d dropped, %0d aborted, %0d checks", jobs_done, drops,
@@ -278,8 +278,14 @@ module tb_pass_result
           row = row_flit_t'(cw_rx[c].payload);
           if (int'(row.pass) != rx_pass || int'(row.step) != rx_flit ||
               row.first.h != score_t'(c - 1))
-            fail($sformatf("core %0d: row flit %0d of pass %0d, expected %0d of %0d", c,
-                           row.step, row.pass, rx_flit, rx_pass));
+            fail($sformatf(
+                 "core %0d: row flit %0d of pass %0d, expected %0d of %0d",
+                 c,
+                 row.step,
+                 row.pass,
+                 rx_flit,
+                 rx_pass
+                 ));
           if (row.second_valid) begin
             rx_pass++;
             rx_flit = 0;
@@ -339,17 +345,22 @@ module tb_pass_result
     assign tx_busy[c] = cw_tx[c].valid;
 
     // an offered flit holds until taken, also through an abort
-    logic      tx_held;
-    flit_hdr_t tx_hdr;
-    logic [FLIT_PAYLOAD_W-1:0] tx_payload;
+    logic                           tx_held;
+    flit_hdr_t                      tx_hdr;
+    logic      [FLIT_PAYLOAD_W-1:0] tx_payload;
     always @(posedge clk) begin
       if (!rst_n) begin
         tx_held <= 1'b0;
       end else begin
         if (tx_held && !(cw_tx[c].valid && cw_tx[c].hdr == tx_hdr &&
                          cw_tx[c].payload == tx_payload))
-          fail($sformatf("core %0d: offered flit of type %0d changed to %0d, valid %0d", c,
-                         tx_hdr.ftype, cw_tx[c].hdr.ftype, cw_tx[c].valid));
+          fail($sformatf(
+               "core %0d: offered flit of type %0d changed to %0d, valid %0d",
+               c,
+               tx_hdr.ftype,
+               cw_tx[c].hdr.ftype,
+               cw_tx[c].valid
+               ));
         tx_held <= cw_tx[c].valid && !cw_tx[c].ready;
         tx_hdr <= cw_tx[c].hdr;
         tx_payload <= cw_tx[c].payload;
@@ -389,15 +400,28 @@ module tb_pass_result
         end else if (evt[c].kind == CORE_EVT_RESULT) begin
           checks++;
           if (result_seen) fail("second result");
-          if (next_event != events) fail($sformatf("result after %0d of %0d band events",
-                                                   next_event, events));
+          if (next_event != events)
+            fail($sformatf("result after %0d of %0d band events", next_event, events));
           if (evt[c] != expect_evt)
             fail($sformatf(
                  "result: score %0d end %0d,%0d overflow %0d dropped %0d row %0d, expected %0d %0d,%0d %0d %0d %0d",
-                 $signed(evt[c].score), evt[c].query_end, evt[c].target_end, evt[c].tb_overflow,
-                 evt[c].dropped, evt[c].drop_row, $signed(expect_evt.score), expect_evt.query_end,
-                 expect_evt.target_end, expect_evt.tb_overflow, expect_evt.dropped,
-                 expect_evt.drop_row));
+                 $signed(
+                     evt[c].score
+                 ),
+                 evt[c].query_end,
+                 evt[c].target_end,
+                 evt[c].tb_overflow,
+                 evt[c].dropped,
+                 evt[c].drop_row,
+                 $signed(
+                     expect_evt.score
+                 ),
+                 expect_evt.query_end,
+                 expect_evt.target_end,
+                 expect_evt.tb_overflow,
+                 expect_evt.dropped,
+                 expect_evt.drop_row
+                 ));
           result_seen <= 1'b1;
         end else begin
           fail($sformatf("event of kind %0d", evt[c].kind));
@@ -524,7 +548,7 @@ module tb_pass_result
       drops++;
     end
     run_last = (drop_pass < 0 || drop_pass + 1 > passes - 1) ? passes - 1 : drop_pass + 1;
-    events = 0;
+    events   = 0;
     for (int p = 0; p <= passes - 2; p++) if (drop_pass < 0 || p <= drop_pass) events++;
 
     for (int c = 0; c < CORES; c++) begin
@@ -550,7 +574,7 @@ module tb_pass_result
     end
     for (int p = 0; p < MAX_PASSES; p++) begin
       decision[p] = band_off_t'($urandom_range(400) - 200);
-      relayed[p] = 1'b0;
+      relayed[p]  = 1'b0;
       for (int c = 0; c < CORES; c++) begin
         flits[c][p] = $urandom_range(5) + 1;
         received[c][p] = 1'b0;
@@ -569,10 +593,10 @@ module tb_pass_result
     if (!final_sum.dropped && mode != 0) begin
       found = final_sum.end_found;
       score = final_sum.end_h;
-      row = qlen_t'(rows - 1);
-      col = final_sum.end_col;
+      row   = qlen_t'(rows - 1);
+      col   = final_sum.end_col;
     end
-    lowest = LOST_ROW_NONE;
+    lowest   = LOST_ROW_NONE;
     overflow = 0;
     for (int c = 0; c < group; c++) begin
       if (!score_only && tb_overflow[c]) overflow = 1;
@@ -603,9 +627,9 @@ module tb_pass_result
     @(negedge clk);
     start = 1;
     @(negedge clk);
-    start = 0;
+    start   = 0;
     running = 1;
-    cycles = 0;
+    cycles  = 0;
     while (!(result_seen && core_done[last]) && cycles < WATCHDOG) begin
       @(negedge clk);
       cycles++;
@@ -628,13 +652,13 @@ module tb_pass_result
       end
     end
     if (cycles >= WATCHDOG) begin
-      fail($sformatf("watchdog: %0d of %0d band events, result %0d", next_event, events,
-                     result_seen));
+      fail($sformatf("watchdog: %0d of %0d band events, result %0d", next_event, events, result_seen
+           ));
       finish();
     end
     repeat (3) @(negedge clk);
-    if (walk_seen != expect_walk) fail($sformatf("walk start %0d, expected %0d", walk_seen,
-                                                 expect_walk));
+    if (walk_seen != expect_walk)
+      fail($sformatf("walk start %0d, expected %0d", walk_seen, expect_walk));
     if (poisons_seen != (poison_core >= 0)) fail($sformatf("%0d poison events", poisons_seen));
     running = 0;
     wait_quiet();

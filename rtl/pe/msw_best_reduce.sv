@@ -144,7 +144,7 @@ module msw_best_reduce
               merged <= reduce_in;
             end
             merged.tb_overflow <= reduce_in.tb_overflow || merged.tb_overflow;
-            merged.poisoned    <= reduce_in.poisoned || merged.poisoned;
+            merged.poisoned <= reduce_in.poisoned || merged.poisoned;
             merged.lost_row    <= (reduce_in.lost_row < merged.lost_row) ? reduce_in.lost_row :
                 merged.lost_row;
             state <= REDUCE_MERGE;

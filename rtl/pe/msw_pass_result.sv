@@ -107,11 +107,10 @@ module msw_pass_result
   zdrop_sum_t sum_held;
   logic       sum_load;
   logic       band_sum_fire;
-  assign zdrop_on      = job.zdrop != '0;
+  assign zdrop_on = job.zdrop != '0;
   assign sum_drop_pass = pass_t'(sum.drop_row >> plan.rows_log2);
-  assign sum_last      = (sum.pass == job.passes - 1'b1) ||
-      (sum.dropped && (sum.pass != sum_drop_pass));
-  assign sum_taken     = sum_valid && sum_ready;
+  assign sum_last = (sum.pass == job.passes - 1'b1) || (sum.dropped && (sum.pass != sum_drop_pass));
+  assign sum_taken = sum_valid && sum_ready;
 
   // A summary follows the last row flit of its pass. It is loaded only in a cycle in which the
   // send takes whatever it is offered, so an offered flit never changes, and like a row flit it
