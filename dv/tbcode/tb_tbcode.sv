@@ -22,6 +22,7 @@ module tb_tbcode #(
   logic                             abort;
   job_ctx_t                         ctx;
   logic                             tb_overflow;
+  qlen_t                            lost_row;
   logic                             ptr_space;
   logic                             info_done;
   step_t                            info_first_step;
@@ -57,7 +58,7 @@ module tb_tbcode #(
       .ctx                (ctx),
       .core_id            ('0),
       .tb_overflow        (tb_overflow),
-      .lost_row           (),
+      .lost_row           (lost_row),
       .ptr_space          (ptr_space),
       .index_req_valid    (index_req_valid),
       .index_req_ready    (index_req_ready),
@@ -98,6 +99,8 @@ module tb_tbcode #(
   string name = "tbcode";
   int failures = 0;
   int checks = 0;
+  // jobs whose store overflowed, with their lost row checked
+  int lost_checks = 0;
   string mode_name[3] = '{"local", "global", "semi-global"};
 
   function automatic int wrap_margin_of(input int group_log2);
@@ -337,6 +340,8 @@ module tb_tbcode #(
     int end_lane;
     int mismatches;
     bit fits;
+    int lost_block;
+    int want_lost;
     longint stalls_before;
 
     first = code_first_step(geom);
@@ -401,9 +406,13 @@ module tb_tbcode #(
     // The store must stop at the first block that finds the index full or too few lanes left
     // for 32 raw records.
     fits = 1;
+    lost_block = -1;
     foreach (pack.index[block])
-      if (block == TB_INDEX_DEPTH || pack.index[block].seg0_lane + BLOCK_MAX_LANES > TOTAL_LANES)
+      if (fits && (block == TB_INDEX_DEPTH ||
+                   pack.index[block].seg0_lane + BLOCK_MAX_LANES > TOTAL_LANES)) begin
         fits = 0;
+        lost_block = block;
+      end
     fork
       wait (info_done || tb_overflow);
       repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -417,10 +426,32 @@ module tb_tbcode #(
     end
     @(posedge clk);
 
+    // The lost row is the smallest row of a cell from the lost block's first step on. An
+    // overflow early in the stream can report before the last steps have passed the active set.
+    repeat (ACTIVE_LATENCY + 4) @(posedge clk);
+    want_lost = 65535;
+    if (!fits) begin
+      for (longint step = first + BLOCK_STEPS * lost_block; step <= last; step++) begin
+        code_active_t active;
+        int row;
+        active = code_active(geom, step);
+        if (active.count == 0) continue;
+        row = (active.first_row / PES) * (PES << geom.group_log2) + geom.group_pos * PES +
+            active.first_row % PES;
+        if (row < want_lost) want_lost = row;
+      end
+      lost_checks++;
+    end
+
     // store contents against the reference, bit for bit
     end_lane   = code_end_lane(pack);
     mismatches = 0;
     checks++;
+    if (int'(lost_row) != want_lost) begin
+      mismatches++;
+      $error("%s band %0d: lost row %0d, expected %0d", mode_name[mode], geom.width, lost_row,
+             want_lost);
+    end
     if (tb_overflow != !fits) begin
       mismatches++;
       $error("%s band %0d: overflow %0d, the store %s the job", mode_name[mode], geom.width,
@@ -564,6 +595,7 @@ module tb_tbcode #(
       end
     end
 
+    if (lost_checks > 0) $display("%0d jobs overflowed the store, with their lost rows checked", lost_checks);
     if (failures == 0) $display("TEST %s PASS", name);
     else $display("TEST %s FAIL %0d of %0d checks", name, failures, checks);
     $finish;
