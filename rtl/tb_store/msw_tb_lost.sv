@@ -23,7 +23,7 @@ module msw_tb_lost
     output qlen_t                        lost_row
 );
 
-  // block and slot of the next step
+  // slot of the next step, and the block that the next first step opens
   logic [BLOCK_STEP_W-1:0] slot;
   logic [   HISTORY_W-1:0] block;
 
@@ -33,7 +33,7 @@ module msw_tb_lost
       block <= '0;
     end else if (step_valid) begin
       slot <= slot + 1'b1;
-      if (slot == BLOCK_STEP_W'(BLOCK_STEPS - 1)) block <= block + 1'b1;
+      if (slot == '0) block <= block + 1'b1;
     end
   end
 
