@@ -836,7 +836,7 @@ code.
    * - 64 PEs (``make build/test/walk_rate_32k/result``)
      - 32 KiB
      - 1.000
-     - 0.974
+     - 0.987
 
 A narrower store word limits the rate to about the word bits over twice the
 coded bits of a step. With the 200-column band at 32 KiB that limit lies near
@@ -864,32 +864,34 @@ walk enters it at its last row.
      - Band 200, gaps of 80
    * - 64 PEs (``make build/test/walk_rate_gap/result``)
      - 128 KiB
-     - 0.960
-     - 0.991
+     - 0.962
+     - 0.989
    * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
      - 128 KiB
-     - 0.912
-     - 0.972
+     - 0.917
+     - 0.973
    * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
      - 128 KiB
-     - 0.814
-     - 0.881
+     - 0.806
+     - 0.878
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
-same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-59 ps to spare and 171,445 cells at 64 PEs, on a segment decoder's record
-parse from the offset of the miss mask to the next record's offset, and with
-24 ps and 139,400 cells at 16 PEs, on a path of the fetch's run ahead. The
-record parse has little margin at 64 PEs, and its figure moves with changes
-elsewhere in the decoders. With the same division written with explicit
-borrows in place of compares it missed by 141 ps. The store alone (``make
-synth-unit UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the
-same with ``PES=16``) meets the clock with 11 ps to spare and 107,033 cells at
-64 PEs, on a path of the encoder's record choice, and with 95 ps and 32,211
-cells at 16 PEs, on a path of the active set's PE ranges. Before the active
-set's division took two compares a stage, the store's latest path at 16 PEs
-ran into the divider.
+same with ``PES=16``) misses the 2.78 ns clock by 16 ps at 64 PEs by the
+synthesis estimate, with 171,351 cells and 12 macros, on a segment decoder's
+record parse from the offset of the miss mask to the next record's offset. At
+16 PEs it meets the clock with 8 ps to spare and 139,131 cells, on a
+decoder's cell expansion. The record parse has little margin at 64 PEs, and
+its figure moves with changes elsewhere in the design. The same run on the
+tree before the Z-drop changes missed by 93 ps, an earlier one met with
+59 ps, and with the active set's division written with explicit borrows in
+place of compares it missed by 141 ps. The store alone (``make synth-unit
+UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the same with
+``PES=16``) meets the clock with 1 ps to spare and 108,402 cells at 64 PEs,
+on a path of the record assembly's kept-cell counts, and with 29 ps and 33,333
+cells at 16 PEs, on a path of the active set's step state. Both sizes hold 17
+macros. Before the lost row and the kept sources of Z-drop, the same runs
+gave 24 ps and 107,155 cells, and 100 ps and 32,247 cells.
 
 Walker messages
 ---------------
