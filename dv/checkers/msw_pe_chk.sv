@@ -20,7 +20,9 @@ module msw_pe_chk
     input logic   started,
     input logic   finished,
     input logic   waiting,
-    input logic   load_end
+    input logic   load_end,
+    input logic   zdrop,
+    input logic   row_best_valid
 );
 
   // cell outputs are checked in the cycle after their step, while the job settings still hold
@@ -71,6 +73,13 @@ module msw_pe_chk
   count_ends_once :
   assert property (@(posedge clk) disable iff (!rst_n) (finished && !init) |=> finished)
   else $error("%m: PE counted again after its last cell");
+
+  // row bests: only with Z above 0, two cycles after the step of a row's last band step
+  row_best_at_row_end :
+  assert property (@(posedge clk) disable iff (!rst_n) row_best_valid |-> (zdrop && $past(
+      advance && token_current.last, 2
+  )))
+  else $error("%m: row best handed away from a row's last band step");
 
   late_end :
   cover property (@(posedge clk) rst_n && waiting && !finished && load_shadow && load_end);

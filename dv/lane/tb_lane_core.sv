@@ -44,12 +44,12 @@ module tb_lane_core
   msw_ptr_if #(.PES(PES)) ptr[NUM_CORES] ();
   msw_band_if band[NUM_CORES] ();
   msw_band_rd_if walk_table[NUM_CORES] ();
-  logic                      band_valid;
-  band_off_t                 band_lo;
-  zdrop_sum_t                band_sum;
+  logic                       band_valid;
+  band_off_t                  band_lo;
+  zdrop_sum_t                 band_sum;
 
-  int                        group;
-  logic      [NUM_CORES-1:0] start_core;
+  int                         group;
+  logic       [NUM_CORES-1:0] start_core;
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) start_core[c] = start && (c < group);
   end
@@ -271,7 +271,7 @@ module tb_lane_core
   longint      cells_seen;
   int          slices_written;
   int          run_passes;
-  zdrop_sum_t  expect_sum       [$];
+  zdrop_sum_t  expect_sum     [$];
   int          drops_seen;
   int          zdrop_jobs_run;
   logic        result_seen;
@@ -378,8 +378,13 @@ module tb_lane_core
     if (core != group - 1) fail($sformatf("result from core %0d", core));
     if (event_seen.dropped !== expect_result.dropped ||
         int'(event_seen.drop_row) != (expect_result.dropped ? expect_result.drop_row : 0)) begin
-      fail($sformatf("result dropped %b at row %0d, expected %b at row %0d", event_seen.dropped,
-                     event_seen.drop_row, expect_result.dropped, expect_result.drop_row));
+      fail($sformatf(
+           "result dropped %b at row %0d, expected %b at row %0d",
+           event_seen.dropped,
+           event_seen.drop_row,
+           expect_result.dropped,
+           expect_result.drop_row
+           ));
     end
     result_seen = 1;
     if (int'($signed(
@@ -428,12 +433,12 @@ module tb_lane_core
     expect_sum.delete();
     ref_zdrop_start(z);
     last_row = job.query.size() - 1;
-    end_job = job;
+    end_job  = job;
     if (end_job.mode == REF_MODE_LOCAL) end_job.mode = REF_MODE_SEMI;
     end_cell.found = 0;
     end_cell.score = 0;
-    end_cell.row = -1;
-    end_cell.col = -1;
+    end_cell.row   = -1;
+    end_cell.col   = -1;
     ref_zdrop_dp_row(dp, last_row, row);
     for (int m = 0; m < width; m++) begin
       if (row.computed[m])
@@ -481,11 +486,19 @@ module tb_lane_core
     end
     expect_lo = (band_step != 0 && p + 2 < passes) ? dp.pass_lo[p+2] : job.band_lo;
     if (int'(event_seen.band_lo) != expect_lo || event_seen.epoch != epoch)
-      fail($sformatf("summary event %0d offset %0d expected %0d", p, event_seen.band_lo,
-                     expect_lo));
+      fail($sformatf("summary event %0d offset %0d expected %0d", p, event_seen.band_lo, expect_lo
+           ));
     if (event_seen.summary !== expect_sum[p])
-      fail($sformatf("summary of pass %0d\n  seen     %s\n  expected %s", p, summary_string(
-                     event_seen.summary), summary_string(expect_sum[p])));
+      fail($sformatf(
+           "summary of pass %0d\n  seen     %s\n  expected %s",
+           p,
+           summary_string(
+               event_seen.summary
+           ),
+           summary_string(
+               expect_sum[p]
+           )
+           ));
   endtask
 
   function automatic string summary_string(input zdrop_sum_t sum);
@@ -509,15 +522,15 @@ module tb_lane_core
   endfunction
 
   // the scheduler's relay of band decisions to every core of the group, in order
-  int     band_step;
-  int     band_decisions;
-  int     band_announced [NUM_CORES];
-  int     band_relay_lo  [        $];
-  zdrop_sum_t band_relay_sum[$];
-  longint band_relay_time[        $];
-  longint band_now = 0;
-  int     relay_min = 1;
-  int     relay_max = 24;
+  int         band_step;
+  int         band_decisions;
+  int         band_announced [NUM_CORES];
+  int         band_relay_lo  [        $];
+  zdrop_sum_t band_relay_sum [        $];
+  longint     band_relay_time[        $];
+  longint     band_now = 0;
+  int         relay_min = 1;
+  int         relay_max = 24;
 
   always @(posedge clk) begin
     band_now++;
@@ -747,8 +760,9 @@ module tb_lane_core
     end
     repeat (5) @(negedge clk);
     if (job.zdrop > 0 && band_decisions != zdrop_events())
-      fail($sformatf("%0d summary events for %0d passes, %0d expected", band_decisions, passes,
-                     zdrop_events()));
+      fail($sformatf(
+           "%0d summary events for %0d passes, %0d expected", band_decisions, passes, zdrop_events()
+           ));
     else if (job.zdrop == 0 && band_step != 0 && band_decisions != ref_max(passes - 2, 0))
       fail($sformatf("%0d band decisions for %0d passes", band_decisions, passes));
     for (int c = 0; c < group; c++) begin
@@ -1196,7 +1210,7 @@ module tb_lane_core
     tries = 0;
     for (int n = 0; n < count && tries < 50 * count; n++) begin
       tries++;
-      query_len = $urandom_range(1, 6 * rows);
+      query_len  = $urandom_range(1, 6 * rows);
       target_len = query_len + $urandom_range(0, 40) - 10;
       if (target_len < 1) target_len = 1;
       band_width = $urandom_range(4, 120);
@@ -1207,7 +1221,9 @@ module tb_lane_core
       end
       if ($urandom_range(0, 5) == 0) new_job.band_lo = -int'($urandom_range(0, 2 * band_width));
       if (shift > 0) ref_set_band(new_job, $urandom_range(1, shift), group_log2, PES);
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: new_job.zdrop = $urandom_range(5000, 65535);
         1: new_job.zdrop = 1;
         default: new_job.zdrop = $urandom_range(2, 60);
@@ -1245,8 +1261,8 @@ module tb_lane_core
         new_job.gap_open = 4;
         new_job.gap_extend = 1;
         for (int q = 0; q < 5; q++)
-          for (int t = 0; t < 5; t++)
-            new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+        for (int t = 0; t < 5; t++)
+        new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
         new_job.query = new_job.target;
         for (int i = 0; i < new_job.query.size(); i++) begin
           if ((n < 2 && i >= 2 * rows + 5 * n) || $urandom_range(0, 19) == 0)
@@ -1263,11 +1279,16 @@ module tb_lane_core
         run_rows = job;
         while (run_rows.query.size() > run_passes * group_rows) void'(run_rows.query.pop_back());
         expected = ref_active_steps(run_rows, period, no_offsets);
-        $display("core: %0d-core Z-drop job, %0d of %0d passes: PERF_ACTIVE %0d, schedule %0d, %0d stalled cycles",
-                 1 << group_log2, run_passes, passes, perf_active_total, expected, stalls);
+        $display(
+            "core: %0d-core Z-drop job, %0d of %0d passes: PERF_ACTIVE %0d, schedule %0d, %0d stalled cycles",
+            1 << group_log2, run_passes, passes, perf_active_total, expected, stalls);
         if (perf_active_total < expected || perf_active_total > expected + stalls * rows) begin
-          fail($sformatf("PERF_ACTIVE %0d, the schedule gives %0d with %0d stalled cycles",
-                         perf_active_total, expected, stalls));
+          fail($sformatf(
+               "PERF_ACTIVE %0d, the schedule gives %0d with %0d stalled cycles",
+               perf_active_total,
+               expected,
+               stalls
+               ));
           total_errors++;
         end
         if (stalls > 8 * (1 << group_log2)) begin
@@ -1300,13 +1321,13 @@ module tb_lane_core
       new_job.gap_open = $urandom_range(1, 4);
       new_job.gap_extend = 1;
       for (int q = 0; q < 5; q++)
-        for (int t = 0; t < 5; t++)
-          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -8);
+      for (int t = 0; t < 5; t++)
+      new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -8);
       new_job.target.delete();
       foreach (new_job.query[i]) new_job.target.push_back(byte'((new_job.query[i] + 2) % 4));
       new_job.zdrop = (n % 2 == 0) ? 60000 : $urandom_range(20, 200);
-      run_job(new_job, group_log2, $sformatf("z-drop boundary rows %0d, lo %0d", n,
-                                             new_job.band_lo));
+      run_job(new_job, group_log2, $sformatf("z-drop boundary rows %0d, lo %0d", n, new_job.band_lo
+              ));
     end
     busy_permille = 200;
     read_latency_max = 12;
@@ -1322,8 +1343,8 @@ module tb_lane_core
       new_job.gap_open = 4;
       new_job.gap_extend = 1;
       for (int q = 0; q < 5; q++)
-        for (int t = 0; t < 5; t++)
-          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+      for (int t = 0; t < 5; t++)
+      new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
       new_job.query  = {0, 1, 2, 3, 0, 1, 2, 2, 2, 2};
       new_job.target = {0, 1, 2, 3, 0, 1, 3, 3, 3, 3};
       new_job.zdrop  = 6;
@@ -1348,11 +1369,11 @@ module tb_lane_core
       new_job.gap_open = 2;
       new_job.gap_extend = 1;
       for (int q = 0; q < 5; q++)
-        for (int t = 0; t < 5; t++)
-          new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 3 : -6);
+      for (int t = 0; t < 5; t++)
+      new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 3 : -6);
       new_job.query = new_job.target;
       for (int i = drop_at; i < new_job.query.size(); i++)
-        new_job.query[i] = byte'((new_job.target[i] + 1 + i % 3) % 4);
+      new_job.query[i] = byte'((new_job.target[i] + 1 + i % 3) % 4);
       new_job.zdrop = 10;
       run_job(new_job, group_log2, $sformatf("divergence at row %0d", drop_at));
     end
@@ -1387,6 +1408,11 @@ module tb_lane_core
       "core2": random_jobs(8, 1);
       "core4": random_jobs(6, 2);
       "core16": random_jobs(3, 4);
+      "core_zdrop16": begin
+        zdrop_jobs(4, 3);
+        zdrop_jobs(3, 4);
+        zdrop_jobs(3, 4, 8);
+      end
       "core_directed": begin
         directed_jobs(0);
         directed_jobs(1);

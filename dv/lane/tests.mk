@@ -48,3 +48,4 @@ $(call msw_test,lane_core_zdrop_rate,dv/lane/lane_core.f,tb_lane_core,+test=core
 $(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
 # the pass result of one to four cores with Z above 0, from drawn summaries and decisions
 $(call msw_test,lane_pass_result,dv/lane/pass_result.f,tb_pass_result,+jobs=600 +name=lane_pass_result,1)
+$(call msw_test,lane_core_zdrop16,dv/lane/lane_core_16.f,tb_lane_core_16,+test=core_zdrop16,8)

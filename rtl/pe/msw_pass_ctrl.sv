@@ -120,13 +120,13 @@ module msw_pass_ctrl
   logic signed [BAND_SHIFT_W:0] next_shift;
 
   // passes of a job with Z above 0 that the relays allow, and the last one that runs
-  logic                   zdrop_on;
-  logic                   dropped;
-  pass_t                  run_passes;
-  pass_t                  allowed;
-  logic signed [STEP_W:0] step_limit;
-  logic        [    21:0] spill_limit;
-  logic                   step_allowed;
+  logic                         zdrop_on;
+  logic                         dropped;
+  pass_t                        run_passes;
+  pass_t                        allowed;
+  logic signed [      STEP_W:0] step_limit;
+  logic        [          21:0] spill_limit;
+  logic                         step_allowed;
 
   for (genvar reader = 0; reader < BAND_READERS; reader++) begin : gen_known
     assign read_known[reader] = offset_known[reader] &&
@@ -275,26 +275,26 @@ module msw_pass_ctrl
   end
 
   // lane array
-  score_t                     head_h;
-  score_t                     head_f;
-  wave_col_t                  head_col;
-  logic                       load_valid;
-  logic                       load_active;
-  logic       [ PES_LOG2-1:0] load_index;
-  row_load_t                  load_data;
-  logic                       load_ready;
-  logic                       tail_valid;
-  wave_cell_t                 tail_cell;
-  token_t                     tail_token;
-  logic       [PES*PTR_W-1:0] ptr_word;
-  logic       [      PES-1:0] ptr_mask;
-  logic                       best_valid;
-  pe_best_t                   best;
-  logic       [ PES_LOG2-1:0] best_index;
-  row_best_t                  row_best;
-  logic       [ PES_LOG2-1:0] row_pe;
-  logic                       row_step_valid;
-  logic signed [  STEP_W:0]   row_step;
+  score_t                      head_h;
+  score_t                      head_f;
+  wave_col_t                   head_col;
+  logic                        load_valid;
+  logic                        load_active;
+  logic        [ PES_LOG2-1:0] load_index;
+  row_load_t                   load_data;
+  logic                        load_ready;
+  logic                        tail_valid;
+  wave_cell_t                  tail_cell;
+  token_t                      tail_token;
+  logic        [PES*PTR_W-1:0] ptr_word;
+  logic        [      PES-1:0] ptr_mask;
+  logic                        best_valid;
+  pe_best_t                    best;
+  logic        [ PES_LOG2-1:0] best_index;
+  row_best_t                   row_best;
+  logic        [ PES_LOG2-1:0] row_pe;
+  logic                        row_step_valid;
+  logic signed [     STEP_W:0] row_step;
 
   msw_lane_array #(
       .PES(PES)
@@ -722,7 +722,7 @@ module msw_pass_ctrl
   logic last_step_done;
   assign last_step_done = advance && ((executing_step == step_end) ||
       (dropped && (executing_step == step_limit)));
-  assign reduce_start   = (state == JOB_REDUCE);
+  assign reduce_start = (state == JOB_REDUCE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

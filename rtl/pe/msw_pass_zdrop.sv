@@ -78,8 +78,7 @@ module msw_pass_zdrop
   // last step and spill cells of the passes allowed so far
   always_ff @(posedge clk) begin
     if (setup) begin
-      step_limit  <= STEP_SW'(period) + STEP_SW'(2 * (PES - 1)) + STEP_SW'(band_width) -
-          STEP_SW'(1);
+      step_limit <= STEP_SW'(period) + STEP_SW'(2 * (PES - 1)) + STEP_SW'(band_width) - STEP_SW'(1);
       spill_limit <= 22'(band_width);
     end else if (relay && !band_sum.dropped && !dropped) begin
       step_limit  <= step_limit + STEP_SW'(period);

@@ -271,11 +271,12 @@ module msw_pe
   pass_t       candidate_pass;
   band_width_t candidate_step;
   logic        candidate_new;
+  logic        better;
   logic        take;
   assign candidate_new = cell_computed && (zdrop || local_mode ||
       (row_active.row_last && (semi_mode || (global_mode && col_current.last))));
-  assign take = candidate &&
-      (!best.valid || candidate_first || ($signed(h_out) > $signed(best.score)));
+  assign better = $signed(h_out) > $signed(best.score);
+  assign take = candidate && (!best.valid || candidate_first || better);
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
@@ -286,12 +287,12 @@ module msw_pe
       row_ended        <= 1'b0;
       best.valid       <= 1'b0;
     end else begin
-      candidate        <= advance && candidate_new;
-      candidate_first  <= advance && zdrop && token_current.first;
-      candidate_last   <= advance && zdrop && token_current.last;
+      candidate <= advance && candidate_new;
+      candidate_first <= advance && zdrop && token_current.first;
+      candidate_last <= advance && zdrop && token_current.last;
       candidate_corner <= advance && zdrop && global_mode && cell_computed &&
           row_active.row_last && col_current.last;
-      row_ended        <= candidate_last;
+      row_ended <= candidate_last;
       if (take) best.valid <= 1'b1;
       else if (candidate_first) best.valid <= 1'b0;
     end
