@@ -68,7 +68,8 @@ Units
    * - Traceback store
      - ``msw_tb_store``
      - per core
-     - ``msw_ptr_if.sink``, overflow flag, read port for the walker
+     - ``msw_ptr_if.sink``, overflow flag and lost row, read port for the
+       walker
    * - Traceback walker
      - ``msw_tb_walk``
      - per core
