@@ -55,3 +55,7 @@ $(call msw_test,walk_zdrop_keep_64,dv/walk/walk.f,tb_walk,+test=zdrop_keep +jobs
 # store bits of global and semi-global pairs with Z = 0 and with a threshold that never drops,
 # printed without a threshold
 $(call msw_test,walk_zdrop_code,dv/walk/walk.f,tb_walk,+test=zdrop_code +jobs=4,31)
+
+# adaptive streams whose stores lose blocks from a drawn block on, the lost row of every core
+$(call msw_test,walk_band_lost,dv/walk/walk.f,tb_walk,+test=band_lost +jobs=8,32)
+$(call msw_test,walk_band_lost_64,dv/walk/walk.f,tb_walk,+test=band_lost +jobs=6 -G PES=64 +name=walk_band_lost_64,33)

@@ -966,7 +966,7 @@
   // Every other cell holds a zero pointer, so a move that reads a cell at the wrong band step ends
   // the walk there.
   task automatic band_job(input int group_log2, input int width, input int shift, input int passes_wanted,
-                          input int gap_row = -1, input int gap_len = 0);
+                          input int gap_row = -1, input int gap_len = 0, input bit lose = 0);
     int rows_per_pass;
     int query_len;
     int diagonal;
@@ -1035,7 +1035,7 @@
     ref_walk(job, band_dp, expected);
 
     crafted = 1;
-    run_job(group_log2);
+    run_job(group_log2, lose);
     crafted = 0;
     band_step = 0;
     pass_lo.delete();
@@ -1288,6 +1288,15 @@
           $display("zdrop code mode %0d: %.1f%% of the raw pointer bits with Z = 0, %.1f%% with Z above 0",
                    job.mode, 100.0 * 32 * lanes[0] / (4.0 * cells), 100.0 * 32 * lanes[1] / (4.0 * cells));
         end
+      end
+      "band_lost": begin
+        // adaptive streams whose stores lose blocks, with each core's lost row checked
+        lose_forced = 1;
+        for (int n = 0; n < count; n++) begin
+          for (int c = 0; c < CORES; c++) lose_block[c] = $urandom_range(0, 5);
+          band_job(n % 2, 32 << (n % 3), 8 << (n % 4), 5, -1, 0, 1);
+        end
+        for (int c = 0; c < CORES; c++) lose_block[c] = -1;
       end
       "zdrop_lost": begin
         lose_forced = 1;
