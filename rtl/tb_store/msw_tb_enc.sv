@@ -193,7 +193,7 @@ module msw_tb_enc
       logic  diag_diagonal;
       logic  last_pe;
       logic  end_cell;
-      logic  running_best;
+      logic  edge_cell;
       logic  e_closes;
       logic  f_closes;
       logic  keep_source;
@@ -231,13 +231,12 @@ module msw_tb_enc
 
       // A walk can reach the cell in state H from its own start, from the diagonal, or as an
       // E run from the right or an F run from below closes on it. A dropped walk starts from
-      // the running best, which beats the cells left of it and above it, so its source is
-      // diagonal unless a boundary cell feeds it. Row 0 lies in PE 0, and column 0 holds the
-      // first cell of its row.
-      running_best = value.src == SRC_DIAG || (value.src == SRC_F && pe == 0) ||
-          (value.src == SRC_E && (x_q.start[pe] || !x_before[pe]));
+      // the running best B, which beats the cells left of it and above it, so the walker takes
+      // B's source as diagonal unless B lies on row 0 or in column 0, where a boundary cell can
+      // feed it. Row 0 lies in PE 0, and column 0 holds the first cell of its row.
+      edge_cell = pe == 0 || x_q.start[pe] || !x_before[pe];
       end_cell = (mode == MODE_LOCAL) ? value.src != SRC_ZERO :
-          x_q.last_row[pe] || (every_end && running_best);
+          x_q.last_row[pe] || (every_end && edge_cell);
       e_closes = right_in && !right_e && (right_src == SRC_E || right2_e);
       f_closes = below_in && !below_f && (below_src == SRC_F || below2_f || pe + 2 == PES);
       keep_source = end_cell || last_pe || diag_diagonal || e_closes || f_closes;

@@ -20,6 +20,7 @@ module msw_tb_path
     input  step_t                                         start_step,
     input  logic        [       PE_W-1:0]                 start_pe,
     input  walk_state_e                                   start_state,
+    input  logic                                          start_diag,
     output logic                                          walking,
     output rel_step_t                                     here_step,
     output logic        [       PE_W-1:0]                 here_pe,
@@ -136,15 +137,21 @@ module msw_tb_path
     ptr = data[place[HERE].pe*PTR_W+:PTR_W];
   end
 
+  // A dropped walk's first cell is the running best B, whose source is diagonal away from row 0
+  // and column 0 whatever the store holds for it.
+  logic              first_diag;
+
   // next move
   logic        [1:0] move;
   walk_state_e       move_state;
   logic              zero_stop;
+  hsrc_e             source;
 
   always_comb begin
     move = 2'(LEFT);
     move_state = WALK_H;
     zero_stop = 1'b0;
+    source = SRC_ZERO;
     case (state)
       WALK_E: begin
         move = 2'(LEFT);
@@ -155,7 +162,8 @@ module msw_tb_path
         move_state = ptr[3] ? WALK_F : WALK_H;
       end
       default: begin
-        case (hsrc_e'(ptr[1:0]))
+        source = first_diag ? SRC_DIAG : hsrc_e'(ptr[1:0]);
+        case (source)
           SRC_DIAG: move = 2'(DIAG);
           SRC_E: begin
             move = 2'(LEFT);
@@ -250,6 +258,12 @@ module msw_tb_path
         default:   phase <= PATH_IDLE;
       endcase
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) first_diag <= 1'b0;
+    else if (phase == PATH_IDLE && start) first_diag <= start_diag;
+    else if (advance) first_diag <= 1'b0;
   end
 
   always_ff @(posedge clk) begin

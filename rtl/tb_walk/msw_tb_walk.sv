@@ -269,6 +269,7 @@ module msw_tb_walk
       .start_step     (path_step),
       .start_pe       (row[PE_W-1:0]),
       .start_state    (walk_state),
+      .start_diag     (dropped && !from_handoff && row > 0 && col > 0),
       .walking        (walking),
       .here_step      (here_step),
       .here_pe        (here_pe),
