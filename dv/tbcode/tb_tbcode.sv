@@ -93,6 +93,8 @@ module tb_tbcode #(
   // adaptive band: the shift S, and a net drift of the path in insertions or deletions a thousand
   // unless +drifting=0 keeps the simulated pairs
   int shift = 0;
+  // a Z-drop threshold above 0, whose jobs keep the sources that a running best can have
+  int zdrop = 0;
   int drift = 0;
   int drifting = 1;
   int modes[$];
@@ -228,6 +230,28 @@ module tb_tbcode #(
     if (ref_job_invalid(job, group_log2)) $fatal(1, "drifting %s job is invalid", mode_name[mode]);
   endtask
 
+  // A job with Z above 0 in global or semi-global mode keeps the source of every cell on row 0 or
+  // in column 0, where the running best can have a source other than the diagonal: every cell of
+  // PE 0 and every cell that starts its row or whose PE had no cell in the step before. The
+  // reference encoder keeps the source of a cell marked on the last query row, so the step goes in
+  // with those cells marked as well.
+  code_mask_t before_mask;
+
+  function automatic void pack_step(ref code_pack_t pack, input code_geom_t geom, input int mode,
+                                    input code_row_t row);
+    code_active_t active;
+    active = code_active(geom, pack.first_step + pack.steps + pack.ahead.size());
+    if (zdrop > 0 && mode != CODE_MODE_LOCAL) begin
+      for (int pe = 0; pe < PES; pe++)
+        if (active.mask[pe] && (pe == 0 || active.start[pe] || !before_mask[pe]))
+          active.last_row[pe] = 1'b1;
+    end
+    before_mask = active.mask;
+    pack.ahead_rows.push_back(row);
+    pack.ahead.push_back(active);
+    if (pack.ahead.size() == 3) code_pack_code(pack);
+  endfunction
+
   // one core's share of a pair through the store, checked against the reference encoder
   task automatic measure(input ref_job_t job, const ref ref_dp_t dp, input int core,
                          input int stop_after, output longint bits, output longint cells);
@@ -361,6 +385,7 @@ module tb_tbcode #(
     ctx.group_log2 = 3'(geom.group_log2);
     ctx.group_pos = core_id_t'(geom.group_pos);
     ctx.band_step = band_shift_t'(band_step);
+    ctx.zdrop = zdrop_t'(zdrop);
     band_geom = geom;
     announced = 0;
     driven_pass = int'(first / geom.period);
@@ -372,6 +397,7 @@ module tb_tbcode #(
 
     // the stream, and the reference encoder alongside
     code_pack_start(pack, first, PES, mode);
+    before_mask = '0;
     cells = 0;
     stalls_before = space_stalls;
     for (longint step = first; step <= last; step++) begin
@@ -381,7 +407,7 @@ module tb_tbcode #(
       active = code_active(geom, step);
       row = (noise >= 0) ? random_row(noise) : code_dp_row(geom, step, dp.ptr, geom.width);
       cells += active.count;
-      code_pack_step(pack, geom, row);
+      pack_step(pack, geom, mode, row);
       if (stop_after > 0 && step - first == stop_after) break;
       entry.step = step_t'(step);
       entry.word = row[PES*PTR_W-1:0];
@@ -543,6 +569,7 @@ module tb_tbcode #(
     void'($value$plusargs("random=%d", random_jobs));
     void'($value$plusargs("behind=%d", behind_jobs));
     void'($value$plusargs("shift=%d", shift));
+    void'($value$plusargs("zdrop=%d", zdrop));
     void'($value$plusargs("drift=%d", drift));
     void'($value$plusargs("drifting=%d", drifting));
     repeat (3) @(posedge clk);
@@ -583,6 +610,7 @@ module tb_tbcode #(
       if (shift == 0) band_text = "";
       else if (drifting != 0) band_text = $sformatf(" shift %0d drift %0d", shift, drift);
       else band_text = $sformatf(" shift %0d", shift);
+      if (zdrop > 0) band_text = {band_text, $sformatf(" zdrop %0d", zdrop)};
       $display("tbcode %s band %0d PEs %0d query %0d%s%s: %0d store bits, %0d raw bits, %.1f%%",
                mode_name[mode], width, PES, query_len, (group_log2 > 0) ? $sformatf
                (" group %0d", 1 << group_log2) : "", band_text, total_bits, 4 * total_cells,

@@ -47,10 +47,23 @@ $(foreach s,$(TBCODE_SHIFTS),$(foreach p,$(TBCODE_PES),$(foreach b,$(TBCODE_SHIF
 # the store exceeds half the raw bits on the heaviest drifts, see the known issues
 KNOWN_ISSUES += tbcode_band_16_1024 tbcode_band_32_1024 tbcode_band_16_128_four tbcode_band_16_256_two
 
+# the pairs above with Z above 0, whose stores keep the sources that a running best
+# can have, against the reference encoder with those cells marked
+TBCODE_ZDROP_TESTS := $(foreach p,$(TBCODE_PES),$(foreach b,128 256,tbcode_zdrop_$(p)_$(b)))
+$(foreach p,$(TBCODE_PES),$(foreach b,128 256, \
+  $(call msw_test,tbcode_zdrop_$(p)_$(b),dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+    +query=1000 +flank=100 +width=$(b) +pairs=2 +zdrop=20 +name=tbcode_zdrop_$(p)_$(b),1)))
+TBCODE_ZDROP_WIDE_TESTS := $(foreach p,$(TBCODE_PES),tbcode_zdrop_$(p)_1024 tbcode_zdrop_$(p)_1024_300)
+$(foreach p,$(TBCODE_PES), \
+  $(call msw_test,tbcode_zdrop_$(p)_1024,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+    +query=500 +flank=100 +width=1024 +pairs=2 +zdrop=20 +name=tbcode_zdrop_$(p)_1024,1) \
+  $(call msw_test,tbcode_zdrop_$(p)_1024_300,dv/tbcode/tbcode.f,tb_tbcode_$(p), \
+    +query=300 +flank=100 +width=1024 +pairs=2 +zdrop=20 +name=tbcode_zdrop_$(p)_1024_300,1))
+
 # store bits against raw pointer bits, one line a case
 .PHONY: tbcode
 TBCODE_ALL := $(TBCODE_TESTS) $(TBCODE_SHORT_TESTS) $(TBCODE_GROUP_TESTS) $(TBCODE_BAND_TESTS) \
-  $(TBCODE_SHIFT_TESTS)
+  $(TBCODE_SHIFT_TESTS) $(TBCODE_ZDROP_TESTS) $(TBCODE_ZDROP_WIDE_TESTS)
 tbcode: $(foreach t,$(TBCODE_ALL),$(TEST_DIR)/$(t)/result)
 	@for t in $(TBCODE_ALL); do \
 	  grep -hE "^tbcode [a-z-]+ band" $(TEST_DIR)/$$t/sim.log || echo "$$t: no result"; done
