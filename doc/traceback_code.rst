@@ -166,8 +166,8 @@ core or pass, and that PE keeps more bits.
 X keeps its source when
 
 * X can end a walk: its source is not zero in local mode, and in global and
-  semi-global mode X is on the last query row or X can be the running best B
-  of a job with a Z-drop threshold above 0 (see below),
+  semi-global mode X is on the last query row, or the job has a Z-drop
+  threshold above 0 and X lies on row 0 or in column 0 (see below),
 * X is in PE PES_PER_CORE - 1,
 * D has a diagonal source,
 * R has no E extension bit and either an E source or R2 has an E extension bit
@@ -182,15 +182,16 @@ replaced extension bit is zero, and a replaced source is F when the stored F
 bit is set, E when the stored E bit is set and diagonal otherwise.
 
 A dropped job's walk starts at B, whose H is larger than that of every cell
-to its left in its row and of every computed cell in the rows above it. B therefore has a diagonal source,
-unless a boundary cell feeds it, which only an F source on row 0 or an E
-source in column 0 can reflect. With Z above 0 the encoder counts as a
-possible B every cell with a diagonal source, every cell of PE 0 with an F
-source, and every cell with an E source that starts its row or whose PE had
-no cell in the step before. On two global 1,000-base pairs with a 128-column
-band at 16 PEs this raises the store's share of the raw pointer bits from
-32.8% to 44.3% and from 35.1% to 46.0%
-(``make build/test/walk_zdrop_code/result``).
+to its left in its row and of every computed cell in the rows above it. An E
+source would make H no larger than that of the cell to the left, and an F
+source no larger than that of the cell above, so B has a diagonal source
+unless a boundary cell feeds it, which can happen only on row 0 or in column
+0. The walker therefore takes the first move of a dropped walk from B as
+diagonal when B lies below row 0 and right of column 0, whatever the store
+holds, and with Z above 0 the encoder keeps the source of every cell of PE 0,
+which holds row 0, and of every cell that starts its row or whose PE had no
+cell in the step before, which includes column 0. The measured cost is given
+under Measured compression.
 
 The rules test the lane array's pointers, not the stored ones. Every cell that
 a walk reaches in a given state keeps the bits that the walk reads there, so a
@@ -1326,6 +1327,58 @@ with a drift of 12.5% or more at 16 or 32 PEs. The highest is 63.0%
 substitutions and a drift of 10% measured two of the cases, which missed at
 50.5% (semi-global, 1,024 columns, one core of 16 PEs) and 61.5% (local, 128
 columns, four cores of 64 PEs).
+
+Jobs with a Z-drop threshold above 0 are measured on the pairs of the static
+cases above with Z = 20 (``tbcode_zdrop_*``, part of ``make tbcode``), and the
+bench marks the cells of row 0 and column 0 for the reference encoder. Local
+mode gives the figures of the static table, because its stored pointers do
+not depend on Z. In global and semi-global mode the kept sources change the
+share by -0.1 to +1.1 points, and the highest share is 45.1% (semi-global,
+1,024 columns, one core of 16 PEs, 300 bases).
+
+.. list-table:: Store bits against raw pointer bits, Z = 20
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Band, PEs
+     - Global
+     - Semi-global
+   * - 128, 16
+     - 33.4%
+     - 33.6%
+   * - 128, 32
+     - 28.8%
+     - 30.0%
+   * - 128, 64
+     - 29.0%
+     - 29.3%
+   * - 256, 16
+     - 32.3%
+     - 33.3%
+   * - 256, 32
+     - 27.8%
+     - 28.7%
+   * - 256, 64
+     - 23.7%
+     - 25.8%
+   * - 1,024, 16, one core, 500 bases
+     - 32.0%
+     - 44.7%
+   * - 1,024, 32, one core, 500 bases
+     - 26.9%
+     - 40.1%
+   * - 1,024, 64, one core, 500 bases
+     - 25.0%
+     - 37.7%
+   * - 1,024, 16, one core, 300 bases
+     - 31.9%
+     - 45.1%
+   * - 1,024, 32, one core, 300 bases
+     - 27.7%
+     - 43.2%
+   * - 1,024, 64, one core, 300 bases
+     - 25.7%
+     - 40.2%
 
 The code was chosen by measuring candidates on pointer matrices of other pairs
 of the same shapes and modes (``make tbcode-candidates``, which writes the
