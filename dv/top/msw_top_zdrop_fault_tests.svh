@@ -557,20 +557,16 @@ function automatic code_geom_t fault_geometry(input tb_job_t t, const ref ref_dp
 endfunction
 
 // One step into the code model's pack. With Z above 0 in global and semi-global mode the
-// store keeps the source of every cell that can be B, as if it could end a walk: a diagonal
-// source, an F source in PE 0, and an E source that starts its row or whose PE had no cell in
-// the step before (Stored pointers, in Traceback code). The model takes them as last-row
-// cells, whose sources it keeps.
+// store also keeps the source of every cell of PE 0 and of every cell that starts its row or
+// whose PE had no cell in the step before (Stored pointers, in Traceback code). The model
+// keeps the sources of cells on the last row, so those cells are marked as such.
 function automatic void fault_pack_step(ref code_pack_t pack, input code_geom_t geom,
                                         input code_row_t row, input bit every_best,
                                         inout code_mask_t previous_mask);
   code_active_t active;
-  int source;
   active = code_active(geom, pack.first_step + pack.steps + pack.ahead.size());
   for (int pe = 0; pe < geom.pes && every_best; pe++) begin
-    source = code_nibble(row, pe) % 4;
-    if (active.mask[pe] && (source == CODE_SRC_DIAG || (source == CODE_SRC_F && pe == 0) ||
-                            (source == CODE_SRC_E && (active.start[pe] || !previous_mask[pe]))))
+    if (active.mask[pe] && (pe == 0 || active.start[pe] || !previous_mask[pe]))
       active.last_row[pe] = 1'b1;
   end
   previous_mask = active.mask;
