@@ -181,7 +181,8 @@ task automatic test_zdrop_latency();
 endtask
 
 // (d) A SLVERR, a DECERR or a double-bit error in the query slices after the last pass of a
-// dropped job. Each job is followed by a clean one in its slot.
+// dropped job. Each job is followed by a clean one in its slot. The band is wide, so that the
+// drop becomes known well after the slices of the next two passes have been read.
 
 // shared-buffer word of base 0 of query slice k of a group whose first core is 0
 function automatic int fault_slice_word(input int slice);
@@ -228,7 +229,7 @@ task automatic test_zdrop_slice_err();
     fault_cores(1 << group_log2);
     for (int mode = 0; mode < 3; mode++) begin
       kind = (mode + group_log2) % 3;
-      fault_job(mode, group_log2, 0, 6, 2, 128, 0, t);
+      fault_job(mode, group_log2, 0, 6, 2, 384, 0, t);
       slice = 4;
       fault_align_query(t, slice * fault_rows(t));
       lo = t.query_addr + slice * fault_rows(t) / 2;
@@ -822,9 +823,10 @@ task automatic fault_store_case(input int mode, input int group_log2, input int 
     extra = 0;
     fault_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
     placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
-    if (!placed) begin
+    if (!t.expected.dropped || (!placed && (want == 1 || want == 3))) begin
       $display("store case attempt %0d: %s has B away from row %0d", attempt, fault_text(t), row);
       zdrop = zdrop / 2 + 6;
+      overflow -= period / 4;
       continue;
     end
     fault_store_plan(t, dp, lead, kind, fill);
@@ -870,8 +872,10 @@ task automatic fault_store_case(input int mode, input int group_log2, input int 
     end
     band_step = (band_step - 5) % 7 + 6;
   end
-  if (kind != want)
+  if (kind != want) begin
     fail($sformatf("no store case of kind %0d found for mode %0d on %0d rows", want, mode, rows));
+    fault_store_plan(t, dp, lead, kind, fill);
+  end
   $display("store case kind %0d with %0d extra substitutions: %s", kind, extra, fault_text(t));
 endtask
 
