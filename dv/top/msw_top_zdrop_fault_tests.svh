@@ -48,8 +48,18 @@ function automatic bit fault_same(input ref_result_t a, input ref_result_t b);
 endfunction
 
 function automatic string fault_text(input tb_job_t t);
-  return $sformatf("%s Z %0d: expected %s, dropped %0d drop row %0d", describe(t), t.job.zdrop,
-                   ref_result_string(t.expected), t.expected.dropped, t.expected.drop_row);
+  return $sformatf(
+      "%s Z %0d: expected %s, dropped %0d drop row %0d",
+      describe(
+          t
+      ),
+      t.job.zdrop,
+      ref_result_string(
+          t.expected
+      ),
+      t.expected.dropped,
+      t.expected.drop_row
+  );
 endfunction
 
 // With +without_zdrop the case keeps its sequences and runs with Z = 0.
@@ -65,8 +75,7 @@ task automatic fault_check_cells(input longint expected, input string what);
   longint unsigned cells;
   read_counter(REG_PERF_CELLS_LO, cells);
   $display("%s: PERF_CELLS %0d, the passes that run give %0d", what, cells, expected);
-  if (cells != expected)
-    fail($sformatf("%s: PERF_CELLS %0d, expected %0d", what, cells, expected));
+  if (cells != expected) fail($sformatf("%s: PERF_CELLS %0d, expected %0d", what, cells, expected));
 endtask
 
 // only the first cores of the ring take jobs, so that each job waits for the slot of the one
@@ -95,8 +104,9 @@ function automatic void fault_pair(input int mode, input int query_len, input in
                                    output byte unsigned s[$]);
   int target_len;
   if (drift == 0) ref_random_pair(aligned, aligned, 50, 10, q, s);
-  else ref_drifting_pair(aligned, aligned + aligned * (drift < 0 ? -drift : drift) / 1000 + 64, 30,
-                         drift, q, s);
+  else
+    ref_drifting_pair(aligned, aligned + aligned * (drift < 0 ? -drift : drift) / 1000 + 64, 30,
+                      drift, q, s);
   target_len = query_len + aligned * drift / 1000;
   if (mode != REF_MODE_GLOBAL) target_len += flank;
   while (q.size() < query_len) q.push_back(byte'($urandom_range(0, 3)));
@@ -121,8 +131,11 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
   query_len = passes * rows - rows / 4;
   drift = 0;
   if (band_shift > 0)
-    drift = ($urandom_range(0, 1) ? 1 : -1) *
-        ref_min(250, 500 * ref_min(band_shift, band_width / 2) / rows);
+    drift = ($urandom_range(
+        0, 1
+    ) ? 1 : -1) * ref_min(
+        250, 500 * ref_min(band_shift, band_width / 2) / rows
+    );
   found = 0;
   for (int attempt = 0; attempt < 100 && !found; attempt++) begin
     if (drop_pass < 0) aligned = query_len;
@@ -142,8 +155,8 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
     else found = t.expected.dropped && fault_pass(t) == drop_pass;
   end
   if (!found)
-    fail($sformatf("no case found for mode %0d on %0d rows with a drop in pass %0d", mode, rows,
-                   drop_pass));
+    fail($sformatf(
+         "no case found for mode %0d on %0d rows with a drop in pass %0d", mode, rows, drop_pass));
   fault_plan(t);
 endtask
 
@@ -255,14 +268,14 @@ task automatic test_zdrop_slice_err();
       end else if (without_zdrop) begin
         t.retried = 1;
       end
-      $display("slice %0d on: %s", slice, (kind == 0) ? "SLVERR" : (kind == 1) ? "DECERR" :
-               "double-bit error");
+      $display("slice %0d on: %s", slice,
+               (kind == 0) ? "SLVERR" : (kind == 1) ? "DECERR" : "double-bit error");
       submit(t);
 
       // slice k is written over the word of slice k-2 once that slice has been taken
       waiter = null;
       if (kind == 2) begin
-        word = fault_slice_word(slice);
+        word   = fault_slice_word(slice);
         writes = slice / 2 + 1;
         fork
           begin
@@ -392,8 +405,7 @@ task automatic test_zdrop_retry();
   // The read of the query slice of the drop pass is held, so the cores wait at its load with
   // the summaries of the passes before it sent, until the watchdog stops the run.
   fault_job(REF_MODE_SEMI, 0, 0, 6, 3, 128, 0, t);
-  u_mem.add_hold(t.query_addr + 3 * fault_rows(t) / 2, t.query_addr + 4 * fault_rows(t) / 2 - 1,
-                 0);
+  u_mem.add_hold(t.query_addr + 3 * fault_rows(t) / 2, t.query_addr + 4 * fault_rows(t) / 2 - 1, 0);
   submit(t);
   pending[t.tag].retried = 1;
   ras_entries.delete();
@@ -469,8 +481,16 @@ task automatic test_perf_score16_zdrop();
 
   // the completion is that of Z = 0
   if (!fault_same(plain, t.expected))
-    fail($sformatf("the model gives %s with Z %0d and %s with Z = 0", ref_result_string(t.expected),
-                   t.job.zdrop, ref_result_string(plain)));
+    fail($sformatf(
+         "the model gives %s with Z %0d and %s with Z = 0",
+         ref_result_string(
+             t.expected
+         ),
+         t.job.zdrop,
+         ref_result_string(
+             plain
+         )
+         ));
   run_score16(t, cycles, cells, active);
   if (cells != ref_computed_cells(t.job))
     fail($sformatf("PERF_CELLS %0d, expected %0d", cells, ref_computed_cells(t.job)));
@@ -478,9 +498,10 @@ task automatic test_perf_score16_zdrop();
   $display("PERF_ACTIVE %0d, schedule %0d", active, expected);
   check_active(describe(t), active, expected);
   active_ratio = 100.0 * cells / active;
-  $display("16-core score-only job, %0d-base query, 2,048-column band, Z %0d: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
-           t.job.query.size(), t.job.zdrop, active_ratio, 100.0 * cells / (cycles * 1024.0), cells,
-           active, cycles);
+  $display(
+      "16-core score-only job, %0d-base query, 2,048-column band, Z %0d: active-PE ratio %.2f%%, whole-job ratio %.2f%% (%0d cells, %0d active, %0d cycles)",
+      t.job.query.size(), t.job.zdrop, active_ratio, 100.0 * cells / (cycles * 1024.0), cells,
+      active, cycles);
   if (active_ratio < 90.0)
     fail($sformatf("active-PE ratio %.2f%% misses the 90%% target", active_ratio));
 endtask
@@ -508,20 +529,32 @@ task automatic test_perf_onecore16_zdrop();
     plain = t;
     fault_never(t);
     if (!fault_same(t.expected, plain.expected) || t.allowed != plain.allowed)
-      fail($sformatf("%s: the model gives %s with Z %0d and %s with Z = 0", describe(t),
-                     ref_result_string(t.expected), t.job.zdrop, ref_result_string(plain.expected)));
+      fail($sformatf(
+           "%s: the model gives %s with Z %0d and %s with Z = 0",
+           describe(
+               t
+           ),
+           ref_result_string(
+               t.expected
+           ),
+           t.job.zdrop,
+           ref_result_string(
+               plain.expected
+           )
+           ));
     cells += ref_computed_cells(t.job);
     expected += schedule_active(t, offsets);
     queue_job(t);
   end
-  u_mem.first_read_cycle = -1;
+  u_mem.first_read_cycle  = -1;
   u_mem.first_write_cycle = -1;
   ring_tail();
   wait_all(2000000);
   span = u_mem.last_b_cycle - u_mem.first_read_cycle;
   utilization = 100.0 * cells / (span * 1024.0);
-  $display("16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency, Z above 0: lane utilization %.2f%% (%0d cells in %0d cycles)",
-           utilization, cells, span);
+  $display(
+      "16 one-core jobs, 300-base queries, 1,024-column windows, 200-cycle latency, Z above 0: lane utilization %.2f%% (%0d cells in %0d cycles)",
+      utilization, cells, span);
   if (utilization < 65.0)
     fail($sformatf("lane utilization %.2f%% misses the 65%% target", utilization));
 
@@ -551,8 +584,18 @@ typedef struct {
 function automatic code_geom_t fault_geometry(input tb_job_t t, const ref ref_dp_t dp,
                                               input int core);
   code_geom_t geom;
-  geom = code_geometry(PES_PER_CORE, int'(plan_period(t)), t.job.band_width, t.job.band_lo,
-                       t.job.query.size(), t.job.target.size(), t.group_log2, core);
+  geom = code_geometry(
+      PES_PER_CORE,
+      int'(plan_period(
+          t
+      )),
+      t.job.band_width,
+      t.job.band_lo,
+      t.job.query.size(),
+      t.job.target.size(),
+      t.group_log2,
+      core
+  );
   if (ref_step(t.job) > 0) code_set_offsets(geom, dp.pass_lo);
   return geom;
 endfunction
@@ -599,9 +642,9 @@ function automatic fault_fill_t fault_core_fill(input tb_job_t t, const ref ref_
   fill.origin = (first > lead) ? first - lead : 0;
   fill.last = last;
   fill.block_lane.delete();
-  fill.end_lane = 0;
+  fill.end_lane   = 0;
   fill.lost_block = -1;
-  fill.lost_row = -1;
+  fill.lost_row   = -1;
   if (first > last) return fill;
   code_pack_start(pack, fill.origin, PES_PER_CORE, t.job.mode);
   previous_mask = '0;
@@ -622,8 +665,9 @@ function automatic fault_fill_t fault_core_fill(input tb_job_t t, const ref ref_
   if (fill.lost_block < 0) return fill;
   for (longint step = fill.origin + CODE_BLOCK_STEPS * fill.lost_block; step <= last; step++) begin
     for (int pe = 0; pe < PES_PER_CORE; pe++) begin
-      if (code_cell(geom, step, pe, row, band_step, core_row) &&
-          (fill.lost_row < 0 || row < fill.lost_row))
+      if (code_cell(
+              geom, step, pe, row, band_step, core_row
+          ) && (fill.lost_row < 0 || row < fill.lost_row))
         fill.lost_row = row;
     end
   end
@@ -637,8 +681,9 @@ function automatic longint fault_b_step(input tb_job_t t, output int core);
   rows = fault_rows(t);
   row  = t.expected.end_row;
   core = (row % rows) / PES_PER_CORE;
-  return longint'(row / rows) * plan_period(t) + 2 * (row % PES_PER_CORE) + t.expected.end_col -
-      row - t.job.band_lo;
+  return longint'(row / rows) * plan_period(
+      t
+  ) + 2 * (row % PES_PER_CORE) + t.expected.end_col - row - t.job.band_lo;
 endfunction
 
 // Where the stores lose their first block, against B. Kinds, in the order in which fewer
@@ -654,7 +699,7 @@ task automatic fault_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input l
   longint b_step;
   longint b_block;
   lost_row = -1;
-  b_step = fault_b_step(t, core);
+  b_step   = fault_b_step(t, core);
   for (int c = 0; c < (1 << t.group_log2); c++) begin
     fill = fault_core_fill(t, dp, c, lead);
     if (c == core) fill_of_b = fill;
@@ -666,11 +711,12 @@ task automatic fault_store_plan(inout tb_job_t t, const ref ref_dp_t dp, input l
   else if (lost_row >= 0 && lost_row <= t.expected.end_row) kind = 3;
   else if (lost_row >= 0) kind = 2;
   else kind = -1;
-  t.allowed = 1 << (ref_zdrop_tb_overflow(t.job, t.expected, lost_row) ? STATUS_TB_OVERFLOW :
-                    STATUS_OK);
-  $display("store plan: B (%0d,%0d) at step %0d of core %0d, block %0d; lost block %0d from origin %0d, lost row %0d over the group; kind %0d, %s",
-           t.expected.end_row, t.expected.end_col, b_step, core, b_block, fill_of_b.lost_block,
-           fill_of_b.origin, lost_row, kind, t.allowed[STATUS_TB_OVERFLOW] ? "TB_OVERFLOW" : "OK");
+  t.allowed = 1 <<
+      (ref_zdrop_tb_overflow(t.job, t.expected, lost_row) ? STATUS_TB_OVERFLOW : STATUS_OK);
+  $display(
+      "store plan: B (%0d,%0d) at step %0d of core %0d, block %0d; lost block %0d from origin %0d, lost row %0d over the group; kind %0d, %s",
+      t.expected.end_row, t.expected.end_col, b_step, core, b_block, fill_of_b.lost_block,
+      fill_of_b.origin, lost_row, kind, t.allowed[STATUS_TB_OVERFLOW] ? "TB_OVERFLOW" : "OK");
 endtask
 
 function automatic int fault_store_order(input int kind);
@@ -725,9 +771,9 @@ endfunction
 // there, and has unrelated bases after it, of which the first four are mismatches. The first
 // `extra` rows of fault_extra_rows take one more substitution each. Diagonal 0 lies at band
 // step band_step.
-task automatic fault_store_job(input int mode, input int group_log2, input int row,
-                               input int extra, input int band_step, input int band_width,
-                               input int zdrop, output tb_job_t t, output ref_dp_t dp);
+task automatic fault_store_job(input int mode, input int group_log2, input int row, input int extra,
+                               input int band_step, input int band_width, input int zdrop,
+                               output tb_job_t t, output ref_dp_t dp);
   byte unsigned q[$];
   byte unsigned s[$];
   int rows;
@@ -757,7 +803,7 @@ task automatic fault_store_job(input int mode, input int group_log2, input int r
   t.target_addr = allocate((s.size() + 1) / 2, 1, 4095);
   store_sequence(t.query_addr, q, 1);
   store_sequence(t.target_addr, s, 1);
-  t.cigar_cap = q.size() + s.size() + 4;
+  t.cigar_cap  = q.size() + s.size() + 4;
   t.cigar_addr = allocate(4 * t.cigar_cap + 4, 4, 255);
   u_mem.allow_writes(t.cigar_addr, t.cigar_addr + 4 * t.cigar_cap - 1);
   t.retried = 0;
@@ -773,7 +819,7 @@ function automatic int fault_store_row(input int group_log2, input longint step,
   int pass;
   int pe;
   pass = int'((step - band_step) / period);
-  pe = ref_min(PES_PER_CORE - 1, int'((step - band_step - longint'(pass) * period) / 2));
+  pe   = ref_min(PES_PER_CORE - 1, int'((step - band_step - longint'(pass) * period) / 2));
   return pass * (PES_PER_CORE << group_log2) + ((1 << group_log2) - 1) * PES_PER_CORE + pe;
 endfunction
 
@@ -810,7 +856,7 @@ task automatic fault_store_case(input int mode, input int group_log2, input int 
   capacity = longint'(TB_STORE_KIB) * 256;
   block_lanes = (CODE_BLOCK_STEPS * (2 + PES_PER_CORE / 4 + 4 * PES_PER_CORE) + 31) / 32 + 3;
   fault_store_draw(int'((overflow * 3 / period + 12) * rows + period));
-  kind = -2;
+  kind  = -2;
   extra = 0;
   tries = 0;
   for (int attempt = 0; attempt < 6 && kind != want; attempt++) begin
@@ -819,7 +865,7 @@ task automatic fault_store_case(input int mode, input int group_log2, input int 
       1, 3: aim = overflow - 3 * CODE_BLOCK_STEPS;
       default: aim = overflow - period - period / 2;
     endcase
-    row = fault_store_row(group_log2, aim, band_step, period);
+    row   = fault_store_row(group_log2, aim, band_step, period);
     extra = 0;
     fault_store_job(mode, group_log2, row, extra, band_step, period, zdrop, t, dp);
     placed = t.expected.dropped && t.expected.end_row <= row + 8 && t.expected.end_row >= row - 8;
@@ -845,9 +891,9 @@ task automatic fault_store_case(input int mode, input int group_log2, input int 
     end
 
     // lanes to add so that the block wanted finds the store full and the one before it not
-    plain = fill;
+    plain  = fill;
     b_step = fault_b_step(t, core);
-    goal = int'((b_step - plain.origin) / CODE_BLOCK_STEPS) + ((want == 3) ? 2 : 0);
+    goal   = int'((b_step - plain.origin) / CODE_BLOCK_STEPS) + ((want == 3) ? 2 : 0);
     if (goal >= plain.block_lane.size()) begin
       overflow += period / 2;
       continue;
@@ -894,7 +940,7 @@ task automatic test_zdrop_store();
   int core;
   int kinds[$];
   fault_start(5, 5);
-  lead = 0;
+  lead  = 0;
   kinds = '{0, 1, 2, 3};
   for (int group_log2 = 0; group_log2 < 2; group_log2++) begin
     // a first guess at the overflow: the store's raw records, twice over
@@ -908,7 +954,7 @@ task automatic test_zdrop_store();
       end
       $display("zdrop case %s", fault_text(t));
       void'(fault_b_step(t, core));
-      first = code_first_step(fault_geometry(t, dp, core));
+      first   = code_first_step(fault_geometry(t, dp, core));
       planned = (first > lead) ? first - lead : 0;
       watch_store(core);
       submit(t);
@@ -920,7 +966,8 @@ task automatic test_zdrop_store();
         lead = first - watch_origin;
         fault_store_plan(t, dp, lead, kind, fill);
         if (kind != kinds[k] && !without_zdrop)
-          fail($sformatf("kind %0d planned for the store's first step, %0d wanted", kind, kinds[k]));
+          fail($sformatf("kind %0d planned for the store's first step, %0d wanted", kind, kinds[k]
+               ));
         pending[t.tag].allowed = t.allowed;
       end
       wait_all(1000000);
@@ -934,8 +981,13 @@ task automatic test_zdrop_store();
           break;
         end
         if (watch_index[b][14:0] != fill.block_lane[b]) begin
-          fail($sformatf("block %0d of core %0d starts at lane %0d, the code model gives %0d", b,
-                         core, watch_index[b][14:0], fill.block_lane[b]));
+          fail($sformatf(
+               "block %0d of core %0d starts at lane %0d, the code model gives %0d",
+               b,
+               core,
+               watch_index[b][14:0],
+               fill.block_lane[b]
+               ));
           break;
         end
       end
