@@ -878,21 +878,22 @@ walk enters it at its last row.
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
-same with ``PES=16``) misses the 2.78 ns clock by 16 ps at 64 PEs by the
-synthesis estimate, with 171,351 cells and 12 macros, on a segment decoder's
+same with ``PES=16``) misses the 2.78 ns clock by 66 ps at 64 PEs by the
+synthesis estimate, with 171,210 cells and 12 macros, on a segment decoder's
 record parse from the offset of the miss mask to the next record's offset. At
-16 PEs it meets the clock with 8 ps to spare and 139,131 cells, on a
-decoder's cell expansion. The record parse has little margin at 64 PEs, and
-its figure moves with changes elsewhere in the design. The same run on the
-tree before the Z-drop changes missed by 93 ps, an earlier one met with
-59 ps, and with the active set's division written with explicit borrows in
-place of compares it missed by 141 ps. The store alone (``make synth-unit
+16 PEs it meets the clock with 61 ps to spare and 139,809 cells, on a
+decoder's parse from its cell counts to the next offset. The record parse has
+little margin at 64 PEs, and its figure moves with changes elsewhere in the
+design. The same run missed by 93 ps on the tree before the Z-drop changes
+and by 16 ps with an earlier form of them, an earlier release met with 59 ps,
+and with the active set's division written with explicit borrows in place of
+compares it missed by 141 ps. The store alone (``make synth-unit
 UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the same with
-``PES=16``) meets the clock with 1 ps to spare and 108,402 cells at 64 PEs,
-on a path of the record assembly's kept-cell counts, and with 29 ps and 33,333
-cells at 16 PEs, on a path of the active set's step state. Both sizes hold 17
-macros. Before the lost row and the kept sources of Z-drop, the same runs
-gave 24 ps and 107,155 cells, and 100 ps and 32,247 cells.
+``PES=16``) meets the clock with 20 ps to spare and 108,230 cells at 64 PEs,
+on a path of the encoder's record choice, and with 64 ps and 33,136 cells at
+16 PEs, on the packer's write data. Both sizes hold 17 macros. Before the
+lost row and the kept sources of Z-drop, the same runs gave 24 ps and 107,155
+cells, and 100 ps and 32,247 cells.
 
 Walker messages
 ---------------
