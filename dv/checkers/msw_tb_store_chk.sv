@@ -8,6 +8,7 @@ module msw_tb_store_chk
     input logic                             rst_n,
     input logic                             start,
     input logic                             clear,
+    input logic                             zdrop,
     input logic                             ptr_valid,
     input step_t                            ptr_step,
     input logic                             enabled,
@@ -70,10 +71,19 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(blocks) <= TB_INDEX_DEPTH)
   else $error("%m: %0d blocks indexed", blocks);
 
-  // the records cover exactly the PEs that computed a cell
+  // The records cover exactly the PEs that computed a cell. A dropped job ends after the pass
+  // after its drop row, so in that pass's last steps the PEs that wrapped into the next pass count
+  // as active and compute nothing. They lie below every PE that computes.
+  logic [PES-1:0] idle_active;
+  logic [PES-1:0] lowest_coded;
+
+  assign idle_active  = active_mask & ~coded_mask;
+  assign lowest_coded = coded_mask & (~coded_mask + 1'b1);
+
   active_set_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      coded_valid |-> active_valid && active_mask == coded_mask)
+      coded_valid |-> active_valid && (coded_mask & ~active_mask) == '0 &&
+      (idle_active == '0 || (zdrop && (coded_mask == '0 || idle_active < lowest_coded))))
   else
     $error(
         "%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask)
@@ -135,6 +145,7 @@ bind msw_tb_store msw_tb_store_chk #(
     .rst_n          (rst_n),
     .start          (start),
     .clear          (clear),
+    .zdrop          (job.zdrop != '0),
     .ptr_valid      (ptr.valid),
     .ptr_step       (ptr.step),
     .enabled        (enabled),

@@ -36,9 +36,10 @@
   bit path_noise = 0;
   bit on_path[int];
 
-  // pointer word of core c at step s
+  // Pointer word of core c at step s. A dropped job's lane array computes no cell of a pass after
+  // the last one that runs, which the store's derived active set still counts (derived set).
   function automatic void step_word(input int c, input int s, output logic [PES*PTR_W-1:0] word,
-                                    output logic [PES-1:0] mask);
+                                    output logic [PES-1:0] mask, input bit derived = 0);
     int rows_per_pass;
     rows_per_pass = group_cores * PES;
     word = '0;
@@ -54,6 +55,7 @@
       m = x - p * period;
       i = p * rows_per_pass + c * PES + k;
       if (m >= job.band_width || i >= job.query.size()) continue;
+      if (p >= passes_run && !derived) continue;
       if (crafted) begin
         int j;
         if (p >= passes) continue;
@@ -82,26 +84,6 @@
 
   function automatic int last_step();
     return (passes_run - 1) * period + 2 * (PES - 1) + job.band_width - 1;
-  endfunction
-
-  // smallest row with a cell at steps from_step to last_step() of core c, 65535 for none
-  function automatic int stream_min_row(input int c, input int from_step);
-    int rows_per_pass;
-    int smallest;
-    logic [PES*PTR_W-1:0] word;
-    logic [PES-1:0] mask;
-    rows_per_pass = group_cores * PES;
-    smallest = 65535;
-    for (int s = from_step; s <= last_step(); s++) begin
-      step_word(c, s, word, mask);
-      for (int k = 0; k < PES; k++) begin
-        int row;
-        if (!mask[k]) continue;
-        row = ((s - 2 * k) / period) * rows_per_pass + c * PES + k;
-        if (row < smallest) smallest = row;
-      end
-    end
-    return smallest;
   endfunction
 
   // pointer streams, one word a step with optional gaps

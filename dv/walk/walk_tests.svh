@@ -187,7 +187,8 @@
     end
   endtask
 
-  // smallest row of each step of core c, from step 0 to the last one driven, 65535 for none
+  // smallest row of each step of core c in the store's derived active set, from step 0 to the
+  // last one driven, 65535 for none
   function automatic void stream_rows(input int c, output int rows[$]);
     int rows_per_pass;
     logic [PES*PTR_W-1:0] word;
@@ -197,7 +198,7 @@
     for (int s = 0; s <= last_step(); s++) begin
       int smallest;
       smallest = 65535;
-      step_word(c, s, word, mask);
+      step_word(c, s, word, mask, 1);
       for (int k = PES - 1; k >= 0; k--) begin
         int row;
         if (!mask[k]) continue;
@@ -534,10 +535,13 @@
   // walks of jobs with Z above 0 by mode, that did not and that did drop
   int drops_seen[3][2];
 
-  task automatic drop_job(input int group_log2, input int mode);
+  // A band wider than the period's rows makes the period the band, so the PEs that wrap into the
+  // pass after the last one that runs still count as active in the store.
+  task automatic drop_job(input int group_log2, input int mode, input bit wide = 0);
     int rows;
     rows = $urandom_range(40, 60 * (1 << group_log2));
-    make_drop_job(mode, rows, $urandom_range(12, 64), $urandom_range(rows / 4, rows + 10));
+    make_drop_job(mode, rows, wide ? $urandom_range(100, 160) : $urandom_range(12, 64),
+                  $urandom_range(rows / 4, rows + 10));
     run_job(group_log2);
     drops_seen[mode][expected.dropped]++;
   endtask
@@ -1259,7 +1263,7 @@
         end
       end
       "zdrop": begin
-        for (int n = 0; n < count; n++) drop_job(n % 3, (n / 3) % 3);
+        for (int n = 0; n < count; n++) drop_job(n % 3, (n / 3) % 3, n % 9 == 0);
         $display("jobs dropped and kept: local %0d %0d, global %0d %0d, semi-global %0d %0d",
                  drops_seen[0][1], drops_seen[0][0], drops_seen[1][1], drops_seen[1][0],
                  drops_seen[2][1], drops_seen[2][0]);
