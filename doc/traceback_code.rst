@@ -64,6 +64,13 @@ PE k starts a row at step s when x is not negative and m is zero, which holds
 for at most one PE. A PE that does not start a row holds the same row as at the
 step before.
 
+A job with a Z-drop threshold above 0 that drops in pass p\ :sub:`Z` runs only
+up to pass min(p\ :sub:`Z` + 1, P - 1), while ctx.passes still gives all P. In
+the last steps of its last pass, the PEs that have wrapped into the next pass
+therefore count as active although the lane array computes no cell there. The
+store codes their pointer words like any other and the decoders derive the same
+set, and a walk never reads them, because their rows lie after the drop row.
+
 .. list-table:: msw_tb_active ports
    :header-rows: 1
    :widths: 25 10 65
