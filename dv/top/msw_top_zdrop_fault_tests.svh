@@ -402,23 +402,28 @@ task automatic test_zdrop_retry();
   slots = '{0};
   check_link_log(pairs, slots);
 
-  // The read of the query slice of the drop pass is held, so the cores wait at its load with
-  // the summaries of the passes before it sent, until the watchdog stops the run.
-  fault_job(REF_MODE_SEMI, 0, 0, 6, 3, 128, 0, t);
-  u_mem.add_hold(t.query_addr + 3 * fault_rows(t) / 2, t.query_addr + 4 * fault_rows(t) / 2 - 1, 0);
-  submit(t);
-  pending[t.tag].retried = 1;
-  ras_entries.delete();
-  for (int k = 0; k < 400 && ras_kind_count(RAS_KIND_WATCHDOG) == 0; k++) begin
-    repeat (1000) @(posedge clk);
+  // The read of one query slice is held, so the cores wait at the load of its pass until the
+  // watchdog stops the run: the slice of the drop pass, with the summaries of the passes before
+  // it sent, and the slice of the last pass that runs, once the drop has been relayed.
+  for (int held = 3; held <= 4; held++) begin
+    fault_job((held == 3) ? REF_MODE_SEMI : REF_MODE_LOCAL, held - 3, 0, 6, 3, 128, 0, t);
+    u_mem.add_hold(t.query_addr + held * fault_rows(t) / 2, t.query_addr + (held + 1) * fault_rows(t
+                   ) / 2 - 1, 0);
+    submit(t);
+    pending[t.tag].retried = 1;
+    ras_entries.delete();
+    for (int k = 0; k < 400 && ras_kind_count(RAS_KIND_WATCHDOG) == 0; k++) begin
+      repeat (1000) @(posedge clk);
+      collect_ras_log();
+    end
+    if (ras_kind_count(RAS_KIND_WATCHDOG) == 0)
+      fail($sformatf("the run held at slice %0d never expired", held));
+    u_mem.release_holds();
+    wait_all(1000000);
+    wait_idle(5000);
     collect_ras_log();
+    ras_entries.delete();
   end
-  if (ras_kind_count(RAS_KIND_WATCHDOG) == 0) fail("the held run never expired");
-  u_mem.release_holds();
-  wait_all(1000000);
-  wait_idle(5000);
-  collect_ras_log();
-  ras_entries.delete();
 
   // a host abort in pass 2 of a global job, and the same job again on the same cores
   fault_job(REF_MODE_GLOBAL, 0, 0, 6, 3, 128, 0, t);
