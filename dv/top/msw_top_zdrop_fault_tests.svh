@@ -115,7 +115,8 @@ function automatic void fault_pair(input int mode, input int query_len, input in
 endfunction
 
 // A job of `passes` passes at most that drops in pass drop_pass, or one aligned to its end that
-// does not drop when drop_pass is -1. An adaptive job's pair drifts so that its band moves.
+// does not drop when drop_pass is -1. An adaptive job's pair drifts so that its band moves, and
+// its band starts on the pair's first diagonal, as far as the reach interval allows.
 task automatic fault_job(input int mode, input int group_log2, input bit score_only,
                          input int passes, input int drop_pass, input int band_width,
                          input int band_shift, output tb_job_t t);
@@ -144,7 +145,8 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
     t = new_job(mode, group_log2, score_only, q, s, -band_width / 2, band_width);
     ref_set_band(t.job, band_shift, group_log2, PES_PER_CORE);
     band_lo = -band_width / 2;
-    if (mode == REF_MODE_GLOBAL) band_lo = int'(s.size()) - query_len - band_width / 2;
+    if (mode == REF_MODE_GLOBAL && band_shift == 0)
+      band_lo = int'(s.size()) - query_len - band_width / 2;
     t.job.band_lo = band_lo;
     if (band_shift > 0) t.job.band_lo = band_lo_within_reach(t.job, band_lo);
     t.job.zdrop = (drop_pass < 0) ? $urandom_range(40, 120) :
