@@ -99,6 +99,9 @@ module msw_best_reduce
     end
   end
 
+  qlen_t lost_lower;
+  assign lost_lower = (reduce_in.lost_row < merged.lost_row) ? reduce_in.lost_row : merged.lost_row;
+
   logic empty;
   logic unreached;
   assign empty = !final_found || ((mode == MODE_LOCAL) && (final_score == '0));
@@ -144,9 +147,8 @@ module msw_best_reduce
               merged <= reduce_in;
             end
             merged.tb_overflow <= reduce_in.tb_overflow || merged.tb_overflow;
-            merged.poisoned <= reduce_in.poisoned || merged.poisoned;
-            merged.lost_row    <= (reduce_in.lost_row < merged.lost_row) ? reduce_in.lost_row :
-                merged.lost_row;
+            merged.poisoned    <= reduce_in.poisoned || merged.poisoned;
+            merged.lost_row    <= lost_lower;
             state <= REDUCE_MERGE;
           end
         end
