@@ -64,6 +64,13 @@ PE k starts a row at step s when x is not negative and m is zero, which holds
 for at most one PE. A PE that does not start a row holds the same row as at the
 step before.
 
+A job with a Z-drop threshold above 0 that drops in pass p\ :sub:`Z` runs only
+up to pass min(p\ :sub:`Z` + 1, P - 1), while ctx.passes still gives all P. In
+the last steps of its last pass, the PEs that have wrapped into the next pass
+therefore count as active although the lane array computes no cell there. The
+store codes their pointer words like any other and the decoders derive the same
+set, and a walk never reads them, because their rows lie after the drop row.
+
 .. list-table:: msw_tb_active ports
    :header-rows: 1
    :widths: 25 10 65
@@ -166,8 +173,8 @@ core or pass, and that PE keeps more bits.
 X keeps its source when
 
 * X can end a walk: its source is not zero in local mode, and in global and
-  semi-global mode X is on the last query row or X can be the running best B
-  of a job with a Z-drop threshold above 0 (see below),
+  semi-global mode X is on the last query row, or the job has a Z-drop
+  threshold above 0 and X lies on row 0 or in column 0 (see below),
 * X is in PE PES_PER_CORE - 1,
 * D has a diagonal source,
 * R has no E extension bit and either an E source or R2 has an E extension bit
@@ -182,15 +189,16 @@ replaced extension bit is zero, and a replaced source is F when the stored F
 bit is set, E when the stored E bit is set and diagonal otherwise.
 
 A dropped job's walk starts at B, whose H is larger than that of every cell
-to its left in its row and of every computed cell in the rows above it. B therefore has a diagonal source,
-unless a boundary cell feeds it, which only an F source on row 0 or an E
-source in column 0 can reflect. With Z above 0 the encoder counts as a
-possible B every cell with a diagonal source, every cell of PE 0 with an F
-source, and every cell with an E source that starts its row or whose PE had
-no cell in the step before. On two global 1,000-base pairs with a 128-column
-band at 16 PEs this raises the store's share of the raw pointer bits from
-32.8% to 44.3% and from 35.1% to 46.0%
-(``make build/test/walk_zdrop_code/result``).
+to its left in its row and of every computed cell in the rows above it. An E
+source would make H no larger than that of the cell to the left, and an F
+source no larger than that of the cell above, so B has a diagonal source
+unless a boundary cell feeds it, which can happen only on row 0 or in column
+0. The walker therefore takes the first move of a dropped walk from B as
+diagonal when B lies below row 0 and right of column 0, whatever the store
+holds, and with Z above 0 the encoder keeps the source of every cell of PE 0,
+which holds row 0, and of every cell that starts its row or whose PE had no
+cell in the step before, which includes column 0. The measured cost is given
+under Measured compression.
 
 The rules test the lane array's pointers, not the stored ones. Every cell that
 a walk reaches in a given state keeps the bits that the walk reads there, so a
@@ -877,21 +885,22 @@ walk enters it at its last row.
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
-same with ``PES=16``) misses the 2.78 ns clock by 16 ps at 64 PEs by the
-synthesis estimate, with 171,351 cells and 12 macros, on a segment decoder's
+same with ``PES=16``) misses the 2.78 ns clock by 66 ps at 64 PEs by the
+synthesis estimate, with 171,210 cells and 12 macros, on a segment decoder's
 record parse from the offset of the miss mask to the next record's offset. At
-16 PEs it meets the clock with 8 ps to spare and 139,131 cells, on a
-decoder's cell expansion. The record parse has little margin at 64 PEs, and
-its figure moves with changes elsewhere in the design. The same run on the
-tree before the Z-drop changes missed by 93 ps, an earlier one met with
-59 ps, and with the active set's division written with explicit borrows in
-place of compares it missed by 141 ps. The store alone (``make synth-unit
+16 PEs it meets the clock with 61 ps to spare and 139,809 cells, on a
+decoder's parse from its cell counts to the next offset. The record parse has
+little margin at 64 PEs, and its figure moves with changes elsewhere in the
+design. The same run missed by 93 ps on the tree before the Z-drop changes
+and by 16 ps with an earlier form of them, an earlier release met with 59 ps,
+and with the active set's division written with explicit borrows in place of
+compares it missed by 141 ps. The store alone (``make synth-unit
 UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the same with
-``PES=16``) meets the clock with 1 ps to spare and 108,402 cells at 64 PEs,
-on a path of the record assembly's kept-cell counts, and with 29 ps and 33,333
-cells at 16 PEs, on a path of the active set's step state. Both sizes hold 17
-macros. Before the lost row and the kept sources of Z-drop, the same runs
-gave 24 ps and 107,155 cells, and 100 ps and 32,247 cells.
+``PES=16``) meets the clock with 20 ps to spare and 108,230 cells at 64 PEs,
+on a path of the encoder's record choice, and with 64 ps and 33,136 cells at
+16 PEs, on the packer's write data. Both sizes hold 17 macros. Before the
+lost row and the kept sources of Z-drop, the same runs gave 24 ps and 107,155
+cells, and 100 ps and 32,247 cells.
 
 Walker messages
 ---------------
@@ -1326,6 +1335,58 @@ with a drift of 12.5% or more at 16 or 32 PEs. The highest is 63.0%
 substitutions and a drift of 10% measured two of the cases, which missed at
 50.5% (semi-global, 1,024 columns, one core of 16 PEs) and 61.5% (local, 128
 columns, four cores of 64 PEs).
+
+Jobs with a Z-drop threshold above 0 are measured on the pairs of the static
+cases above with Z = 20 (``tbcode_zdrop_*``, part of ``make tbcode``), and the
+bench marks the cells of row 0 and column 0 for the reference encoder. Local
+mode gives the figures of the static table, because its stored pointers do
+not depend on Z. In global and semi-global mode the kept sources change the
+share by -0.1 to +1.1 points, and the highest share is 45.1% (semi-global,
+1,024 columns, one core of 16 PEs, 300 bases).
+
+.. list-table:: Store bits against raw pointer bits, Z = 20
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Band, PEs
+     - Global
+     - Semi-global
+   * - 128, 16
+     - 33.4%
+     - 33.6%
+   * - 128, 32
+     - 28.8%
+     - 30.0%
+   * - 128, 64
+     - 29.0%
+     - 29.3%
+   * - 256, 16
+     - 32.3%
+     - 33.3%
+   * - 256, 32
+     - 27.8%
+     - 28.7%
+   * - 256, 64
+     - 23.7%
+     - 25.8%
+   * - 1,024, 16, one core, 500 bases
+     - 32.0%
+     - 44.7%
+   * - 1,024, 32, one core, 500 bases
+     - 26.9%
+     - 40.1%
+   * - 1,024, 64, one core, 500 bases
+     - 25.0%
+     - 37.7%
+   * - 1,024, 16, one core, 300 bases
+     - 31.9%
+     - 45.1%
+   * - 1,024, 32, one core, 300 bases
+     - 27.7%
+     - 43.2%
+   * - 1,024, 64, one core, 300 bases
+     - 25.7%
+     - 40.2%
 
 The code was chosen by measuring candidates on pointer matrices of other pairs
 of the same shapes and modes (``make tbcode-candidates``, which writes the
