@@ -62,7 +62,7 @@ function automatic string fault_text(input tb_job_t t);
   );
 endfunction
 
-// With +without_zdrop the case keeps its sequences and runs with Z = 0.
+// With +zdrop_off the case keeps its sequences and runs with Z = 0.
 task automatic fault_plan(inout tb_job_t t);
   if (without_zdrop) begin
     t.job.zdrop = 0;
@@ -162,7 +162,7 @@ task automatic fault_job(input int mode, input int group_log2, input bit score_o
   fault_plan(t);
 endtask
 
-// (d) dropping jobs against a slow memory, each with the next job of its slot queued behind it
+// dropping jobs against a slow memory, each with the next job of its slot queued behind it
 
 task automatic test_zdrop_latency();
   tb_job_t t;
@@ -195,7 +195,7 @@ task automatic test_zdrop_latency();
   fault_cores(NUM_CORES);
 endtask
 
-// (d) A SLVERR, a DECERR or a double-bit error in the query slices after the last pass of a
+// A SLVERR, a DECERR or a double-bit error in the query slices after the last pass of a
 // dropped job. Each job is followed by a clean one in its slot. The band is wide, so that the
 // drop becomes known well after the slices of the next two passes have been read.
 
@@ -333,7 +333,7 @@ task automatic test_zdrop_slice_err();
   if (flipped == 0) fail("no slice after the last pass was written, so none was flipped");
 endtask
 
-// (f) Z-drop with the adaptive band at S = 16 and 64, jobs that drop and jobs that do not
+// Z-drop with the adaptive band at S = 16 and 64, jobs that drop and jobs that do not
 
 task automatic test_zdrop_band();
   tb_job_t t;
@@ -359,7 +359,7 @@ task automatic test_zdrop_band();
   fault_check_cells(cells, "adaptive jobs");
 endtask
 
-// (g) retries and an abort while summaries are in flight, and score-only jobs that drop
+// retries and an abort while summaries are in flight, and score-only jobs that drop
 
 // the first summary flit of a run on the clockwise wire of a pair, or a row flit without Z-drop
 task automatic wait_summary_flit(input int pair, input longint timeout, output bit seen);
@@ -574,8 +574,8 @@ task automatic test_perf_onecore16_zdrop();
   fault_check_cells(cells, "16 one-core jobs");
 endtask
 
-// (e) dropped jobs whose traceback store fills before B's block, in it, or only after row i_B.
-// The stores' fill comes from the reference model of the traceback code.
+// Dropped jobs whose traceback store fills before B's block, in it, or only after row i_B. The
+// stores' fill comes from the reference model of the traceback code.
 `ifdef MSW_TB_CODE_MODEL
 
 // one core's store over the steps of the passes that run, blocks counted from its origin
