@@ -64,11 +64,13 @@ Units
    * - Wavefront lane array
      - ``msw_lane_array``
      - per core
-     - ``PES_PER_CORE`` instances of ``msw_pe``, pointer word out
+     - ``PES_PER_CORE`` instances of ``msw_pe``, pointer word out, row bests
+       of a job with Z above 0 out
    * - Traceback store
      - ``msw_tb_store``
      - per core
-     - ``msw_ptr_if.sink``, overflow flag, read port for the walker
+     - ``msw_ptr_if.sink``, overflow flag and lost row, read port for the
+       walker
    * - Traceback walker
      - ``msw_tb_walk``
      - per core
@@ -153,14 +155,20 @@ share ``msw_row_segment_if``.
      - Segment plan of an adaptive pass for the row source, with its window
        reads and the elements that it generates or skips
    * - ``msw_row_sink``
-     - The last PE's row to the ring or to the spill row
+     - The last PE's row to the ring or to the spill row, and the count of
+       passes whose row flits have all been sent
    * - ``msw_band_ctrl``
      - Band decisions, the offset ring and the band table
    * - ``msw_pass_result``
-     - Clockwise receive and send, the group's best cell reduction
-       (``msw_best_reduce``) and the core's events
+     - Clockwise receive and send, the Z-drop summaries of the core, the
+       group's best cell reduction (``msw_best_reduce``) and the core's events
+   * - ``msw_pass_zdrop``
+     - The drop unit (``msw_zdrop_unit``) of a job with Z above 0, its
+       summaries in from the band relay or the previous core, the passes that
+       the relays allow and the last pass of a dropped job
    * - ``msw_lane_array``
-     - The core's PEs
+     - The core's PEs, and the selection of their row bests
+       (``msw_zdrop_sel``) with the step of each row's end beside it
 
 Loop latency and R
 ~~~~~~~~~~~~~~~~~~

@@ -64,6 +64,13 @@ PE k starts a row at step s when x is not negative and m is zero, which holds
 for at most one PE. A PE that does not start a row holds the same row as at the
 step before.
 
+A job with a Z-drop threshold above 0 that drops in pass p\ :sub:`Z` runs only
+up to pass min(p\ :sub:`Z` + 1, P - 1), while ctx.passes still gives all P. In
+the last steps of its last pass, the PEs that have wrapped into the next pass
+therefore count as active although the lane array computes no cell there. The
+store codes their pointer words like any other and the decoders derive the same
+set, and a walk never reads them, because their rows lie after the drop row.
+
 .. list-table:: msw_tb_active ports
    :header-rows: 1
    :widths: 25 10 65
@@ -123,6 +130,10 @@ step before.
      - out
      - Set when the first cell's core row is one above that of the previous
        step. Zero after a load and when either step has no active PE
+   * - out_first_pass
+     - out
+     - Pass of the first cell's PE, which with out_first_pe gives the
+       smallest row of the step. Not read when n is zero
 
 A load divides the step by the period, which takes most of the latency. The
 division is a restoring one in ACTIVE_DIV_STAGES (4) register stages of three
@@ -161,8 +172,9 @@ core or pass, and that PE keeps more bits.
 
 X keeps its source when
 
-* X can end a walk: its source is not zero in local mode, and X is on the last
-  query row in global and semi-global mode,
+* X can end a walk: its source is not zero in local mode, and in global and
+  semi-global mode X is on the last query row, or the job has a Z-drop
+  threshold above 0 and X lies on row 0 or in column 0 (see below),
 * X is in PE PES_PER_CORE - 1,
 * D has a diagonal source,
 * R has no E extension bit and either an E source or R2 has an E extension bit
@@ -175,6 +187,18 @@ bit, and its F extension bit when it keeps an F source, B has an F extension
 bit or X is in PE PES_PER_CORE - 1. A bit that is not kept is replaced. A
 replaced extension bit is zero, and a replaced source is F when the stored F
 bit is set, E when the stored E bit is set and diagonal otherwise.
+
+A dropped job's walk starts at B, whose H is larger than that of every cell
+to its left in its row and of every computed cell in the rows above it. An E
+source would make H no larger than that of the cell to the left, and an F
+source no larger than that of the cell above, so B has a diagonal source
+unless a boundary cell feeds it, which can happen only on row 0 or in column
+0. The walker therefore takes the first move of a dropped walk from B as
+diagonal when B lies below row 0 and right of column 0, whatever the store
+holds, and with Z above 0 the encoder keeps the source of every cell of PE 0,
+which holds row 0, and of every cell that starts its row or whose PE had no
+cell in the step before, which includes column 0. The measured cost is given
+under Measured compression.
 
 The rules test the lane array's pointers, not the stored ones. Every cell that
 a walk reaches in a given state keeps the bits that the walk reads there, so a
@@ -436,6 +460,10 @@ record with its padding has no queue, and its ptr_space is always high.
    * - tb_overflow
      - out
      - Store or index full, held until the next job starts
+   * - lost_row
+     - out
+     - Smallest row with a computed cell in a block that the store could not
+       keep, ``LOST_ROW_NONE`` while no block is lost, cleared when a job starts
    * - core_id, ras
      - in, out
      - Core number and the error events of walker reads
@@ -459,6 +487,20 @@ When a block would not fit or the index is full, the store stops writing,
 flushes the complete words it holds and raises tb_overflow until the next job
 starts. It takes and drops the records that follow, so the lane array is not
 held back after an overflow. A score-only job writes nothing.
+
+Because the store stops at the first block that does not fit, the blocks it
+loses are that block and every later one, and the lost row is the smallest row
+of a computed cell from that block's first step on. A small unit
+(msw_tb_lost) takes the pass and PE of each step's first cell from the active
+set, which holds the step's smallest row, and forms the row as
+p·N + c·PES_PER_CORE + k with shifts and ORs. For each of the last eight blocks
+it keeps the smallest row from the block's first step on. The packer lags the
+active set by the encoder, the assembly and at most a full record queue, fewer
+than 100 steps, so when the packer finds block b full, the entry of block b is
+still held. The store then keeps that entry and lowers it with every later
+step. lost_row leaves a flop and is set in the cycle in which tb_overflow
+rises. Every later step passes the active set before its record reaches the
+packer, so lost_row is final once tb_overflow can no longer change.
 
 Every walker read of the store and the block index is checked by SECDED on
 each 32-bit lane. The response carries the corrected data and one flag per
@@ -518,7 +560,7 @@ taken when its ready is high and the response follows two cycles later.
      - Blocks indexed and the lane after the last record
    * - info_done
      - out
-     - Stream written completely without overflow
+     - Stream written completely, or up to the block that overflowed
 
 Decoded steps are held in RAMs, never in flops. Three segment decoders
 (msw_tb_seg_dec) each take one segment of any block at a time and write its
@@ -603,7 +645,10 @@ so a late response of an old job is dropped.
 
 A walk starts only once the store reports its stream written (info_done),
 because the last block's index entry and the store's end lane are final only
-then, and the walk start can arrive earlier.
+then, and the walk start can arrive earlier. A dropped job whose lost row lies
+after B walks a store that overflowed, because every block its walk reads
+holds a cell at or above B's row and was therefore kept. info_done is
+therefore also set once the blocks before an overflow are written.
 
 Pass offsets
 ~~~~~~~~~~~~
@@ -799,7 +844,7 @@ code.
    * - 64 PEs (``make build/test/walk_rate_32k/result``)
      - 32 KiB
      - 1.000
-     - 0.974
+     - 0.987
 
 A narrower store word limits the rate to about the word bits over twice the
 coded bits of a step. With the 200-column band at 32 KiB that limit lies near
@@ -827,32 +872,35 @@ walk enters it at its last row.
      - Band 200, gaps of 80
    * - 64 PEs (``make build/test/walk_rate_gap/result``)
      - 128 KiB
-     - 0.960
-     - 0.991
+     - 0.962
+     - 0.989
    * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
      - 128 KiB
-     - 0.912
-     - 0.972
+     - 0.917
+     - 0.973
    * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
      - 128 KiB
-     - 0.814
-     - 0.881
+     - 0.806
+     - 0.878
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
-same with ``PES=16``) meets the 2.78 ns clock by the synthesis estimate, with
-59 ps to spare and 171,445 cells at 64 PEs, on a segment decoder's record
-parse from the offset of the miss mask to the next record's offset, and with
-24 ps and 139,400 cells at 16 PEs, on a path of the fetch's run ahead. The
-record parse has little margin at 64 PEs, and its figure moves with changes
-elsewhere in the decoders. With the same division written with explicit
-borrows in place of compares it missed by 141 ps. The store alone (``make
-synth-unit UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the
-same with ``PES=16``) meets the clock with 11 ps to spare and 107,033 cells at
-64 PEs, on a path of the encoder's record choice, and with 95 ps and 32,211
-cells at 16 PEs, on a path of the active set's PE ranges. Before the active
-set's division took two compares a stage, the store's latest path at 16 PEs
-ran into the divider.
+same with ``PES=16``) misses the 2.78 ns clock by 66 ps at 64 PEs by the
+synthesis estimate, with 171,210 cells and 12 macros, on a segment decoder's
+record parse from the offset of the miss mask to the next record's offset. At
+16 PEs it meets the clock with 61 ps to spare and 139,809 cells, on a
+decoder's parse from its cell counts to the next offset. The record parse has
+little margin at 64 PEs, and its figure moves with changes elsewhere in the
+design. The same run missed by 93 ps on the tree before the Z-drop changes
+and by 16 ps with an earlier form of them, an earlier release met with 59 ps,
+and with the active set's division written with explicit borrows in place of
+compares it missed by 141 ps. The store alone (``make synth-unit
+UNIT=msw_tb_store UNIT_PARAMS="PES=64 TB_STORE_KIB=128"``, and the same with
+``PES=16``) meets the clock with 20 ps to spare and 108,230 cells at 64 PEs,
+on a path of the encoder's record choice, and with 64 ps and 33,136 cells at
+16 PEs, on the packer's write data. Both sizes hold 17 macros. Before the
+lost row and the kept sources of Z-drop, the same runs gave 24 ps and 107,155
+cells, and 100 ps and 32,247 cells.
 
 Walker messages
 ---------------
@@ -869,6 +917,9 @@ unused high payload bits are zero.
    * - Field
      - Bits
      - Content
+   * - dropped
+     - 52
+     - Set when the job dropped and the end cell is B
    * - score
      - 51:32
      - Best score
@@ -915,7 +966,9 @@ unused high payload bits are zero.
      - 15:0
      - CIGAR words written and acknowledged so far in the job
 
-The walk start reaches the core that holds the end row. A handoff goes to the
+The walk start reaches the core that holds the end row. That core emits the
+trailing soft clip of Nq - ``query_end`` bases before any run, in local mode
+and for a dropped job in every mode. A handoff goes to the
 core that holds the next row, which is the previous core of the group, or the
 group's last core when the walk leaves the first core for the previous pass.
 In a one-core group the walker jumps to the previous pass itself. A walker
@@ -1282,6 +1335,58 @@ with a drift of 12.5% or more at 16 or 32 PEs. The highest is 63.0%
 substitutions and a drift of 10% measured two of the cases, which missed at
 50.5% (semi-global, 1,024 columns, one core of 16 PEs) and 61.5% (local, 128
 columns, four cores of 64 PEs).
+
+Jobs with a Z-drop threshold above 0 are measured on the pairs of the static
+cases above with Z = 20 (``tbcode_zdrop_*``, part of ``make tbcode``), and the
+bench marks the cells of row 0 and column 0 for the reference encoder. Local
+mode gives the figures of the static table, because its stored pointers do
+not depend on Z. In global and semi-global mode the kept sources change the
+share by -0.1 to +1.1 points, and the highest share is 45.1% (semi-global,
+1,024 columns, one core of 16 PEs, 300 bases).
+
+.. list-table:: Store bits against raw pointer bits, Z = 20
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Band, PEs
+     - Global
+     - Semi-global
+   * - 128, 16
+     - 33.4%
+     - 33.6%
+   * - 128, 32
+     - 28.8%
+     - 30.0%
+   * - 128, 64
+     - 29.0%
+     - 29.3%
+   * - 256, 16
+     - 32.3%
+     - 33.3%
+   * - 256, 32
+     - 27.8%
+     - 28.7%
+   * - 256, 64
+     - 23.7%
+     - 25.8%
+   * - 1,024, 16, one core, 500 bases
+     - 32.0%
+     - 44.7%
+   * - 1,024, 32, one core, 500 bases
+     - 26.9%
+     - 40.1%
+   * - 1,024, 64, one core, 500 bases
+     - 25.0%
+     - 37.7%
+   * - 1,024, 16, one core, 300 bases
+     - 31.9%
+     - 45.1%
+   * - 1,024, 32, one core, 300 bases
+     - 27.7%
+     - 43.2%
+   * - 1,024, 64, one core, 300 bases
+     - 25.7%
+     - 40.2%
 
 The code was chosen by measuring candidates on pointer matrices of other pairs
 of the same shapes and modes (``make tbcode-candidates``, which writes the

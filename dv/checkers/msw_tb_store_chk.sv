@@ -8,6 +8,7 @@ module msw_tb_store_chk
     input logic                             rst_n,
     input logic                             start,
     input logic                             clear,
+    input logic                             zdrop,
     input logic                             ptr_valid,
     input step_t                            ptr_step,
     input logic                             enabled,
@@ -25,7 +26,9 @@ module msw_tb_store_chk
     input logic  [                 PES-1:0] active_mask,
     input logic                             ptr_space,
     input logic                             rec_valid,
-    input logic                             queue_ready
+    input logic                             queue_ready,
+    input logic                             lose,
+    input qlen_t                            lost_row
 );
 
   // last step taken in this job
@@ -68,10 +71,19 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(blocks) <= TB_INDEX_DEPTH)
   else $error("%m: %0d blocks indexed", blocks);
 
-  // the records cover exactly the PEs that computed a cell
+  // The records cover exactly the PEs that computed a cell. A dropped job ends after the pass
+  // after its drop row, so in that pass's last steps the PEs that wrapped into the next pass count
+  // as active and compute nothing. They lie below every PE that computes.
+  logic [PES-1:0] idle_active;
+  logic [PES-1:0] lowest_coded;
+
+  assign idle_active  = active_mask & ~coded_mask;
+  assign lowest_coded = coded_mask & (~coded_mask + 1'b1);
+
   active_set_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      coded_valid |-> active_valid && active_mask == coded_mask)
+      coded_valid |-> active_valid && (coded_mask & ~active_mask) == '0 &&
+      (idle_active == '0 || (zdrop && (coded_mask == '0 || idle_active < lowest_coded))))
   else
     $error(
         "%m: lane array mask %h, derived active set %h", $sampled(coded_mask), $sampled(active_mask)
@@ -101,6 +113,28 @@ module msw_tb_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && !clear) |-> queue_ready)
   else $error("%m: record lost, queue full");
 
+  // the lost row is set with the overflow and only falls after it
+  lost_row_with_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !tb_overflow |-> lost_row == LOST_ROW_NONE)
+  else $error("%m: lost row %0d without an overflow", lost_row);
+
+  lost_row_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lost_row <= $past(lost_row))
+  else $error("%m: lost row rose from %0d to %0d", $past(lost_row), lost_row);
+
+  // the lost row's history of eight blocks reaches back to the block the packer loses
+  logic [31:0] coded_steps;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) coded_steps <= '0;
+    else if (coded_valid) coded_steps <= coded_steps + 1'b1;
+  end
+
+  lost_history :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      lose |-> coded_steps != '0 && (coded_steps - 1) / TB_BLOCK_STEPS - 32'(blocks) < 8)
+  else $error("%m: block %0d lost %0d steps in", blocks, coded_steps);
+
 endmodule
 
 bind msw_tb_store msw_tb_store_chk #(
@@ -111,6 +145,7 @@ bind msw_tb_store msw_tb_store_chk #(
     .rst_n          (rst_n),
     .start          (start),
     .clear          (clear),
+    .zdrop          (job.zdrop != '0),
     .ptr_valid      (ptr.valid),
     .ptr_step       (ptr.step),
     .enabled        (enabled),
@@ -128,5 +163,7 @@ bind msw_tb_store msw_tb_store_chk #(
     .active_mask    (active_mask),
     .ptr_space      (ptr_space),
     .rec_valid      (rec_valid),
-    .queue_ready    (queue_ready)
+    .queue_ready    (queue_ready),
+    .lose           (pack_lose),
+    .lost_row       (lost_row)
 );

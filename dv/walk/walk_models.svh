@@ -9,6 +9,8 @@
   int          group_cores = 1;
   int          period;
   int          passes;
+  // passes whose steps are driven, fewer than passes after a drop
+  int          passes_run;
   int          stall_percent = 0;
   int          drain_stall_percent = 0;
   int          ack_delay = 3;
@@ -34,9 +36,10 @@
   bit path_noise = 0;
   bit on_path[int];
 
-  // pointer word of core c at step s
+  // Pointer word of core c at step s. A dropped job's lane array computes no cell of a pass after
+  // the last one that runs, which the store's derived active set still counts (derived set).
   function automatic void step_word(input int c, input int s, output logic [PES*PTR_W-1:0] word,
-                                    output logic [PES-1:0] mask);
+                                    output logic [PES-1:0] mask, input bit derived = 0);
     int rows_per_pass;
     rows_per_pass = group_cores * PES;
     word = '0;
@@ -52,6 +55,7 @@
       m = x - p * period;
       i = p * rows_per_pass + c * PES + k;
       if (m >= job.band_width || i >= job.query.size()) continue;
+      if (p >= passes_run && !derived) continue;
       if (crafted) begin
         int j;
         if (p >= passes) continue;
@@ -79,7 +83,7 @@
   endfunction
 
   function automatic int last_step();
-    return (passes - 1) * period + 2 * (PES - 1) + job.band_width - 1;
+    return (passes_run - 1) * period + 2 * (PES - 1) + job.band_width - 1;
   endfunction
 
   // pointer streams, one word a step with optional gaps
