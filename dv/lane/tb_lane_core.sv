@@ -90,6 +90,7 @@ module tb_lane_core
         .tb_overflow     (overflow),
         .tb_lost_row     (LOST_ROW_NONE),
         .ptr_space       (1'b1),
+        .tb_done         (1'b1),
         .walk_start_valid(walk_valid[c]),
         .walk_start      (walk_start[c]),
         .perf_cells      (perf_cells[c]),

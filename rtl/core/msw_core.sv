@@ -111,6 +111,7 @@ module msw_core
       .tb_overflow(tb_overflow),
       .tb_lost_row(tb_lost_row),
       .ptr_space(ptr_space),
+      .tb_done(info_done),
       .walk_start_valid(walk_start_valid),
       .walk_start(walk_start),
       .perf_cells(perf_cells),

@@ -32,6 +32,7 @@ module msw_pass_ctrl
     input  logic                                           tb_overflow,
     input  qlen_t                                          tb_lost_row,
     input  logic                                           ptr_space,
+    input  logic                                           tb_done,
     output logic                                           walk_start_valid,
     output walk_start_t                                    walk_start,
     output logic                     [PERF_PE_COUNT_W-1:0] perf_cells,
@@ -743,7 +744,8 @@ module msw_pass_ctrl
           if (last_step_done) state <= JOB_DRAIN;
         end
         JOB_DRAIN: begin
-          if (sink_idle && best_valid && !advance && !zd_busy) state <= JOB_REDUCE;
+          if (sink_idle && best_valid && !advance && !zd_busy && (job.score_only || tb_done))
+            state <= JOB_REDUCE;
         end
         JOB_REDUCE: begin
           if (reduce_done) state <= JOB_IDLE;
