@@ -19,6 +19,8 @@ dv/checkers/msw_sched_chk.sv
 dv/checkers/msw_host_if_chk.sv
 dv/checkers/msw_core_evt_merge_chk.sv
 dv/checkers/msw_pass_result_chk.sv
+dv/checkers/msw_zdrop_sel_chk.sv
+dv/checkers/msw_zdrop_unit_chk.sv
 dv/checkers/msw_formal_fifo_chk.sv
 dv/checkers/msw_formal_rr_arb_chk.sv
 dv/checkers/msw_formal_sched_chk.sv
