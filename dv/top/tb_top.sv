@@ -333,6 +333,11 @@ module tb_top;
   longint last_completion_cycle = -1;
   bit quiet_monitor = 0;
 
+  // completions kept by tag, for tests that compare two runs of one pair
+  bit keep_completions = 0;
+  tb_cpl_t kept_cpl[int unsigned];
+  string kept_cigar[int unsigned];
+
   // fault tests clear this, because a healthy run must leave the RAS state untouched
   bit expect_clean_ras = 1;
   longint reset_release_cycle = 0;
@@ -759,6 +764,17 @@ module tb_top;
     end
   endtask
 
+  // the CIGAR words as the buffer holds them, whatever the model expects
+  function automatic void keep_completion(input tb_job_t t, input tb_cpl_t c);
+    int unsigned words[$];
+    int count;
+    kept_cpl[c.tag] = c;
+    count = (c.cigar_words > t.cigar_cap) ? t.cigar_cap : c.cigar_words;
+    if (c.cigar_first != 0)
+      for (int k = 0; k < count; k++) words.push_back(u_mem.peek32(c.cigar_first + 4 * k));
+    kept_cigar[c.tag] = ref_cigar_string(words);
+  endfunction
+
   task automatic check_completion(input tb_cpl_t c, input int index);
     tb_job_t t;
     bit good;
@@ -775,6 +791,7 @@ module tb_top;
     end
     t = pending[c.tag];
     pending.delete(c.tag);
+    if (keep_completions) keep_completion(t, c);
     completed++;
     last_completion_cycle = cycle;
     if (c.status < 16) status_count[c.status]++;
@@ -1049,6 +1066,7 @@ module tb_top;
   `include "msw_top_tests.svh"
   `include "msw_top_link_tests.svh"
   `include "msw_top_band_tests.svh"
+  `include "msw_top_zdrop_tests.svh"
 
   initial begin
     int seed;

@@ -56,6 +56,13 @@ $(foreach t,$(TOP_BAND_CODE_TESTS), \
 $(call msw_test,top_band_drift16,dv/top/top_tb.f,tb_top,+test=band_drift16,1,msw_top)
 $(call msw_test,top_c4p32s64_band_spill,dv/top/top_tb.f,tb_top,+test=band_spill +name=c4p32s64_band_spill $(TOP_BUILD_c4p32s64),1,msw_top)
 
+# z-drop, at the default build and at 4 cores of 16 PEs with 32 KiB stores
+TOP_ZDROP_TESTS := zdrop_pairs zdrop_rows zdrop_high zdrop_ties zdrop_cells
+
+$(foreach t,$(TOP_ZDROP_TESTS), \
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
+  $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
+
 # adaptive jobs that end UNREACHED, then jobs on the same cores
 $(call msw_test,top_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached,1,msw_top)
 $(call msw_test,top_c4p16s32_band_unreached,dv/top/top_tb.f,tb_top,+test=band_unreached +name=c4p16s32_band_unreached $(TOP_BUILD_c4p16s32),1,msw_top)
