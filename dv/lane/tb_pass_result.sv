@@ -77,13 +77,28 @@ module tb_pass_result
   int         checks = 0;
   int         drops = 0;
   int         jobs_done = 0;
+  int         poison_core;
+  int         poisons_seen;
   int         aborts = 0;
   logic       [CORES-1:0] tx_busy;
   string      name;
 
+  task automatic finish();
+    $display("pass_result: %0d jobs, %0d dropped, %0d aborted, %0d checks", jobs_done, drops,
+             aborts, checks);
+    if (errors == 0 && checks != 0) begin
+      $display("TEST %s PASS", name);
+    end else begin
+      $display("TEST %s FAIL %0d mismatches", name, errors);
+      $error("pass result test failed");
+    end
+    $finish;
+  endtask
+
   task automatic fail(input string why);
     errors++;
     if (errors <= 20) $display("pass_result: job %0d: %s", jobs_done, why);
+    if (errors == 100) finish();
   endtask
 
   for (genvar c = 0; c < CORES; c++) begin : gen_core
@@ -128,7 +143,7 @@ module tb_pass_result
         .best            (best[c]),
         .best_index      (best_index[c]),
         .best_lo         ('0),
-        .poisoned        (1'b0),
+        .poisoned        (running && c == poison_core),
         .tb_overflow     (tb_overflow[c]),
         .lost_row        (lost_row[c]),
         .sum_valid       (sum_valid[c]),
@@ -348,7 +363,13 @@ module tb_pass_result
     // events
     always @(posedge clk) begin
       if (rst_n && evt_valid[c]) begin
-        if (c != last || !running) begin
+        if (running && evt[c].kind == CORE_EVT_ERROR && evt[c].poisoned && c == poison_core) begin
+          checks++;
+          if (poisons_seen != 0) fail($sformatf("core %0d: second poison event", c));
+          if (evt[c].slot != ctx[c].slot || evt[c].epoch != ctx[c].epoch)
+            fail("poison event of another run");
+          poisons_seen <= poisons_seen + 1;
+        end else if (c != last || !running) begin
           fail($sformatf("core %0d: event of kind %0d", c, evt[c].kind));
         end else if (evt[c].kind == CORE_EVT_BAND) begin
           checks++;
@@ -454,6 +475,20 @@ module tb_pass_result
     return s;
   endfunction
 
+  // flits on their way out leave before the next start, as a busy core is not started
+  task automatic wait_quiet();
+    int cycles;
+    cycles = 0;
+    while (tx_busy != '0 && cycles < WATCHDOG) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= WATCHDOG) begin
+      fail("watchdog: flits still offered after the job");
+      finish();
+    end
+  endtask
+
   task automatic run_job(input int n);
     int rows_per_pass;
     int rows;
@@ -523,6 +558,8 @@ module tb_pass_result
       end
     end
 
+    poison_core = ($urandom_range(9) == 0) ? $urandom_range(group - 1) : -1;
+
     // the result from the last core's last summary
     final_sum = summary[last][run_last];
     found = final_sum.best_found;
@@ -552,11 +589,13 @@ module tb_pass_result
     expect_evt.query_end = empty ? '0 : row + 1'b1;
     expect_evt.target_end = empty ? '0 : col + 1'b1;
     expect_evt.tb_overflow = overflow;
+    expect_evt.poisoned = poison_core >= 0;
     expect_evt.dropped = final_sum.dropped;
     expect_evt.drop_row = final_sum.dropped ? final_sum.drop_row : '0;
     expect_walk = !score_only && !overflow && !empty && !unreached;
 
     abort_at = ($urandom_range(7) == 0) ? $urandom_range(400) + 5 : -1;
+    poisons_seen = 0;
     next_event = 0;
     result_seen = 0;
     walk_seen = 0;
@@ -575,7 +614,7 @@ module tb_pass_result
         @(negedge clk);
         clear   = 0;
         running = 0;
-        while (tx_busy != '0) @(negedge clk);
+        wait_quiet();
         repeat (5) @(negedge clk);
         aborts++;
         jobs_done++;
@@ -588,13 +627,17 @@ module tb_pass_result
         cycles++;
       end
     end
-    if (cycles >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d band events, result %0d",
-                                           next_event, events, result_seen));
+    if (cycles >= WATCHDOG) begin
+      fail($sformatf("watchdog: %0d of %0d band events, result %0d", next_event, events,
+                     result_seen));
+      finish();
+    end
     repeat (3) @(negedge clk);
     if (walk_seen != expect_walk) fail($sformatf("walk start %0d, expected %0d", walk_seen,
                                                  expect_walk));
+    if (poisons_seen != (poison_core >= 0)) fail($sformatf("%0d poison events", poisons_seen));
     running = 0;
-    while (tx_busy != '0) @(negedge clk);
+    wait_quiet();
     repeat (5) @(negedge clk);
     jobs_done++;
   endtask
@@ -606,6 +649,7 @@ module tb_pass_result
     running = 0;
     group = 1;
     last = 0;
+    poison_core = -1;
     run_last = 0;
     passes = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 200;
@@ -624,15 +668,7 @@ module tb_pass_result
     rst_n = 1;
     repeat (2) @(negedge clk);
     for (int n = 0; n < jobs; n++) run_job(n);
-    $display("pass_result: %0d jobs, %0d dropped, %0d aborted, %0d checks", jobs_done, drops,
-             aborts, checks);
-    if (errors == 0 && checks != 0) begin
-      $display("TEST %s PASS", name);
-    end else begin
-      $display("TEST %s FAIL %0d mismatches", name, errors);
-      $error("pass result test failed");
-    end
-    $finish;
+    finish();
   end
 
 endmodule
