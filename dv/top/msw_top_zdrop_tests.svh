@@ -78,7 +78,7 @@ function automatic void zdrop_trace(input ref_job_t job, input zdrop_row_t rows[
         if (distance < 0) distance = -distance;
         trace.distance[i] = distance;
         trace.measure[i] = longint'(best.score) - longint'(rows[i].score) -
-        longint'(job.gap_extend) * distance;
+      longint'(job.gap_extend) * distance;
       end
     end
     trace.best_row.push_back(best.row);
@@ -169,10 +169,10 @@ task automatic zdrop_check_twins();
     c = kept_cpl[zdrop_twins[k].tag];
     p = kept_cpl[zdrop_twins[k].twin];
     if (c.status != p.status || c.score_only != p.score_only || c.dropped != p.dropped ||
-    c.drop_row != p.drop_row || c.score != p.score || c.query_start != p.query_start ||
-    c.query_end != p.query_end || c.target_start != p.target_start ||
-    c.target_end != p.target_end || c.cigar_words != p.cigar_words ||
-    kept_cigar[zdrop_twins[k].tag] != kept_cigar[zdrop_twins[k].twin])
+  c.drop_row != p.drop_row || c.score != p.score || c.query_start != p.query_start ||
+  c.query_end != p.query_end || c.target_start != p.target_start ||
+  c.target_end != p.target_end || c.cigar_words != p.cigar_words ||
+  kept_cigar[zdrop_twins[k].tag] != kept_cigar[zdrop_twins[k].twin])
       fail($sformatf(
            "%s: %s%s score %0d q %0d..%0d t %0d..%0d %s, with Z = 0 %s score %0d q %0d..%0d t %0d..%0d %s",
            zdrop_twins[k].what,
@@ -364,9 +364,9 @@ task automatic expect_example(input tb_job_t t, input string what, input bit dro
   ref_result_t r;
   r = t.expected;
   if (t.allowed != 1 << STATUS_OK || r.dropped != dropped || r.drop_row != drop_row ||
-  r.score != score || r.query_start != query_start || r.query_end != query_end ||
-  r.target_start != target_start || r.target_end != target_end ||
-  ref_cigar_string(
+r.score != score || r.query_start != query_start || r.query_end != query_end ||
+r.target_start != target_start || r.target_end != target_end ||
+ref_cigar_string(
           r.cigar
       ) != cigar)
     fail($sformatf(
@@ -466,7 +466,8 @@ endtask
 // ties with B, rows that are skipped, and a large e times a far diagonal
 
 // the prefix ends at row k - 1, and row k ties it through a substitution that scores 0
-task automatic tie_job(input int mode, input int group_log2, output tb_job_t t);
+task automatic tie_job(input int mode, input int group_log2, input int tie_row,
+                       output tb_job_t t);
   byte unsigned q[$];
   byte unsigned s[$];
   zdrop_row_t bests[$];
@@ -478,7 +479,7 @@ task automatic tie_job(input int mode, input int group_log2, output tb_job_t t);
   bit found;
   found = 0;
   for (int attempt = 0; attempt < 60 && !found; attempt++) begin
-    prefix = $urandom_range(30, 90);
+    prefix = tie_row;
     rows   = prefix + $urandom_range(40, 60);
     prefix_pair(rows, rows + $urandom_range(0, 15), prefix, q, s);
     q[prefix] = 0;
@@ -487,7 +488,7 @@ task automatic tie_job(input int mode, input int group_log2, output tb_job_t t);
     t.job.matrix[0*5+1] = 0;
     zdrop_trace_of(t.job, bests, trace);
     if (!bests[prefix].taken || bests[prefix].score != trace.best_score[prefix] ||
-    trace.best_row[prefix] != prefix - 1)
+  trace.best_row[prefix] != prefix - 1)
       continue;
     for (
         int row = prefix + 1;
@@ -720,11 +721,20 @@ task automatic test_zdrop_ties();
   tb_job_t plain;
   zdrop_start(5, 5);
   for (int mode = 0; mode < 3; mode++) begin
-    tie_job(mode, mode == 2, t);
+    tie_job(mode, mode == 2, $urandom_range(30, 90), t);
     zdrop_submit(t, "row best equal to H_B");
     leading_gap_job(mode, t);
     zdrop_submit(t, "leading rows without cells");
   end
+
+  // the tie on the first row of a pass and of the second core
+  tie_job(REF_MODE_LOCAL, 0, 2 * PES_PER_CORE, t);
+  zdrop_submit(t, "row best equal to H_B at the start of a pass");
+  tie_job(REF_MODE_GLOBAL, 1, PES_PER_CORE, t);
+  zdrop_submit(t, "row best equal to H_B at the start of a core");
+  tie_job(REF_MODE_SEMI, 1, 2 * PES_PER_CORE, t);
+  zdrop_submit(t, "row best equal to H_B at the start of a pass");
+
   trailing_gap_job(plain, t);
   zdrop_submit(plain, "trailing rows without cells at Z = 0");
   zdrop_submit_twin(t, plain, "trailing rows without cells");
