@@ -48,3 +48,4 @@ $(call msw_test,lane_core_zdrop_rate,dv/lane/lane_core.f,tb_lane_core,+test=core
 $(call msw_test,lane_pass_result,dv/lane/pass_result.f,tb_pass_result,+jobs=600 +name=lane_pass_result,1)
 # rows from the column -1 boundary under a busy memory, whose row bests restart at that step
 $(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
+$(call msw_test,lane_core_zdrop16,dv/lane/lane_core_16.f,tb_lane_core_16,+test=core_zdrop16,8)
