@@ -78,7 +78,7 @@ function automatic void zdrop_trace(input ref_job_t job, input zdrop_row_t rows[
         if (distance < 0) distance = -distance;
         trace.distance[i] = distance;
         trace.measure[i] = longint'(best.score) - longint'(rows[i].score) -
-      longint'(job.gap_extend) * distance;
+  longint'(job.gap_extend) * distance;
       end
     end
     trace.best_row.push_back(best.row);
@@ -169,10 +169,10 @@ task automatic zdrop_check_twins();
     c = kept_cpl[zdrop_twins[k].tag];
     p = kept_cpl[zdrop_twins[k].twin];
     if (c.status != p.status || c.score_only != p.score_only || c.dropped != p.dropped ||
-  c.drop_row != p.drop_row || c.score != p.score || c.query_start != p.query_start ||
-  c.query_end != p.query_end || c.target_start != p.target_start ||
-  c.target_end != p.target_end || c.cigar_words != p.cigar_words ||
-  kept_cigar[zdrop_twins[k].tag] != kept_cigar[zdrop_twins[k].twin])
+c.drop_row != p.drop_row || c.score != p.score || c.query_start != p.query_start ||
+c.query_end != p.query_end || c.target_start != p.target_start ||
+c.target_end != p.target_end || c.cigar_words != p.cigar_words ||
+kept_cigar[zdrop_twins[k].tag] != kept_cigar[zdrop_twins[k].twin])
       fail($sformatf(
            "%s: %s%s score %0d q %0d..%0d t %0d..%0d %s, with Z = 0 %s score %0d q %0d..%0d t %0d..%0d %s",
            zdrop_twins[k].what,
@@ -488,7 +488,7 @@ task automatic tie_job(input int mode, input int group_log2, input int tie_row,
     t.job.matrix[0*5+1] = 0;
     zdrop_trace_of(t.job, bests, trace);
     if (!bests[prefix].taken || bests[prefix].score != trace.best_score[prefix] ||
-  trace.best_row[prefix] != prefix - 1)
+trace.best_row[prefix] != prefix - 1)
       continue;
     for (
         int row = prefix + 1;
@@ -750,14 +750,17 @@ endtask
 task automatic cells_case(input int mode, input int group_log2, input bit score_only,
                           input int passes, input int drop_pass, input int band_shift);
   int rows_per_pass;
+  int rows;
+  int drop_row;
   rows_per_pass = pass_rows_of(group_log2);
-  cells_run(mode, group_log2, score_only, (passes - 1) * rows_per_pass + $urandom_range(
-            5, rows_per_pass - 1), drop_pass * rows_per_pass + $urandom_range(2, rows_per_pass - 1
-            ), band_shift);
+  rows = (passes - 1) * rows_per_pass + $urandom_range(5, rows_per_pass - 1);
+  drop_row = drop_pass * rows_per_pass + $urandom_range(2, rows_per_pass - 1);
+  cells_run(mode, group_log2, score_only, rows, drop_row, 48, band_shift);
 endtask
 
 task automatic cells_run(input int mode, input int group_log2, input bit score_only,
-                         input int rows, input int drop_row, input int band_shift);
+                         input int rows, input int drop_row, input int band_width,
+                         input int band_shift);
   tb_job_t t;
   int rows_per_pass;
   int passes;
@@ -773,7 +776,7 @@ task automatic cells_run(input int mode, input int group_log2, input bit score_o
   rows_per_pass = pass_rows_of(group_log2);
   passes = (rows + rows_per_pass - 1) / rows_per_pass;
   drop_pass = drop_row / rows_per_pass;
-  placed_job(mode, group_log2, score_only, rows, drop_row, 48, band_shift, t);
+  placed_job(mode, group_log2, score_only, rows, drop_row, band_width, band_shift, t);
   run = zdrop_off ? passes : ref_min(drop_pass + 2, passes);
   if (!zdrop_off && ref_zdrop_passes(t.job, t.expected) != run)
     fail($sformatf(
@@ -835,10 +838,15 @@ task automatic test_zdrop_cells();
     cells_case(mode, 1, mode == 2, 4, 0, 0);
   end
   cells_case(REF_MODE_SEMI, 1, 0, 5, 1, 8);
+  cells_case(REF_MODE_LOCAL, 0, 0, 4, 0, 0);
+  cells_case(REF_MODE_GLOBAL, 0, 1, 3, 0, 0);
+
+  // a band wide enough that the first PEs would start the next pass before the last ones end
+  cells_run(REF_MODE_LOCAL, 0, 0, 4 * PES_PER_CORE + 9, PES_PER_CORE + 5, 96, 0);
 
   // the specification's example at 64 PEs: 1,024 rows, a drop at row 150 and passes 0 to 3
   cells_run(REF_MODE_LOCAL, 0, 1, 16 * PES_PER_CORE, 2 * PES_PER_CORE + 22 * PES_PER_CORE / 64,
-            0);
+            48, 0);
 endtask
 
 `MSW_TOP_TEST("zdrop_pairs", test_zdrop_pairs())
