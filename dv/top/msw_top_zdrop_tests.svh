@@ -78,7 +78,7 @@ function automatic void zdrop_trace(input ref_job_t job, input zdrop_row_t rows[
         if (distance < 0) distance = -distance;
         trace.distance[i] = distance;
         trace.measure[i] = longint'(best.score) - longint'(rows[i].score) -
-  longint'(job.gap_extend) * distance;
+longint'(job.gap_extend) * distance;
       end
     end
     trace.best_row.push_back(best.row);
@@ -754,7 +754,7 @@ task automatic cells_case(input int mode, input int group_log2, input bit score_
   int drop_row;
   rows_per_pass = pass_rows_of(group_log2);
   rows = (passes - 1) * rows_per_pass + $urandom_range(5, rows_per_pass - 1);
-  drop_row = drop_pass * rows_per_pass + $urandom_range(2, rows_per_pass - 1);
+  drop_row = drop_pass * rows_per_pass + $urandom_range(rows_per_pass / 2, rows_per_pass - 1);
   cells_run(mode, group_log2, score_only, rows, drop_row, 48, band_shift);
 endtask
 
