@@ -6,6 +6,9 @@ localparam int ZDROP_MAX = 65535;
 // +zdrop_off runs every job at Z = 0, to check the cases on a design without z-drop
 bit zdrop_off = 0;
 
+// +traffic draws memory latency and stalls, which leave PERF_ACTIVE above the schedule
+bit zdrop_traffic = 0;
+
 // one row as the drop rule takes it
 typedef struct {
   bit cells;
@@ -33,8 +36,13 @@ zdrop_twin_t zdrop_twins[$];
 
 task automatic zdrop_start(input int dq_size_log2, input int cq_size_log2);
   zdrop_off = $test$plusargs("zdrop_off");
+  zdrop_traffic = $test$plusargs("traffic");
   keep_completions = 1;
   start(dq_size_log2, cq_size_log2);
+  if (zdrop_traffic) begin
+    set_random_traffic(80, 150);
+    u_host.stall_permille = 300;
+  end
 endtask
 
 function automatic void zdrop_row_bests(input ref_job_t job, output zdrop_row_t rows[$]);
@@ -803,7 +811,7 @@ task automatic cells_run(input int mode, input int group_log2, input bit score_o
          "%s Z %0d: PERF_CELLS %0d, expected %0d", describe(t), t.job.zdrop, cells, expected));
 
   // PERF_ACTIVE reaches the schedule of the passes that run and stays short of one more pass
-  if (band_shift == 0) begin
+  if (band_shift == 0 && !zdrop_traffic) begin
     run_steps  = schedule_active(truncated(t, run), offsets);
     more_steps = schedule_active(truncated(t, run + 1), offsets);
     if (active < run_steps || (run < passes && active >= more_steps))
@@ -831,7 +839,7 @@ endfunction
 
 task automatic test_zdrop_cells();
   zdrop_start(5, 5);
-  u_mem.set_fixed_latency(2);
+  if (!zdrop_traffic) u_mem.set_fixed_latency(2);
   for (int mode = 0; mode < 3; mode++) begin
     cells_case(mode, 0, 0, 6, 1, 0);
     cells_case(mode, 0, mode == 1, 6, 4, 0);
