@@ -289,6 +289,16 @@ task automatic test_zdrop_pairs();
     placed_job(mode, 1, mode == 2, rows, $urandom_range(rows / 4, rows - 1), 64, 8, t);
     zdrop_submit(t, "adaptive dropping pair");
   end
+
+  // a CIGAR buffer of one word, which the run and the trailing soft clip overflow
+  for (int mode = 0; mode < 3; mode++) begin
+    rows = $urandom_range(120, 200);
+    placed_job(mode, mode == 2, 0, rows, $urandom_range(rows / 4, rows - 1), 48, 0, t);
+    place_job(t, 1);
+    if (t.allowed != 1 << STATUS_CIGAR_OVERFLOW)
+      fail($sformatf("%s: allowed mask %04h, expected CIGAR_OVERFLOW", describe(t), t.allowed));
+    zdrop_submit(t, "dropping pair with a one-word CIGAR buffer");
+  end
   wait_all(2000000);
   wait_idle(3000);
 endtask
@@ -343,6 +353,9 @@ task automatic test_zdrop_rows();
     placed_case(mode, 1, 0, 4 * pe + 1, 4 * pe, "pass and last row");
 
     placed_case(mode, 1, 0, 3 * pe + 7, pe / 2 + 3, "pass 0");
+
+    // row 1 against B at row 0, which the local scores of one matching base cannot drop
+    if (mode != REF_MODE_LOCAL) placed_case(mode, 0, mode == 1, 2 * pe + 5, 1, "pass 0");
     placed_case(mode, 0, 0, 4 * pe + pe / 2, 4 * pe + pe / 4, "last pass");
     placed_case(mode, 0, mode == 0, 3 * pe + 21, 3 * pe + 20, "last row");
   end
