@@ -377,7 +377,7 @@ task automatic example_job(input int mode, input string query, input string targ
   place_job(t, -1);
 endtask
 
-// the model against the figures of the specification's examples
+// the model against the figures of the examples in the interface specification (Z-drop)
 task automatic expect_example(input tb_job_t t, input string what, input bit dropped,
                               input int drop_row, input int score, input int query_start,
                               input int query_end, input int target_start, input int target_end,
@@ -865,7 +865,7 @@ task automatic test_zdrop_cells();
   // a band wide enough that the first PEs would start the next pass before the last ones end
   cells_run(REF_MODE_LOCAL, 0, 0, 4 * PES_PER_CORE + 9, PES_PER_CORE + 5, 96, 0);
 
-  // the specification's example at 64 PEs: 1,024 rows, a drop at row 150 and passes 0 to 3
+  // the example of Passes and transfers at 64 PEs: 1,024 rows, a drop at row 150, passes 0 to 3
   cells_run(REF_MODE_LOCAL, 0, 1, 16 * PES_PER_CORE, 2 * PES_PER_CORE + 22 * PES_PER_CORE / 64,
             48, 0);
 endtask
