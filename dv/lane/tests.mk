@@ -44,8 +44,8 @@ $(call msw_test,lane_core_zdrop_late,dv/lane/lane_core.f,tb_lane_core,+test=core
 $(call msw_test,lane_core_zdrop_score_only,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_score_only,5)
 $(call msw_test,lane_core_zdrop_64,dv/lane/lane_core_64.f,tb_lane_core_64,+test=core_zdrop,6)
 $(call msw_test,lane_core_zdrop_rate,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_rate,1)
-# rows from the column -1 boundary under a busy memory, whose row bests restart at that step
-$(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
 # the pass result of one to four cores with Z above 0, from drawn summaries and decisions
 $(call msw_test,lane_pass_result,dv/lane/pass_result.f,tb_pass_result,+jobs=600 +name=lane_pass_result,1)
+# rows from the column -1 boundary under a busy memory, whose row bests restart at that step
+$(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
 $(call msw_test,lane_core_zdrop16,dv/lane/lane_core_16.f,tb_lane_core_16,+test=core_zdrop16,8)
