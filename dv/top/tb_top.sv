@@ -1049,6 +1049,7 @@ module tb_top;
   `include "msw_top_tests.svh"
   `include "msw_top_link_tests.svh"
   `include "msw_top_zdrop_fault_tests.svh"
+  `include "msw_top_zdrop_wait_tests.svh"
   `include "msw_top_band_tests.svh"
 
   initial begin

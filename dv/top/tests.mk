@@ -74,3 +74,11 @@ $(call msw_test,top_c4p16s32_zdrop_store,dv/top/top_tb.f,tb_top, \
   +test=zdrop_store +name=c4p16s32_zdrop_store +define+MSW_TB_CODE_MODEL $(TOP_BUILD_c4p16s32),1,msw_top)
 $(foreach t,$(TOP_ZDROP_TARGETS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top))
+
+# the commit of a dropped job held by an open read of a slice after its last pass, with and
+# without a SLVERR on it, on one core and on a two-core group
+TOP_ZDROP_WAIT_TESTS := zdrop_wait zdrop_wait2
+
+$(foreach t,$(TOP_ZDROP_WAIT_TESTS), \
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
+  $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
