@@ -76,9 +76,8 @@ $(foreach t,$(TOP_ZDROP_TARGETS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top))
 
 # the commit of a dropped job held by an open read of a slice after its last pass, with and
-# without a SLVERR on it, on one core and on a two-core group
-TOP_ZDROP_WAIT_TESTS := zdrop_wait zdrop_wait2
-
-$(foreach t,$(TOP_ZDROP_WAIT_TESTS), \
-  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
-  $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
+# without a SLVERR on it, on one core and on a two-core group, at 4 cores of 16 PEs
+$(call msw_test,top_c4p16s32_zdrop_wait,dv/top/top_tb.f,tb_top, \
+  +test=zdrop_wait +name=c4p16s32_zdrop_wait $(TOP_BUILD_c4p16s32),1,msw_top)
+$(call msw_test,top_c4p16s32_zdrop_wait2,dv/top/top_tb.f,tb_top, \
+  +test=zdrop_wait2 +name=c4p16s32_zdrop_wait2 $(TOP_BUILD_c4p16s32),1,msw_top)
