@@ -413,9 +413,10 @@ A job whose context has a Z-drop threshold above 0 applies the rule of the
 interface specification (Z-drop) to its rows in row order. The cores of a
 group take their rows in turn, so the running best passes from core to core
 within a pass and from the last core back to the first between passes. Each
-pass controller holds a drop unit (``msw_zdrop_unit``) for its core's rows.
-The selection and the drop unit are built and tested in their own testbench,
-and the rest of the design below is specified ahead of its RTL.
+pass controller holds a drop unit (``msw_zdrop_unit``, in
+``msw_pass_zdrop``) for its core's rows. A job with Z = 0 starts no drop
+unit, sends no summary and computes exactly what it computes without the
+feature.
 
 .. list-table:: Z-drop formats in ``msw_pkg``
    :header-rows: 1
@@ -444,8 +445,8 @@ from the drop unit instead of the lane array's reduction tree. In global mode
 the PE that computes cell (Nq-1, Nt-1) latches its H without a comparison,
 because no row best has to hold it, and hands it with its row best.
 
-The PEs of a core end their rows two steps apart in row order. The pass
-controller collects the row bests through a pipelined selection
+The PEs of a core end their rows two steps apart in row order. The lane
+array collects the row bests through a pipelined selection
 (``msw_zdrop_sel``), which needs no arbitration because at most one PE ends a
 row in a step, into one stream of one row per two steps, and attaches the
 index of the PE so that the drop unit can number the row. The selection ORs
@@ -570,9 +571,9 @@ of pass p beside the offset. A static job with Z above 0 sends these events
 too, with the descriptor's offset, which its cores ignore. The event of pass P-2
 carries no offset. An adaptive job's event waits for both the decision and
 the summary, and the event chain and the scheduler's relay carry the summary
-to every core of the group with the offset. The core event, the job interface
-and the job context gain the summary, the dropped flag and drop row of the
-result, and the threshold, with the RTL.
+to every core of the group with the offset. The core event carries the
+summary and the result's dropped flag and drop row, the job interface the
+relayed summary (``band_sum``) and the job context the threshold.
 
 A core does not start pass p+2 until it has the event of pass p. The step
 sequence holds at the wrap to pass p+2 and the load of pass p+2 from the
@@ -632,6 +633,20 @@ A retry or an abort stops the group, and a retry starts again from the empty
 summary, so the summaries of the failed run are discarded with its other
 flits and events. The watchdog limit is the job's full size.
 
+The step sequence also holds the last step of pass p+1 until the relay of
+pass p has arrived, so that the pointer word's last flag falls on the true
+last step of a dropped job. The last pass of the job, P-1, does not wait for
+the relay of pass P-2, because no pass follows it whether or not the job
+drops. A PE whose row of pass p\ :sub:`Z` + 1 ends before the relay of pass
+p\ :sub:`Z` arrives is counted in ``PERF_ACTIVE`` until the relay arrives,
+which is listed among the known issues.
+
+A traceback job of any Z enters its reduction only once the core's
+traceback store has flushed its last record, so that an overflow of a block
+in the job's last steps, and the lost row of a job with Z above 0, are final
+when the reduction samples them. The walk waits for the same flush, so the
+job ends about 5 cycles later than before (``top_perf_onecore16``).
+
 .. list-table:: Z-drop targets
    :header-rows: 1
    :widths: 40 40 20
@@ -643,14 +658,17 @@ flits and events. The watchdog limit is the job's full size.
        ratio at least 90%
      - T is unchanged, and the summary arrives within the slack of the band
        event
-     - not yet measured, the RTL is not built
+     - 93.30%, ``PERF_ACTIVE`` equal to the schedule
+       (``top_perf_score16_zdrop``)
    * - 16 one-core jobs above with Z above 0 and no drop, lane utilization
        at least 65%
      - Same, and the commit's wait ends with the job's last transfers
-     - not yet measured, the RTL is not built
+     - 65.25% (``top_perf_onecore16_zdrop``), against 66.32% with Z = 0
    * - A job that drops runs no pass after p\ :sub:`Z` + 1
      - The stall rule and the summary of pass p\ :sub:`Z`
-     - not yet measured, the RTL is not built
+     - ``PERF_CELLS`` equal to the model's cells of the passes that run
+       (``top_zdrop_cells``, ``top_zdrop_latency``, ``top_zdrop_band``,
+       ``top_zdrop_retry``, at both builds)
 
 Traceback
 ---------

@@ -826,10 +826,6 @@ it. With Z = 0 and with any Z above 0 it completes with score 3 at
 (3, 4), query 0 to 4, target 0 to 5, the CIGAR 4M1D and ``dropped`` clear.
 Its end cell is no row's best, because row 3's best is 8 at (3, 3).
 
-The RTL of this release does not implement Z-drop yet. It ignores ``zdrop``
-and completes every job as with Z = 0, with ``dropped`` and ``drop_row``
-at 0.
-
 Completion entry
 ----------------
 
