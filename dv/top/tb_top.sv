@@ -1066,6 +1066,7 @@ module tb_top;
   `include "msw_top_tests.svh"
   `include "msw_top_link_tests.svh"
   `include "msw_top_zdrop_fault_tests.svh"
+  `include "msw_top_zdrop_wait_tests.svh"
   `include "msw_top_band_tests.svh"
   `include "msw_top_zdrop_tests.svh"
 
