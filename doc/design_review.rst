@@ -434,7 +434,8 @@ Review of the Z-drop revision
 Z-drop, which ends a job at the first row that falls too far below the best
 row before it, was added to the plan as its Z-drop sections. A review of the
 revised plan found the faults below, and the plan was fixed before any RTL of
-the feature was written.
+the feature was written. The tests named beside each fault were written with
+the RTL and pass on this release.
 
 .. list-table::
    :header-rows: 1
@@ -462,7 +463,10 @@ the feature was written.
        waits until the slot's reads have returned and every write of the
        group's cores has been acknowledged, and an error on a read for a
        pass that does not run is discarded.
-     - none yet, the feature is not built
+     - ``top_zdrop_latency``, ``top_zdrop_slice_err``,
+       ``top_c4p16s32_zdrop_wait``, ``top_c4p16s32_zdrop_wait2``, each
+       Z-drop test also at 4 cores of 16 PEs, ``dma_zdrop_last``,
+       ``dma_zdrop_error``
    * - 30
      - Every end cell of a job with Z above 0 came from the drop unit, whose
        summary held only B and the semi-global row best, so a global job that
@@ -474,7 +478,7 @@ the feature was written.
      - The PE that computes (Nq-1, Nt-1) latches its H in global mode, the
        summary carries it, and a job that does not drop takes its score, end
        cell and UNREACHED status from the summary's entry for its mode.
-     - none yet, the feature is not built
+     - ``top_zdrop_high``, ``top_c4p16s32_zdrop_high``, ``ref_selftest``
    * - 31
      - The overflow rule for a dropped job was stated in steps, but the store
        overflows a block at a time, and no message brought a core's overflow
@@ -487,4 +491,5 @@ the feature was written.
        could not store, the group's reduction carries the minimum over the
        cores, and a dropped job reports TB_OVERFLOW exactly when that row is
        at or before i\ :sub:`B`.
-     - none yet, the feature is not built
+     - ``top_zdrop_store``, ``top_c4p16s32_zdrop_store``,
+       ``walk_zdrop_lost``, ``walk_band_lost``, ``lane_pass_result``

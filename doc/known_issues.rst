@@ -2,30 +2,10 @@ Known issues
 ============
 
 This release has every feature of the first specification built, the ring's
-link failure path and the adaptive band included, and no known data
-corruption or hang. Z-drop termination is specified and not yet built. The
-targets it misses are listed below with their best figures, and each failing
-test stays in the suite and is listed here with its reason.
-
-Features not yet built
-----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Feature
-     - State
-   * - Z-drop termination (Interface, Z-drop)
-     - The descriptor's ``zdrop`` field, the completion's ``dropped`` flag
-       and ``drop_row``, the summary flit and the reference model are
-       specified. The drop unit (``msw_zdrop_unit``) and the row-best
-       selection (``msw_zdrop_sel``) are built and pass their own bench
-       against the reference model, but no core instantiates them. The
-       design ignores ``zdrop`` and completes every job as with Z = 0, so
-       ``dropped`` and ``drop_row`` are always 0. The design review's rows
-       29 to 31 have no test yet, and the Z-drop throughput targets are not
-       measured.
+link failure path, the adaptive band and Z-drop termination included, and no
+known data corruption or hang. The targets it misses are listed below with
+their best figures, and each failing test stays in the suite and is listed
+here with its reason.
 
 Failing tests
 -------------
@@ -79,6 +59,14 @@ Missed targets
        45.4%
      - ``make tbcode`` (``tbcode_band_*``, ``tbcode_shift16_*``,
        ``tbcode_shift32_*``)
+   * - ``msw_tb_walk`` alone at 64 PEs with 128 KiB, 0 ps or more
+     - -66 ps on a segment decoder's record parse loop, which Z-drop did not
+       change. The same unit at the Z-drop contract, before any walker
+       change, gave -93 ps, and the last release's tree +59 ps; the figure
+       moves with changes elsewhere in the walker (below). At 16 PEs it
+       meets with +61 ps
+     - ``make synth-unit UNIT=msw_tb_walk UNIT_PARAMS="PES=64
+       TB_STORE_KIB=128 NUM_CORES=16"``
    * - Full default build at 360 MHz
      - -17 ps by the core's synthesis estimate, on the record parse loop of
        the walker's segment decoder 2 (``mask_at[9]`` back to itself through
@@ -224,15 +212,59 @@ Limitations and weaknesses
   ``top_perf_onecore16_band``). Their lane utilization comes from the
   model's cell count and the memory model's cycle stamps, not from the
   counter.
-* The top-level bench writes random bits into descriptor bits 31:15, which
-  now hold the Z-drop threshold. This is harmless while the design ignores
-  the field, and the bench must write each job's threshold before Z-drop is
-  built.
-* The drop unit takes the pass of a row best from the core's step counter
-  and the pass's offset from the band controller's offset ring. Its bench
-  stands in for the PEs and the pass controller, so that contract and the
-  selection's 64-input OR across the lane array are untested until the unit
-  is wired into the core.
+* ``PERF_ACTIVE`` of a dropped job counts a PE past its last cell when the
+  relay of pass p\ :sub:`Z` arrives after that PE's row of pass
+  p\ :sub:`Z` + 1 has ended, until the relay arrives. The lane core bench
+  saw it 47 times with relays held 150 to 400 cycles
+  (``lane_core_zdrop_late``), and no top-level run showed it.
+* A PE of an aborted job stays counted in ``PERF_ACTIVE`` until its core's
+  next job starts, for jobs of any Z. A probe on ``lane_core_abort`` counted
+  32 such PE cycles. No test checks the counter across an abort.
+* The traceback store derives each step's active PEs from all P passes, so in
+  the last steps of a dropped job, where the last pass's final steps overlap
+  the next pass's first steps, it counts PEs of a pass that never runs as
+  active and stores pointer bits for cells that were not computed. No walk
+  reads them. The store's checker allows these PEs for a dropped job instead
+  of matching the lane array's mask exactly there.
+* For a job with Z above 0 the store keeps the pointer sources of every PE 0
+  cell and of every row's first cell, which a dropped walk from B may need,
+  at a cost of -0.1 to +1.1 points of store size (Traceback code). The
+  traceback code model (``msw_ref_code_pkg``) does not have this rule, so
+  ``top_zdrop_store`` and the compression bench mark those cells themselves.
+* A dropped walk takes its first move from B as diagonal when B lies below
+  row 0 and right of column 0, from the Z-drop rule rather than from the
+  stored pointer (Traceback code).
+* The commit wait of a job with Z above 0 is seen only at 4 cores of 16 PEs:
+  with the wait removed, ``top_c4p16s32_zdrop_wait``,
+  ``top_c4p16s32_zdrop_wait2`` and ``top_c4p16s32_zdrop_latency`` fail on
+  the commit order, the idle status and the scheduler checker's
+  ``zdrop_commit_settled``, while both jobs' results still match the model.
+  No case was seen in which a late slice beat changes the next job's result.
+  The two wait tests run at the small build only, to keep CI's time.
+* Mutant m142 of the scheduler (the relayed pass narrowed to 10 bits) is
+  waived with its argument: it differs only for a pass of 1,024 or more,
+  which no build reaches. m114 of the pass result is proved equivalent by an
+  invariant proof that assumes the drop unit's summary contract (a summary
+  changes only with a new one, and none is offered after the last) rather
+  than proving it.
+* The scheduler's properties that every core of a group holds the same
+  summary and that the run message's pass stays in range are checked in
+  simulation only. As proofs they slowed ``make formal``'s ``sched.cores4``
+  from 5 s to about 200 s and did not finish ``sched.cores8`` in 600 s.
+* The lane core bench ties the store's lost row to none, so the Z-drop
+  TB_OVERFLOW rule is checked by ``lane_pass_result`` with drawn lost rows
+  and at the top by ``top_zdrop_store``.
+* The 16 one-core throughput jobs with a threshold that never drops reach a
+  lane utilization of 65.25% (``top_perf_onecore16_zdrop``), just above the
+  65% target and about one point below the same jobs with Z = 0. They run
+  about 110 cycles longer, and the pass result's wait for the last summary
+  was measured not to be the cause; the rest was not traced.
+* A traceback job now enters its reduction only once the core's store has
+  flushed its last record. Before, the reduction sampled the overflow flag
+  about 20 cycles earlier, so an overflow of a block that starts in the
+  job's last steps could be missed and the walk would meet a lost block.
+  This was found by reading the store's timing, and no test places an
+  overflow in a job's last block.
 * The walker's segment decoder parse loop has little margin, and its figure
   moves with changes elsewhere in the decoders. The walker alone at 64 PEs
   went from +53 ps to +29 ps with the single offset table, to -48 ps with a

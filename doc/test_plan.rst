@@ -568,6 +568,88 @@ of 16 PEs takes 10 s to 80 s, and each at the default build 15 s to 2 minutes,
 except ``top_band_drift`` (about 4 minutes for 14,000 simulated cycles) and
 ``top_band_drift16`` (about 2.5 minutes alone for 114,000 cycles).
 
+Z-drop tests
+~~~~~~~~~~~~
+
+The Z-drop tests run at the default build and at 4 cores of 16 PEs with
+32 KiB stores (``top_c4p16s32_zdrop_*``). Each job's expected completion,
+``dropped`` and ``drop_row`` included, comes from the reference model with
+the job's threshold, and the bench writes the threshold into bits 31:16 of
+the descriptor's word 0x04. The cases are placed with the model: a test
+fails when the model does not put the drop row, the end cell or the lost
+block where the case needs it, so a change of the model cannot move a case
+silently. With ``+zdrop_off`` every job runs at Z = 0, which checks the
+cases on a design that ignores the field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``top_zdrop_pairs``
+     - Pairs with a good prefix followed by unrelated sequence on 1, 2, 4
+       and 16 cores (4 at the small build), in three modes, with traceback
+       and score-only, static and adaptive, and drops on a one-word CIGAR
+       buffer that the trailing soft clip overflows. Also on seed 2
+       (``top_zdrop_pairs_seed2``)
+   * - ``top_zdrop_rows``
+     - Drop rows at a core's first row, at a pass's first row, in pass 0,
+       in the last pass, at the last row and at row 1 against B at row 0
+   * - ``top_zdrop_high``
+     - A threshold that never drops gives exactly the completion of Z = 0
+       on the same pair, each job beside its twin: the examples of the
+       interface specification (Z-drop), the ACGT / ACGTA global case at
+       Z = 0, 1 and 65535, random pairs on one and two cores and an
+       adaptive global job that ends UNREACHED
+   * - ``top_zdrop_ties``
+     - A row best equal to H\ :sub:`B` (no replacement, the test applies),
+       rows with no computed cell before and after the band's path, and a
+       large e times a far diagonal, with the product above 65535
+   * - ``top_zdrop_cells``
+     - ``PERF_CELLS`` of a dropped job, one job at a time, equal to the
+       model's cells of passes 0 to min(p\ :sub:`Z` + 1, P - 1), and
+       ``PERF_ACTIVE`` between the schedule of those passes and that of one
+       more pass, with the example of Passes and transfers
+   * - ``top_zdrop_latency``
+     - Dropping jobs at 200 to 320 cycles of memory latency with random
+       gaps, each followed at once by a job in the same slot, both exact,
+       with ``PERF_CELLS``
+   * - ``top_zdrop_slice_err``
+     - A SLVERR, a DECERR and a double-bit error in query slices past the
+       last pass: the dropped job completes good and not retried, the RAS
+       log holds the responses, and a clean job follows in the slot
+   * - ``top_zdrop_band``
+     - Z with the adaptive band at S = 16 and 64, dropping and not, on one
+       and two cores
+   * - ``top_zdrop_retry``
+     - A retry after a link failure with summary flits in flight, two
+       watchdog retries (one held at the slice of the drop pass, one after
+       the drop was relayed), a host abort and the same job again, and
+       score-only drops
+   * - ``top_zdrop_store``
+     - Dropped jobs whose store loses a block before B's, B's own block, a
+       block after B's step with a row at or before i\ :sub:`B`, and only
+       blocks after row i\ :sub:`B`, on one core and on a two-core group,
+       with the store's fill from the traceback code model
+   * - ``top_c4p16s32_zdrop_wait``, ``top_c4p16s32_zdrop_wait2``
+     - The read of a query slice after a dropped job's last pass held open
+       well past the job's end, with and without a SLVERR, on one core and
+       on a two-core group: the job commits only after the read returns,
+       and the next job of its slot follows it. Small build only
+   * - ``top_perf_score16_zdrop``, ``top_perf_onecore16_zdrop``
+     - Targets: the throughput jobs with a threshold that never drops,
+       measured as their Z = 0 versions, with the same completions
+
+The unit benches check the pieces: the drop unit and the selection
+(``zdrop_*``), the PE's row bests, the relay rule and the passes of a dropped
+job in multi-core pass controllers (``lane_core_zdrop*``), the summary flits,
+band events, end cell and lost row of the pass result (``lane_pass_result``),
+the DMA's last pass and its held and dropped errors (``dma_zdrop_last``,
+``dma_zdrop_error``), the store's lost row and the dropped walks
+(``walk_zdrop*``, ``walk_band_lost*``), and the compression of jobs with
+Z = 20 (``tbcode_zdrop_*``).
+
 Run times
 ~~~~~~~~~
 
