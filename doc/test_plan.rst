@@ -591,8 +591,8 @@ cases on a design that ignores the field.
      - Pairs with a good prefix followed by unrelated sequence on 1, 2, 4
        and 16 cores (4 at the small build), in three modes, with traceback
        and score-only, static and adaptive, and drops on a one-word CIGAR
-       buffer that the trailing soft clip overflows. Also on seed 2
-       (``top_zdrop_pairs_seed2``)
+       buffer that the trailing soft clip overflows. Also on seed 2 with
+       drawn memory latency and host stalls (``top_zdrop_pairs_traffic``)
    * - ``top_zdrop_rows``
      - Drop rows at a core's first row, at a pass's first row, in pass 0,
        in the last pass, at the last row and at row 1 against B at row 0
@@ -610,7 +610,9 @@ cases on a design that ignores the field.
      - ``PERF_CELLS`` of a dropped job, one job at a time, equal to the
        model's cells of passes 0 to min(p\ :sub:`Z` + 1, P - 1), and
        ``PERF_ACTIVE`` between the schedule of those passes and that of one
-       more pass, with the example of Passes and transfers
+       more pass, with the example of Passes and transfers. Also on seed 2
+       with drawn memory latency and host stalls, ``PERF_ACTIVE`` unchecked
+       (``top_zdrop_cells_traffic``)
    * - ``top_zdrop_latency``
      - Dropping jobs at 200 to 320 cycles of memory latency with random
        gaps, each followed at once by a job in the same slot, both exact,
@@ -901,6 +903,37 @@ reason. Each point names the test meant to hit it.
    * - Semi-global path starting in row -1 with a free target start
      - ``cov_semi_start_row``
      - ``top_corner``, ``top_modes``
+   * - Z-drop: a completion with ``dropped`` in each mode, and a drop row
+       on a core's first row and on a pass's first row
+     - ``cov_cpl_drop_local``, ``cov_cpl_drop_global``,
+       ``cov_cpl_drop_semi``, ``cov_cpl_drop_core_start``,
+       ``cov_cpl_drop_pass_start`` (DMA, from the completion and its
+       descriptor)
+     - ``top_c4p16s32_zdrop_pairs``, ``top_c4p16s32_zdrop_rows``
+   * - Z-drop: a summary late enough that the step sequence waits for its
+       relay, a drop, a drop in the last pass and a drop on a group
+     - ``cov_zdrop_late_summary``, ``cov_zdrop_dropped``,
+       ``cov_zdrop_dropped_last_pass``, ``cov_zdrop_dropped_multicore``
+       (pass controller)
+     - ``lane_core_zdrop_late``, ``lane_core_zdrop``, ``lane_core_zdrop4``
+   * - Z-drop: a row best without a computed cell, and a dropped job's
+       count ended at its row's last cell or after it
+     - ``cov_row_best_empty``, ``cov_stop_at_row_end``,
+       ``cov_stop_after_row_end`` (PE)
+     - ``lane_core_zdrop``, ``lane_core_zdrop_late``
+   * - Z-drop: a dropped walk from B with its trailing clip, and a kept walk
+       of a job with Z above 0, in each mode
+     - ``cov_drop_local``, ``cov_drop_semi``, ``cov_drop_global``,
+       ``cov_kept_local``, ``cov_kept_semi``, ``cov_kept_global`` (walker)
+     - ``walk_zdrop``, ``walk_zdrop_64``
+   * - Z-drop: an error on a slice past the last pass discarded, and one
+       released once its pass is known to run
+     - ``cov_error_dropped``, ``cov_error_released`` (DMA checker)
+     - ``dma_zdrop_error``
+   * - Z-drop: a commit waiting for the slot's reads and cores, and an abort
+       during that wait
+     - ``cov_settle_wait``, ``cov_abort_settle`` (scheduler slot)
+     - ``top_c4p16s32_zdrop_wait``, ``top_zdrop_retry``
    * - Best cell on the band's left and right edge
      - ``cov_best_left_edge``, ``cov_best_right_edge`` (pass controller)
      - ``top_corner``

@@ -106,13 +106,13 @@ module msw_drop_cov
     end
   end
 
-  cov_drop_local: cover property (@(posedge clk) drop_local);
-  cov_drop_global: cover property (@(posedge clk) drop_global);
-  cov_drop_semi: cover property (@(posedge clk) drop_semi);
+  cov_cpl_drop_local: cover property (@(posedge clk) drop_local);
+  cov_cpl_drop_global: cover property (@(posedge clk) drop_global);
+  cov_cpl_drop_semi: cover property (@(posedge clk) drop_semi);
 
   // the first row of a core that does not start a pass, and the first row of a later pass
-  cov_drop_core_start: cover property (@(posedge clk) drop_core_start);
-  cov_drop_pass_start: cover property (@(posedge clk) drop_pass_start);
+  cov_cpl_drop_core_start: cover property (@(posedge clk) drop_core_start);
+  cov_cpl_drop_pass_start: cover property (@(posedge clk) drop_pass_start);
 
 endmodule
 
