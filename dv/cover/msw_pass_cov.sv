@@ -137,12 +137,12 @@ bind msw_pass_ctrl msw_pass_cov #(
     .band_reach_hi(u_band.reach_hi),
     .band_step(u_band.step_size),
     .band_running(state == JOB_RUN),
-    .band_offset_ready(offset_ready),
-    .band_edge_ready(edge_ready),
+    .band_offset_ready(u_step.offset_ready),
+    .band_edge_ready(u_step.edge_ready),
     .band_load_waiting(u_load.state == 2'd3 && !u_load.edge_skip && !u_load.next_known &&
                        u_load.pass + 1'b1 < u_load.passes),
     .zdrop_on(zdrop_on),
-    .zdrop_step_allowed(step_allowed),
+    .zdrop_step_allowed(u_step.step_allowed),
     .zdrop_dropped(dropped),
     .zdrop_ended_early(run_passes < job.passes),
     .zdrop_last_core(last_core)

@@ -749,11 +749,11 @@ module tb_lane_core
         fail("no result");
 
         $display("core 1: state %0d step %0d end %0d loaded %0d level %0d space %0d tag %0b",
-                 gen_core[1].u_pass.state, gen_core[1].u_pass.step, gen_core[1].u_pass.step_end,
+                 gen_core[1].u_pass.state, gen_core[1].u_pass.u_step.step, gen_core[1].u_pass.plan.step_end,
                  gen_core[1].u_pass.passes_loaded, gen_core[1].u_pass.element_level,
                  gen_core[1].u_pass.sink_space, gen_core[1].u_pass.tag_valid);
         $display("core 0: state %0d step %0d end %0d loaded %0d level %0d space %0d",
-                 gen_core[0].u_pass.state, gen_core[0].u_pass.step, gen_core[0].u_pass.step_end,
+                 gen_core[0].u_pass.state, gen_core[0].u_pass.u_step.step, gen_core[0].u_pass.plan.step_end,
                  gen_core[0].u_pass.passes_loaded, gen_core[0].u_pass.element_level,
                  gen_core[0].u_pass.sink_space);
         break;
@@ -853,7 +853,7 @@ module tb_lane_core
     logic counting = 0;
     always @(posedge clk) begin
       if (gen_core[c].u_pass.state != 3'd4) counting <= 0;
-      else if (gen_core[c].u_pass.advance_next && gen_core[c].u_pass.pop_next) counting <= 1;
+      else if (gen_core[c].u_pass.advance_next && gen_core[c].u_pass.u_step.pop_next) counting <= 1;
       if (gen_core[c].u_pass.state == 3'd4 && counting) begin
         run_cycles[c]++;
         if (gen_core[c].u_pass.advance_next) run_steps[c]++;
@@ -862,14 +862,14 @@ module tb_lane_core
               "%0t core %0d stall: element %0b turn %0b sink %0b offset %0b edge %0b step %0d ph2 %0d pass2 %0d",
               $time,
               c,
-              gen_core[c].u_pass.element_ready,
-              gen_core[c].u_pass.turn_ready,
-              gen_core[c].u_pass.sink_ready,
-              gen_core[c].u_pass.offset_ready,
-              gen_core[c].u_pass.edge_ready,
-              gen_core[c].u_pass.step,
-              gen_core[c].u_pass.phase2,
-              gen_core[c].u_pass.pass2
+              gen_core[c].u_pass.u_step.element_ready,
+              gen_core[c].u_pass.u_step.turn_ready,
+              gen_core[c].u_pass.u_step.sink_ready,
+              gen_core[c].u_pass.u_step.offset_ready,
+              gen_core[c].u_pass.u_step.edge_ready,
+              gen_core[c].u_pass.u_step.step,
+              gen_core[c].u_pass.u_step.phase2,
+              gen_core[c].u_pass.u_step.pass2
           );
       end
     end

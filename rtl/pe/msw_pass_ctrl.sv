@@ -41,7 +41,6 @@ module msw_pass_ctrl
 
   localparam int PES_LOG2 = $clog2(PES);
   localparam int STEP_SW = STEP_W + 1;
-  localparam logic [PES_LOG2:0] PES_COUNT = (PES_LOG2 + 1)'(PES);
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -66,10 +65,8 @@ module msw_pass_ctrl
 
   // job geometry and step plan
   msw_pass_plan_if plan ();
-  logic                   last_core;
-  logic signed [STEP_W:0] step_end;
+  logic last_core;
   assign last_core = plan.last_core;
-  assign step_end  = plan.step_end;
 
   msw_pass_plan #(
       .NUM_CORES(NUM_CORES),
@@ -82,22 +79,7 @@ module msw_pass_ctrl
       .plan    (plan)
   );
 
-  // step counters for the step issued next (x) and the phases of x+2 and x+1.
-  // element e of the row above enters the head at the end of step pT+e-2 together with the
-  // target base of element e+1, and element_j is the column of that base.
-  logic signed [  STEP_W:0] step;
-  logic signed [PERIOD_W:0] phase2;
-  logic signed [PERIOD_W:0] phase1;
-  pass_t                    pass2;
-  pass_t                    pass1;
-  col_t                     element_j;
-  col_t                     element_pass_j;
-  logic signed [PERIOD_W:0] period_last;
-  logic signed [PERIOD_W:0] width_phase;
-  assign period_last = $signed({1'b0, job.period}) - 1;
-  assign width_phase = $signed({1'b0, job.band_width});
-
-  // pass offsets of the adaptive band, and the stall before a pass whose offset is missing
+  // pass offsets of the adaptive band
   localparam int BAND_READERS = 6;
   localparam int READ_ISSUE = 0;
   localparam int READ_LOAD = 1;
@@ -107,18 +89,14 @@ module msw_pass_ctrl
   localparam int READ_ZDROP = 5;
 
   logic                         adaptive;
-  pass_t                        read_pass         [BAND_READERS];
-  logic                         offset_known      [BAND_READERS];
-  logic                         read_known        [BAND_READERS];
-  band_off_t                    read_lo           [BAND_READERS];
-  logic signed [BAND_SHIFT_W:0] read_shift        [BAND_READERS];
-  logic                         edge_ready;
+  pass_t                        read_pass        [BAND_READERS];
+  logic                         offset_known     [BAND_READERS];
+  logic                         read_known       [BAND_READERS];
+  band_off_t                    read_lo          [BAND_READERS];
+  logic signed [BAND_SHIFT_W:0] read_shift       [BAND_READERS];
   score_t                       source_edge_h;
   score_t                       source_edge_f;
   pass_t                        source_edge_pass;
-  logic                         offset_ready;
-  logic                         next_offset_known;
-  logic signed [BAND_SHIFT_W:0] next_shift;
 
   // passes of a job with Z above 0 that the relays allow, and the last one that runs
   logic                         zdrop_on;
@@ -127,36 +105,13 @@ module msw_pass_ctrl
   pass_t                        allowed;
   logic signed [      STEP_W:0] step_limit;
   logic        [          21:0] spill_limit;
-  logic                         step_allowed;
 
   for (genvar reader = 0; reader < BAND_READERS; reader++) begin : gen_known
     assign read_known[reader] = offset_known[reader] &&
         (!zdrop_on || (read_pass[reader] < allowed));
   end
 
-  // the last step of the allowed passes waits for the relay that says whether more follow,
-  // except in the job's last pass
-  logic last_known;
-  assign last_known = dropped || (allowed >= job.passes);
-  assign step_allowed = !zdrop_on || (step < step_limit) || (last_known && (step == step_limit));
-
-  assign read_pass[READ_ISSUE] = pass2 + 1'b1;
-  assign offset_ready = !((adaptive || zdrop_on) && (phase2 == period_last) &&
-      (pass2 + 1'b1 < run_passes) && !next_offset_known);
-
-  always_ff @(posedge clk) begin
-    next_offset_known <= read_known[READ_ISSUE];
-    next_shift        <= read_shift[READ_ISSUE];
-  end
-
-  logic                     rows_ready;
-  logic        [PES_LOG2:0] rows_loaded;
-  logic        [PES_LOG2:0] edges_loaded;
-  logic                     pop_next;
-  token_t                   token_next;
-  logic                     turn_ready;
-  logic                     element_ready;
-  logic                     sink_ready;
+  // step sequence
   logic                     advance_next;
   logic                     advance;
   logic                     pop;
@@ -165,115 +120,61 @@ module msw_pass_ctrl
   score_t                   head_edge_h;
   score_t                   head_edge_f;
   logic signed [  STEP_W:0] executing_step;
+  pass_t                    issue_pass;
   pass_t                    passes_loaded;
+  logic        [PES_LOG2:0] rows_loaded;
+  logic        [PES_LOG2:0] edges_loaded;
   logic        [       4:0] element_level;
   logic                     element_arriving;
   logic        [       3:0] sink_space;
+  logic                     last_step_done;
+  assign read_pass[READ_ISSUE] = issue_pass;
 
-  assign pop_next = (phase2 >= 0) && (phase2 < width_phase) && (pass2 < run_passes);
-  always_comb begin
-    token_next = '0;
-    if (phase2 >= 0 && pass2 < run_passes) begin
-      token_next.in_band = phase2 < width_phase;
-      token_next.first   = phase2 == 0;
-      token_next.last    = phase2 == width_phase - 1;
-      token_next.turn    = (phase2 == 0) && (pass2 != '0);
-      token_next.job_end = (phase2 == width_phase - 1) && (pass2 == job.passes - 1'b1);
-    end
-  end
-
-  // no PE turns to a pass that is not loaded, PE 0 never runs dry, the row out never overflows
-  assign turn_ready = !((phase1 == 0) && (pass1 != '0) && (pass1 < run_passes)) ||
-      (passes_loaded > pass1);
-  assign element_ready = !pop_next ||
-      (6'(element_level) + 6'(element_arriving) > 6'(advance && pop));
-  assign sink_ready = sink_space >= 4'd3;
-  assign advance_next = !clear && (state == JOB_RUN) && (step <= step_end) && turn_ready &&
-      element_ready && sink_ready && rows_ready && ptr_space && offset_ready && edge_ready &&
-      step_allowed;
-
-  // after a left shift PE 0's last step of a pass reads one cell past the band, from the spill row
-  assign edge_ready = !(adaptive && plan.first_core && (phase1 == width_phase - 1) && (pass1 != '0) &&
-      (pass1 < run_passes) && (source_edge_pass != pass1));
-
-  // the first pass loads one row a cycle while the core already runs. PE k reads its row
-  // LOAD_MARGIN steps ahead of its first cell, which lies at least k steps after the core's
-  // first cell counted from its first row with cells, and its edge base LOAD_MARGIN steps
-  // ahead of step 2k + W - 1, where the edge bases may be written later than the rows. The
-  // steps are held one cycle ahead of both loads.
-  logic rows_all;
-  logic edges_all;
-  assign rows_all  = (rows_loaded == PES_COUNT);
-  assign edges_all = (edges_loaded == PES_COUNT);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      rows_ready <= 1'b0;
-    end else begin
-      rows_ready <= (passes_loaded != '0) || (plan.load_gated && (rows_all ||
-          (step + 1 < plan.load_gate_step + STEP_SW'($signed({1'b0, rows_loaded})))) &&
-          (edges_all ||
-           (step + 1 < plan.edge_gate_step + STEP_SW'($signed({1'b0, edges_loaded, 1'b0})))));
-    end
-  end
-
-  function automatic logic signed [PERIOD_W:0] phase_step(input logic signed [PERIOD_W:0] phase,
-                                                          input logic signed [PERIOD_W:0] last);
-    return (phase == last) ? '0 : phase + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (state == JOB_PLAN) begin
-      step           <= plan.step_begin;
-      phase2         <= (PERIOD_W + 1)'(plan.step_begin + STEP_SW'(2));
-      phase1         <= (PERIOD_W + 1)'(plan.step_begin + STEP_SW'(1));
-      pass2          <= '0;
-      pass1          <= '0;
-      element_pass_j <= plan.core_row + plan.band_lo;
-      element_j      <= plan.core_row + plan.band_lo + col_t'(plan.step_begin + STEP_SW'(2));
-    end else if (advance_next) begin
-      step   <= step + 1'b1;
-      phase2 <= phase_step(phase2, period_last);
-      phase1 <= phase_step(phase1, period_last);
-      if (phase2 == period_last) begin
-        element_pass_j <= element_pass_j + (col_t'(1) <<< plan.rows_log2) + col_t'(next_shift);
-        element_j      <= element_pass_j + (col_t'(1) <<< plan.rows_log2) + col_t'(next_shift);
-      end else begin
-        element_j <= element_j + 1'b1;
-      end
-      if (phase2 == period_last) pass2 <= pass2 + 1'b1;
-      if (phase1 == period_last) pass1 <= pass1 + 1'b1;
-    end
-  end
-
-  // registered controls of the executing step
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      advance <= 1'b0;
-      pop     <= 1'b0;
-    end else begin
-      advance <= advance_next;
-      pop     <= advance_next && pop_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance_next) begin
-      pop_col    <= element_j;
-      head_token <= token_next;
-      if (plan.first_core && pass1 == '0) begin
-        head_edge_h <= plan.edge_h;
-        head_edge_f <= SCORE_NEG_INF;
-      end else if (plan.first_core && adaptive && pass1 == source_edge_pass) begin
-        head_edge_h <= source_edge_h;
-        head_edge_f <= source_edge_f;
-      end else begin
-        head_edge_h <= SCORE_NEG_INF;
-        head_edge_f <= SCORE_NEG_INF;
-      end
-      executing_step <= step;
-    end
-  end
+  msw_pass_step #(
+      .PES(PES)
+  ) u_step (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .planning        (state == JOB_PLAN),
+      .running         (state == JOB_RUN),
+      .period          (job.period),
+      .band_width      (job.band_width),
+      .passes          (job.passes),
+      .score_only      (job.score_only),
+      .plan            (plan),
+      .adaptive        (adaptive),
+      .zdrop_on        (zdrop_on),
+      .dropped         (dropped),
+      .run_passes      (run_passes),
+      .allowed         (allowed),
+      .step_limit      (step_limit),
+      .issue_pass      (issue_pass),
+      .issue_known     (read_known[READ_ISSUE]),
+      .issue_shift     (read_shift[READ_ISSUE]),
+      .source_edge_h   (source_edge_h),
+      .source_edge_f   (source_edge_f),
+      .source_edge_pass(source_edge_pass),
+      .passes_loaded   (passes_loaded),
+      .rows_loaded     (rows_loaded),
+      .edges_loaded    (edges_loaded),
+      .element_level   (element_level),
+      .element_arriving(element_arriving),
+      .sink_space      (sink_space),
+      .ptr_space       (ptr_space),
+      .advance_next    (advance_next),
+      .advance         (advance),
+      .pop             (pop),
+      .pop_col         (pop_col),
+      .head_token      (head_token),
+      .head_edge_h     (head_edge_h),
+      .head_edge_f     (head_edge_f),
+      .executing_step  (executing_step),
+      .last_step_done  (last_step_done),
+      .ptr_valid       (ptr.valid),
+      .ptr_step        (ptr.step),
+      .ptr_last        (ptr.last)
+  );
 
   // lane array
   score_t                      head_h;
@@ -390,20 +291,6 @@ module msw_pass_ctrl
   );
 
   // pointer words, one a step
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      ptr.valid <= 1'b0;
-    end else begin
-      ptr.valid <= advance && !job.score_only && (executing_step >= 0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      ptr.step <= step_t'(executing_step);
-      ptr.last <= (executing_step == step_end) || (dropped && (executing_step == step_limit));
-    end
-  end
   assign ptr.word = ptr_word;
   assign ptr.mask = ptr_mask;
 
@@ -720,9 +607,6 @@ module msw_pass_ctrl
       cw_tx.valid;
 
   // job sequence
-  logic last_step_done;
-  assign last_step_done = advance && ((executing_step == step_end) ||
-      (dropped && (executing_step == step_limit)));
   assign reduce_start = (state == JOB_REDUCE);
 
   always_ff @(posedge clk) begin

@@ -25,4 +25,5 @@ rtl/pe/msw_zdrop_sel.sv
 rtl/pe/msw_zdrop_unit.sv
 rtl/pe/msw_pass_zdrop.sv
 rtl/pe/msw_pass_result.sv
+rtl/pe/msw_pass_step.sv
 rtl/pe/msw_pass_ctrl.sv
