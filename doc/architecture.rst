@@ -126,9 +126,8 @@ load, together with its query base and profile.
 Pass controller
 ~~~~~~~~~~~~~~~
 
-``msw_pass_ctrl`` keeps the job sequence, the step counters and the issue of
-each step to the lane array, and leaves the rest of a core's job to the units
-in the table. The job plan reaches the units that use it over
+``msw_pass_ctrl`` keeps the job sequence and leaves the rest of a core's job
+to the units in the table. The job plan reaches the units that use it over
 ``msw_pass_plan_if``, the row source and the pass load reach the read arbiter
 over one ``msw_sbuf_rd_if`` each, and the row source and its segment planner
 share ``msw_row_segment_if``.
@@ -162,6 +161,11 @@ share ``msw_row_segment_if``.
    * - ``msw_pass_result``
      - Clockwise receive and send, the Z-drop summaries of the core, the
        group's best cell reduction (``msw_best_reduce``) and the core's events
+   * - ``msw_pass_step``
+     - The step counters and phases, the head token, the readiness terms
+       and the advance of each step to the lane array, the row gate, and
+       the registered controls of the executing step and of its pointer
+       word
    * - ``msw_pass_zdrop``
      - The drop unit (``msw_zdrop_unit``) of a job with Z above 0, its
        summaries in from the band relay or the previous core, the passes that
