@@ -19,7 +19,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(LIB_DIR)/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 50
+# the ports of the summary relay and run messages need the perimeter of a 40% die
+export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.65
 
 export HOLD_SLACK_MARGIN = 10
