@@ -424,7 +424,10 @@ module tb_lane_core
   endtask
 
   // Z-drop summaries from the model, one for each pass, as the last core hands them to the relay
-  function automatic void zdrop_expect();
+  function automatic void zdrop_expect(input ref_job_t job, input ref_dp_t dp, input int width,
+                                       input int passes, input int group_rows,
+                                       output zdrop_sum_t expect_sum[$]);
+    /*verilator no_inline_task*/
     ref_zdrop_t z;
     ref_row_t   row;
     ref_best_t  end_cell;
@@ -640,7 +643,7 @@ module tb_lane_core
       ref_zdrop_t z;
       ref_zdrop_rows(job, dp, z);
       ref_zdrop_end(job, z, expect_result);
-      zdrop_expect();
+      zdrop_expect(job, dp, width, passes, group_rows, expect_sum);
       run_passes = ref_zdrop_passes(job, expect_result);
       zdrop_jobs_run++;
       if (expect_result.dropped) drops_seen++;

@@ -1,5 +1,9 @@
 package msw_ref_pkg;
 
+  // The functions that fill, score or count a whole job are kept out of line (no_inline_task),
+  // because the coverage build inlines every call, and a bench that calls them from dozens of
+  // places otherwise compiles a process of millions of lines.
+
   localparam int REF_NEG_INF = -524288;
   localparam int REF_SCORE_MAX = 524287;
   localparam int REF_SCORE_MIN = -524287;
@@ -158,6 +162,7 @@ package msw_ref_pkg;
   endfunction
 
   function automatic longint ref_computed_cells(input ref_job_t job);
+    /*verilator no_inline_task*/
     longint count;
     int first_col;
     int last_col;
@@ -462,6 +467,7 @@ package msw_ref_pkg;
   endfunction
 
   function automatic void ref_fill(input ref_job_t job, output ref_dp_t dp);
+    /*verilator no_inline_task*/
     ref_row_t above;
     ref_row_t row;
     ref_band_t band;
@@ -502,6 +508,7 @@ package msw_ref_pkg;
   endfunction
 
   function automatic void ref_best(input ref_job_t job, input ref_dp_t dp, output ref_result_t res);
+    /*verilator no_inline_task*/
     ref_best_t best;
     int index;
     best.found = 0;
@@ -520,6 +527,7 @@ package msw_ref_pkg;
 
   // score and end cell without the matrix, for long score-only jobs
   function automatic void ref_score(input ref_job_t job, output ref_result_t res);
+    /*verilator no_inline_task*/
     int offsets[$];
     if (job.zdrop > 0) begin
       ref_zdrop_score(job, res);
@@ -530,6 +538,7 @@ package msw_ref_pkg;
 
   function automatic void ref_score_band(input ref_job_t job, output ref_result_t res,
                                          output int offsets[$]);
+    /*verilator no_inline_task*/
     ref_row_t above;
     ref_row_t row;
     ref_best_t best;
@@ -555,6 +564,7 @@ package msw_ref_pkg;
 
   // offset of every pass, lo_0 to lo_(P-1)
   function automatic void ref_pass_offsets(input ref_job_t job, output int offsets[$]);
+    /*verilator no_inline_task*/
     ref_result_t res;
     ref_score_band(job, res, offsets);
   endfunction
@@ -566,6 +576,7 @@ package msw_ref_pkg;
   // ref_pass_offsets and go unused for a static job.
   function automatic longint ref_active_steps(const ref ref_job_t job, input int period,
                                               const ref int offsets[$]);
+    /*verilator no_inline_task*/
     longint first[];
     longint last[];
     longint start;
@@ -701,6 +712,7 @@ package msw_ref_pkg;
   endfunction
 
   function automatic void ref_align(input ref_job_t job, output ref_result_t res);
+    /*verilator no_inline_task*/
     ref_dp_t dp;
     if (job.zdrop > 0) begin
       ref_zdrop_align(job, res);
@@ -1062,6 +1074,7 @@ package msw_ref_pkg;
 
   function automatic void ref_zdrop_rows(input ref_job_t job, input ref_dp_t dp,
                                          output ref_zdrop_t z);
+    /*verilator no_inline_task*/
     ref_row_t row;
     ref_zdrop_start(z);
     for (int i = 0; i < dp.rows && !z.dropped; i++) begin
@@ -1137,6 +1150,7 @@ package msw_ref_pkg;
 
   // computed cells of the passes run, as PERF_CELLS counts them
   function automatic longint ref_zdrop_cells(input ref_job_t job, input ref_result_t res);
+    /*verilator no_inline_task*/
     longint count;
     int offsets[$];
     int rows;
