@@ -1210,6 +1210,10 @@ which its enable is known. A macro is reached at
      - 3 RAMs of 64 × (``PES_PER_CORE`` × 4) bits
      - 4 fakeregfile_64x64 per RAM at 64 PEs
      - 12 per core, 192
+   * - Z-drop queue
+     - 2 × ``PES_PER_CORE`` × 38 bits, 128 × 38 at 64 PEs
+     - 1 fakeregfile_128x64
+     - 1 per core, 16
    * - Descriptor queue
      - 16 × 528 bits
      - 9 fakeregfile_64x64
@@ -1219,10 +1223,11 @@ which its enable is known. A macro is reached at
      - 8 fakeregfile_64x64
      - 8
 
-A core of the default build holds 30 macros (17 fakeram7_2048x39, 12
-fakeregfile_64x64 and one fakeram_256x64), 480 in all, and the build holds
-561: 336 fakeram7_2048x39, 209 fakeregfile_64x64 and 16 fakeram_256x64. The
-counts are those of the tree that ``make ram-audit`` elaborates.
+A core of the default build holds 31 macros (17 fakeram7_2048x39, 12
+fakeregfile_64x64, one fakeregfile_128x64 and one fakeram_256x64), 496 in
+all, and the build holds 577: 336 fakeram7_2048x39, 209 fakeregfile_64x64,
+16 fakeregfile_128x64 and 16 fakeram_256x64, the counts of ``make
+synth-split``.
 
 The traceback store is 512 data bits wide at 128 KiB, 256 at 64 KiB and 128 at
 32 KiB. The walker's decoded-row RAMs are described with the walker.
@@ -1608,30 +1613,29 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +286 ps
-     - -17 ps
-     - 495,591
-     - 30
+     - +227 ps
+     - -36 ps
+     - 518,604
+     - 31
    * - Top with the 16 core models
-     - +154 ps
-     - +13 ps
-     - 322,419
+     - +262 ps
+     - +2 ps
+     - 339,951
      - 81
    * - Default build
-     - +154 ps
-     - -17 ps
-     - 8,251,875
-     - 561
+     - +227 ps
+     - -36 ps
+     - 8,637,615
+     - 577
 
-The core's synthesis estimate misses the clock by 17 ps in the parse loop of
-a walker's segment decoder (``mask_at`` to ``mask_at``), which the timing
-engine times at +309 ps with ideal wires. The walker synthesized alone at 64
-PEs met with +59 ps on that loop, and the core met with +18 ps on it before
-the core kept one offset table and the pass controller and scheduler were
-split. The worst path of the top by the timing engine runs from the
-scheduler's dispatch to the DMA's descriptor queue, and the worst path
-through a core pin meets with +451 ps, from a slot register of the DMA to a
-core's ``fill.query_ready``. The walker's path from its walk start and flit
+The core's synthesis estimate misses the clock by 36 ps in the parse loop of
+walker segment decoder 2 (``cells_at[8]`` back to itself), which the timing
+engine also names as the core's worst path, at +227 ps with ideal wires. The
+walker synthesized alone at 64 PEs misses by 66 ps on that loop with Z-drop
+and met with +59 ps in the last release; Z-drop did not change the loop. The
+worst path of the top by the timing engine runs from the DMA's CIGAR writer
+to ``axi.awaddr``, and the worst path through a core pin meets with
++454 ps. The walker's path from its walk start and flit
 inputs to the address of the band table's RAM has no register. It is not
 among the 20 worst path ends of the core, so it meets with at least +343 ps
 by the timing engine.

@@ -68,14 +68,13 @@ Missed targets
      - ``make synth-unit UNIT=msw_tb_walk UNIT_PARAMS="PES=64
        TB_STORE_KIB=128 NUM_CORES=16"``
    * - Full default build at 360 MHz
-     - -17 ps by the core's synthesis estimate, on the record parse loop of
-       the walker's segment decoder 2 (``mask_at[9]`` back to itself through
-       the literal mask's shift, its bit count and the next offsets). The
-       timing engine times the same loop at +309 ps with ideal wires, and
-       the walker alone meets with +59 ps. Two forms of the active set's
-       division were tried for the walker's decoders in this round: the
-       first left the walker alone at -141 ps, the second gives the figures
-       above. The loop itself was not changed
+     - -36 ps by the core's synthesis estimate with Z-drop, on the record
+       parse loop of the walker's segment decoder 2 (``cells_at[8]`` back to
+       itself), which Z-drop did not change; the last release gave -17 ps on
+       the same loop (``mask_at[9]``). The timing engine times the build at
+       +227 ps with ideal wires. Two forms of the active set's division were
+       tried for the walker's decoders in the last release, and the loop
+       itself was not changed
      - ``make synth-split``
 
 Limitations and weaknesses
@@ -99,8 +98,8 @@ Limitations and weaknesses
   core 0, which stands for all 16 cores.
 * The timing engine of ``make synth-split`` times every path of the default
   build with ideal wires and an ideal clock, so its slack of the build
-  (+154 ps) is well above the synthesis estimates of the core (-17 ps) and
-  the top (+13 ps), which include wires. No path of the full
+  (+227 ps) is well above the synthesis estimates of the core (-36 ps) and
+  the top (+2 ps), which include wires. No path of the full
   build is timed with wires by one engine. The target also fails if either
   synthesis estimate is negative.
 * The core's timing model is optimistic by 4.30 ps at one port bit
@@ -130,6 +129,13 @@ Limitations and weaknesses
   its slot. The proofs of the scheduler show this at 4 and 8 cores; at 16
   cores it is checked by assertions in simulation. The host bench does not
   check the contents of a retried job's context; only the top-level tests do.
+* The scheduler's layout at 4 cores of 16 PEs needs a 40% die for the pins
+  that Z-drop's summary relay and run messages added (4,593 port bits), and
+  its hold slack at the slow corner is +2 ps (``make pnr-sched``). The
+  scheduler alone meets the clock with +2 ps at the default size (``make
+  synth-unit UNIT=msw_sched``), down from +35 ps before Z-drop, on its
+  existing dispatch path; Z-drop added 4,981 register bits, 2,160 of them
+  the summary fields of each core's event register.
 * The scheduler's descriptor check holds up to five descriptors, and each of
   its stages carries the descriptor's fields of the job record, about 2,680
   flops at any core count, because the DMA's queue frees a descriptor when
@@ -303,13 +309,15 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
-* The full ``make coverage`` was not run after this round's RTL changes, so
-  its figures (97.7% of lines, 97.3% of branches, 78 of 79 cover points)
-  are from the release before, and the cover points added since (the
-  UNREACHED bin and the PE checker's cover of an activity count that ends
-  at a late row load) have not been counted in it. A run was stopped
-  before its end, because the walker bench did not build for coverage
-  until its cover bind followed the walker's split.
+* The full ``make coverage`` was not run after the last two rounds' RTL
+  changes, the adaptive band's follow-up and Z-drop, so its figures (97.7%
+  of lines, 97.3% of branches, 78 of 79 cover points) are from the release
+  before them. Z-drop's lines and the cover points added since (the
+  UNREACHED bin, the PE checker's cover of an activity count that ends at a
+  late row load, and the Z-drop points of the test plan) are counted only
+  where ``make coverage-ci`` runs them; the completion's Z-drop points and
+  the commit wait's points are hit only by top-level tests and are not
+  measured. The full run must pass before the next release.
 * One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
