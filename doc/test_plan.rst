@@ -592,7 +592,8 @@ cases on a design that ignores the field.
        and 16 cores (4 at the small build), in three modes, with traceback
        and score-only, static and adaptive, and drops on a one-word CIGAR
        buffer that the trailing soft clip overflows. Also on seed 2 with
-       drawn memory latency and host stalls (``top_zdrop_pairs_traffic``)
+       drawn memory latency and host stalls, at the small build only
+       (``top_c4p16s32_zdrop_pairs_traffic``)
    * - ``top_zdrop_rows``
      - Drop rows at a core's first row, at a pass's first row, in pass 0,
        in the last pass, at the last row and at row 1 against B at row 0
@@ -611,8 +612,8 @@ cases on a design that ignores the field.
        model's cells of passes 0 to min(p\ :sub:`Z` + 1, P - 1), and
        ``PERF_ACTIVE`` between the schedule of those passes and that of one
        more pass, with the example of Passes and transfers. Also on seed 2
-       with drawn memory latency and host stalls, ``PERF_ACTIVE`` unchecked
-       (``top_zdrop_cells_traffic``)
+       with drawn memory latency and host stalls, ``PERF_ACTIVE`` unchecked,
+       at the small build only (``top_c4p16s32_zdrop_cells_traffic``)
    * - ``top_zdrop_latency``
      - Dropping jobs at 200 to 320 cycles of memory latency with random
        gaps, each followed at once by a job in the same slot, both exact,

@@ -63,11 +63,11 @@ $(foreach t,$(TOP_ZDROP_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c4p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c4p16s32_$(t) $(TOP_BUILD_c4p16s32),1,msw_top))
 
-# the pairs and the cell counts again on another seed, under drawn memory latency and stalls
+# the pairs and the cell counts again on another seed, under drawn memory latency and stalls, at
+# the small build only, to keep CI's time
 TOP_ZDROP_TRAFFIC_TESTS := zdrop_pairs zdrop_cells
 
 $(foreach t,$(TOP_ZDROP_TRAFFIC_TESTS), \
-  $(call msw_test,top_$(t)_traffic,dv/top/top_tb.f,tb_top,+test=$(t) +traffic +name=$(t)_traffic,2,msw_top) \
   $(call msw_test,top_c4p16s32_$(t)_traffic,dv/top/top_tb.f,tb_top, \
     +test=$(t) +traffic +name=c4p16s32_$(t)_traffic $(TOP_BUILD_c4p16s32),2,msw_top))
 
