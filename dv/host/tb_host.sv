@@ -395,6 +395,7 @@ module tb_host
         if (band_timer[core] == 0) begin
           core_evt_valid[core] <= 1'b1;
           core_evt[core] <= '{
+              default: '0,
               kind: CORE_EVT_BAND,
               slot: ctx.slot,
               epoch: ctx.epoch,
@@ -415,6 +416,7 @@ module tb_host
         if (result_timer[core] == 0) begin
           core_evt_valid[core] <= 1'b1;
           core_evt[core] <= '{
+              default: '0,
               kind: CORE_EVT_RESULT,
               slot: ctx.slot,
               epoch: ctx.epoch,
@@ -433,6 +435,7 @@ module tb_host
         if (walk_timer[core] == 0) begin
           core_evt_valid[core] <= 1'b1;
           core_evt[core] <= '{
+              default: '0,
               kind: CORE_EVT_WALK_DONE,
               slot: ctx.slot,
               epoch: ctx.epoch,
@@ -451,6 +454,7 @@ module tb_host
         if (error_timer[core] == 0) begin
           core_evt_valid[core] <= 1'b1;
           core_evt[core] <= '{
+              default: '0,
               kind: CORE_EVT_ERROR,
               slot: ctx.slot,
               epoch: ctx.epoch,
@@ -471,6 +475,7 @@ module tb_host
           core_evt_valid[core] <= 1'b1;
           if (stale_band) stale_band_sent++;
           core_evt[core] <= '{
+              default: '0,
               kind: stale_band ? CORE_EVT_BAND : CORE_EVT_RESULT,
               slot: stale_ctx[core].slot,
               epoch: stale_ctx[core].epoch,
