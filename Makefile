@@ -37,7 +37,8 @@ include $(sort $(wildcard dv/*/tests.mk))
 
 # The longest tests start first, so that on two job slots none of them is left running
 # alone at the end. The list holds the longest runs of the test and coverage steps.
-TEST_LONG := top_wdog_handoff16 top_crc_cost top_abort_restart top_perf_score16 \
+TEST_LONG := top_zdrop_store top_wdog_handoff16 top_crc_cost top_perf_onecore16_zdrop \
+  top_perf_score16_zdrop top_abort_restart top_perf_score16 top_zdrop_retry top_zdrop_slice_err \
   top_perf_score16_band top_cigar_poison top_watchdog_hold top_err_desc_beat \
   top_c8p64s32_store_behind top_wdog_handoff2 top_store_double top_sram_single top_sram_double \
   top_corr_once top_store_neighbour top_crc top_c4p32s64_random top_c8p64s32_random top_step_count \
