@@ -338,6 +338,13 @@ Limitations and weaknesses
   above. The gap rate tests draw their sequences from
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
+* CI's time on two processors is close to its 60-minute goal. The last
+  two-core run, of a commit before the final one, took 58 min 29 s while
+  the machine's other processors were busy, and its coverage step lacked
+  the host bench, whose build then failed. The final tree was not run whole
+  on two processors; its coverage and mutant steps were (Continuous
+  integration). Z-drop added about 1,600 processor seconds to CI, most of
+  it the top-level Z-drop tests at the default build (about 40 s each).
 * ``scripts/one_cpu.sh`` keeps its processor locks in the checkout's build
   folder (``CPU_LOCKS``), so makes in two checkouts on one machine may hold
   the same processor and each runs slower. A make started with ``CPU_LOCKS``
@@ -347,7 +354,7 @@ Limitations and weaknesses
   of ``COV_CI_BENCHES`` and leaves out the top-level bench and
   ``tb_lane_core_16``, because the full ``make coverage`` took 9,880 of the
   14,818 processor seconds of a two-core clean-clone CI run before. In the
-  two-core run of this release ``make coverage-ci`` took 1,509 processor
-  seconds. The cover points that only the benches outside it hit are listed
+  last two-core run of this release ``make coverage-ci`` took 1,069
+  processor seconds without the host bench (Continuous integration). The cover points that only the benches outside it hit are listed
   for the CI run in ``coverage/cover_points_ci.txt``, and the full ``make
   coverage`` must pass before each release.
