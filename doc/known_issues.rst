@@ -309,15 +309,16 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
-* The full ``make coverage`` was not run after the last two rounds' RTL
-  changes, the adaptive band's follow-up and Z-drop, so its figures (97.7%
-  of lines, 97.3% of branches, 78 of 79 cover points) are from the release
-  before them. Z-drop's lines and the cover points added since (the
-  UNREACHED bin, the PE checker's cover of an activity count that ends at a
-  late row load, and the Z-drop points of the test plan) are counted only
-  where ``make coverage-ci`` runs them; the completion's Z-drop points and
-  the commit wait's points are hit only by top-level tests and are not
-  measured. The full run must pass before the next release.
+* The full ``make coverage`` of the Z-drop RTL fails. It reaches 97.9% of
+  lines and 97.5% of branches and hits 101 of 103 cover points, but
+  ``cov_abort_settle`` (a job stopped while its commit waits for the slot's
+  reads and cores) is hit by no test, and three tests fail in the coverage
+  build only, while they pass in ``make test``: ``top_zdrop_store`` finds
+  no store case of one kind in global mode at 16 rows on Verilator's draw,
+  and ``zdrop_random`` and ``zdrop_random_init`` report a drop unit result
+  that differs from the model on one job each (``random 50`` and
+  ``random 72``). The last two were not investigated, so a difference of
+  the drop unit that only Verilator's scheduling shows is not ruled out.
 * One of the 79 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
