@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/pe/pe.f
 -f dv/models/models.f
 dv/ref/msw_ref_pkg.sv

@@ -505,25 +505,7 @@ module tb_lane_core
            ));
   endtask
 
-  function automatic string summary_string(input zdrop_sum_t sum);
-    return $sformatf(
-        "pass %0d B %0s%0d (%0d,%0d) %s%0d end %0s%0d col %0d",
-        sum.pass,
-        sum.best_found ? "" : "none ",
-        $signed(
-            sum.best_h
-        ),
-        sum.best_row,
-        sum.best_col,
-        sum.dropped ? "drop " : "no drop ",
-        sum.drop_row,
-        sum.end_found ? "" : "none ",
-        $signed(
-            sum.end_h
-        ),
-        sum.end_col
-    );
-  endfunction
+  `include "msw_zdrop_sum_string.svh"
 
   // the scheduler's relay of band decisions to every core of the group, in order
   int         band_step;

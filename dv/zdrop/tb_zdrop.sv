@@ -298,25 +298,7 @@ module tb_zdrop
     end
   endfunction
 
-  function automatic string summary_string(input zdrop_sum_t sum);
-    return $sformatf(
-        "pass %0d B %0s%0d (%0d,%0d) %s%0d end %0s%0d col %0d",
-        sum.pass,
-        sum.best_found ? "" : "none ",
-        $signed(
-            sum.best_h
-        ),
-        sum.best_row,
-        sum.best_col,
-        sum.dropped ? "drop " : "no drop ",
-        sum.drop_row,
-        sum.end_found ? "" : "none ",
-        $signed(
-            sum.end_h
-        ),
-        sum.end_col
-    );
-  endfunction
+  `include "msw_zdrop_sum_string.svh"
 
   // offsets of the passes, as the core's offset ring gives them
   int lo_table[64];

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/pkg/msw_pkg.sv
 rtl/common/msw_ram_1r1w.sv
 rtl/common/msw_fifo.sv
