@@ -43,6 +43,10 @@ interface msw_dma_job_if;
   logic       [ 1:0] flushed_resp;
   logic       [63:0] flushed_first;
 
+  // slots whose job has its result and waits to commit: the DMA requests none of their
+  // sequence bursts and drops their late beats, and open_slots shows when their reads are in
+  core_mask_t        settle_slots;
+
   // job stop after an abort: the DMA drops the slot's work and answers when its transfers are
   // in, or when they have been waited for long enough
   logic              stop_valid;
@@ -96,6 +100,7 @@ interface msw_dma_job_if;
       input stop_open,
       input open_slots,
       input buffer_up,
+      output settle_slots,
       output cpl_valid,
       output cpl,
       input cpl_ready
@@ -140,6 +145,7 @@ interface msw_dma_job_if;
       output stop_open,
       output open_slots,
       output buffer_up,
+      input settle_slots,
       input cpl_valid,
       input cpl,
       output cpl_ready

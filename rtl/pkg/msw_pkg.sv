@@ -409,6 +409,11 @@ package msw_pkg;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+
+  // Failure code of a poisoned CIGAR staging word between the DMA and the scheduler. It reuses
+  // EXOKAY's encoding, which cannot reach them because the DMA maps EXOKAY to OKAY at its ports.
+  localparam logic [1:0] FAIL_POISONED = 2'b01;
 
   // SECDED (39,32)
   localparam int ECC_DATA_W = 32;

@@ -606,6 +606,7 @@ module msw_sched
 
   assign dma.stop_valid = stop_valid_q;
   assign dma.stop_slot  = stop_slot_q;
+  assign dma.settle_slots = '0;
 
   // completion entries
   logic                   cpl_valid_q;
