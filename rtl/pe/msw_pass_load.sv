@@ -57,6 +57,7 @@ module msw_pass_load
   } load_state_e;
 
   load_state_e               state;
+  logic                      started;
   pass_t                     pass;
   logic        [        1:0] requests;
   logic        [        1:0] responses;
@@ -212,6 +213,7 @@ module msw_pass_load
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state         <= LOAD_IDLE;
+      started       <= 1'b0;
       pass          <= '0;
       requests      <= '0;
       responses     <= '0;
@@ -231,8 +233,12 @@ module msw_pass_load
       if (load_accept && load_active && !edge_skip) edges_loaded <= edges_loaded + 1'b1;
       case (state)
         LOAD_IDLE: begin
-          if (enable) begin
+          // The enable is held until the last core has filled its spill row, which can take
+          // longer than the whole load. A second start would load pass 0 again and then wait
+          // for a shadow row that the first load still holds.
+          if (enable && !started) begin
             state     <= LOAD_FETCH;
+            started   <= 1'b1;
             pass      <= '0;
             requests  <= '0;
             responses <= '0;
