@@ -47,6 +47,7 @@ module msw_pass_ctrl_chk
     input logic                             step_issue,
     input pass_t                            step_pass,
     input logic                             load_request,
+    input logic                             load_idle,
     input pass_t                            loading_pass,
     input logic signed [          STEP_W:0] step_limit,
     input logic                             sum_valid,
@@ -159,6 +160,19 @@ module msw_pass_ctrl_chk
   table_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) table_read |-> !announce)
   else $error("%m: band table read during a write");
+
+  // the pass load starts once a job
+  logic load_idle_before;
+  logic load_begun;
+  always_ff @(posedge clk) begin
+    load_idle_before <= load_idle;
+    if (!rst_n || start) load_begun <= 1'b0;
+    else if (load_idle_before && !load_idle) load_begun <= 1'b1;
+  end
+
+  load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (load_begun && load_idle_before) |-> load_idle)
+  else $error("%m: pass load started a second time in one job");
 
   // z-drop: relays in pass order, no pass before the relay two passes back, none after the last
   relay_in_order :

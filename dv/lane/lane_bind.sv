@@ -69,6 +69,7 @@ bind msw_pass_ctrl msw_pass_ctrl_chk #(
     .step_issue    (advance_next && u_step.pop_next),
     .step_pass     (u_step.pass2),
     .load_request  (u_load.rd_req_valid),
+    .load_idle     (u_load.state == u_load.LOAD_IDLE),
     .loading_pass  (u_load.pass),
     .step_limit    (step_limit),
     .sum_valid     (zd_sum_valid),

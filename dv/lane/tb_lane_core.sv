@@ -1040,6 +1040,33 @@ module tb_lane_core
     run_job(new_job, group_log2, "N codes everywhere");
   endtask
 
+  // A band far left of the target keeps the last core filling its spill row before the first
+  // step for longer than the load of two passes takes, so the pass controller is still loading
+  // when the loader has finished.
+  task automatic load_once_jobs(input int group_log2);
+    ref_job_t new_job;
+    int rows;
+    int query_len[4];
+    rows = PES << group_log2;
+    query_len = '{rows + 4, rows, 2 * rows + 4, 3 * rows + 1};
+    for (int mode = 0; mode < 3; mode++) begin
+      foreach (query_len[n]) begin
+        new_job = make_job(mode, query_len[n], 100, -700, 1024);
+        new_job.gap_open = 11;
+        new_job.gap_extend = 1;
+        for (int q = 0; q < 5; q++)
+        for (int t = 0; t < 5; t++)
+        new_job.matrix[q*5+t] = (q == 4 || t == 4) ? -1 : ((q == t) ? 2 : -4);
+        if (!ref_valid(new_job, NUM_CORES, group_log2)) begin
+          fail($sformatf("%0d rows mode %0d: job rejected by the model", query_len[n], mode));
+          total_errors++;
+          continue;
+        end
+        run_job(new_job, group_log2, $sformatf("long load, %0d rows, mode %0d", query_len[n], mode));
+      end
+    end
+  endtask
+
   // boundary row of pass 0 starting next to a target word edge
   task automatic boundary_jobs(input int group_log2);
     ref_job_t new_job;
@@ -1402,6 +1429,10 @@ module tb_lane_core
       "core_directed": begin
         directed_jobs(0);
         directed_jobs(1);
+      end
+      "core_load_once": begin
+        load_once_jobs(0);
+        load_once_jobs(1);
       end
       "core_boundary": begin
         boundary_jobs(0);

@@ -49,3 +49,5 @@ $(call msw_test,lane_pass_result,dv/lane/pass_result.f,tb_pass_result,+jobs=600 
 # rows from the column -1 boundary under a busy memory, whose row bests restart at that step
 $(call msw_test,lane_core_zdrop_edge,dv/lane/lane_core.f,tb_lane_core,+test=core_zdrop_edge,2)
 $(call msw_test,lane_core_zdrop16,dv/lane/lane_core_16.f,tb_lane_core_16,+test=core_zdrop16,8)
+# a band far left of the target, so the job is still loading after its two passes are in
+$(call msw_test,lane_core_load_once,dv/lane/lane_core.f,tb_lane_core,+test=core_load_once,1)
