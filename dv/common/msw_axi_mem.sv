@@ -129,6 +129,9 @@ module msw_axi_mem #(
   int beat_writes[longint unsigned];
   bit written[longint unsigned];
 
+  // ranges that answer EXOKAY
+  error_range_t exokay_by_range[$];
+
   // host-side access
 
   function automatic byte unsigned peek(input longint unsigned addr);
@@ -211,6 +214,50 @@ module msw_axi_mem #(
     latency_max = cycles;
     ready_permille = 0;
     valid_gap_permille = 0;
+  endfunction
+
+  // a beat or write that no error range claims answers EXOKAY inside the range, which counts once
+  // per burst like an error range
+  function automatic void add_exokay(input longint unsigned lo, input longint unsigned hi,
+                                     input bit is_write, input int count);
+    error_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.is_write = is_write;
+    range.resp = 2'b01;
+    range.count = count;
+    exokay_by_range.push_back(range);
+  endfunction
+
+  function automatic void exokay_reads(input longint unsigned addr, input int beats,
+                                       inout logic [1:0] resp[$]);
+    bit counted[int];
+    for (int beat = 0; beat < beats; beat++) begin
+      if (resp[beat] != 2'b00) continue;
+      foreach (exokay_by_range[k]) begin
+        if (!exokay_by_range[k].is_write && exokay_by_range[k].count != 0 &&
+            addr + beat * BEAT_BYTES <= exokay_by_range[k].hi &&
+            addr + beat * BEAT_BYTES + BEAT_BYTES - 1 >= exokay_by_range[k].lo) begin
+          resp[beat] = 2'b01;
+          counted[k] = 1;
+          break;
+        end
+      end
+    end
+    foreach (counted[k]) if (exokay_by_range[k].count > 0) exokay_by_range[k].count--;
+  endfunction
+
+  function automatic logic [1:0] exokay_write(input longint unsigned lo, input longint unsigned hi,
+                                              input logic [1:0] resp);
+    if (resp != 2'b00) return resp;
+    foreach (exokay_by_range[k]) begin
+      if (exokay_by_range[k].is_write && exokay_by_range[k].count != 0 &&
+          lo <= exokay_by_range[k].hi && hi >= exokay_by_range[k].lo) begin
+        if (exokay_by_range[k].count > 0) exokay_by_range[k].count--;
+        return 2'b01;
+      end
+    end
+    return resp;
   endfunction
 
   // transfer rules
@@ -308,6 +355,7 @@ module msw_axi_mem #(
       last_error_addr  = araddr;
       last_error_beats = read.beats;
     end
+    exokay_reads(araddr, read.beats, read.resp);
     if (first_read_cycle < 0) first_read_cycle = cycle;
     read_count++;
     reads.push_back(read);
@@ -323,6 +371,7 @@ module msw_axi_mem #(
     write.held = held_for(awaddr, awaddr + write.beats * BEAT_BYTES - 1, 1);
     check_burst("AW", awaddr, write.beats, awsize, awburst);
     if (write.resp != 2'b00) write_error_count++;
+    write.resp = exokay_write(awaddr, awaddr + write.beats * BEAT_BYTES - 1, write.resp);
     if (first_write_cycle < 0) first_write_cycle = cycle;
     write_count++;
     writes.push_back(write);
@@ -340,7 +389,8 @@ module msw_axi_mem #(
         if (!write_beats[0].strb[k]) continue;
         if (check_writes && !write_allowed(base + k))
           protocol_error($sformatf("write to 0x%0h outside every buffer", base + k));
-        if (writes[0].resp == 2'b00) begin
+        // EXOKAY is a success, so its data is stored
+        if (!writes[0].resp[1]) begin
           memory[base+k]  = write_beats[0].data[8*k+:8];
           written[base+k] = 1;
         end

@@ -96,3 +96,10 @@ $(call msw_test,top_c4p16s32_zdrop_wait,dv/top/top_tb.f,tb_top, \
   +test=zdrop_wait +name=c4p16s32_zdrop_wait $(TOP_BUILD_c4p16s32),1,msw_top)
 $(call msw_test,top_c4p16s32_zdrop_wait2,dv/top/top_tb.f,tb_top, \
   +test=zdrop_wait2 +name=c4p16s32_zdrop_wait2 $(TOP_BUILD_c4p16s32),1,msw_top)
+
+# EXOKAY answers on each kind of transfer, and completion writes that go on past failed entries,
+# at 2 cores of 16 PEs with 32 KiB stores
+TOP_RESPONSE_TESTS := exokay_desc exokay_seq exokay_cigar exokay_cpl cpl_continue cpl_continue2
+
+$(foreach t,$(TOP_RESPONSE_TESTS), \
+  $(call msw_test,top_c2p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c2p16s32_$(t) $(TOP_BUILD_c2p16s32),1,msw_top))
