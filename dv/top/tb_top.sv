@@ -1069,6 +1069,7 @@ module tb_top;
   `include "msw_top_zdrop_wait_tests.svh"
   `include "msw_top_band_tests.svh"
   `include "msw_top_zdrop_tests.svh"
+  `include "msw_top_load_tests.svh"
 
   initial begin
     int seed;

@@ -96,3 +96,11 @@ $(call msw_test,top_c4p16s32_zdrop_wait,dv/top/top_tb.f,tb_top, \
   +test=zdrop_wait +name=c4p16s32_zdrop_wait $(TOP_BUILD_c4p16s32),1,msw_top)
 $(call msw_test,top_c4p16s32_zdrop_wait2,dv/top/top_tb.f,tb_top, \
   +test=zdrop_wait2 +name=c4p16s32_zdrop_wait2 $(TOP_BUILD_c4p16s32),1,msw_top)
+
+# a band far left of its window over two and three passes, and late target beats of a committed
+# job on one slot, at the default build and at 2 cores of 16 PEs with 32 KiB stores
+TOP_LOAD_TESTS := load_once late_beats
+
+$(foreach t,$(TOP_LOAD_TESTS), \
+  $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
+  $(call msw_test,top_c2p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c2p16s32_$(t) $(TOP_BUILD_c2p16s32),1,msw_top))
