@@ -778,6 +778,43 @@
     rated_job(0, "gap walk");
   endtask
 
+  // local pair of match runs with gap runs put into the target and the query in turn, under
+  // gap penalties low enough that the best path crosses every gap run
+  task automatic local_gap_rate_job(input int query_len, input int width, input int gap_min,
+                                    input int gap_max, input int run_min, input int run_max);
+    byte unsigned query[$];
+    byte unsigned target[$];
+    byte unsigned base;
+    int length;
+    bit into_target;
+    job = blank_job;
+    job.mode = REF_MODE_LOCAL;
+    set_matrix(job);
+    job.gap_open = 1;
+    job.gap_extend = 1;
+    into_target = 1;
+    while (query.size() < query_len) begin
+      length = $urandom_range(run_min, run_max);
+      for (int n = 0; n < length && query.size() < query_len; n++) begin
+        base = byte'($urandom_range(0, 3));
+        query.push_back(base);
+        target.push_back(base);
+      end
+
+      length = $urandom_range(gap_min, gap_max);
+      for (int n = 0; n < length && query.size() < query_len; n++) begin
+        if (into_target) target.push_back(byte'($urandom_range(0, 3)));
+        else query.push_back(byte'($urandom_range(0, 3)));
+      end
+      into_target = !into_target;
+    end
+    job.query = query;
+    job.target = target;
+    job.band_width = width;
+    job.band_lo = -(width / 2);
+    rated_job(0, "local gap walk");
+  endtask
+
   // cells whose pointers the walk reads, from the reference path
   task automatic mark_path();
     int i;
@@ -1196,6 +1233,7 @@
         rate_threshold = !$test$plusargs("no_threshold");
         gap_rate_job(600, 64, 24, 60);
         gap_rate_job(600, 200, 80, 150);
+        repeat (4) local_gap_rate_job(768, 240, 25, 45, 60, 100);
       end
       "raw": begin
         for (int n = 0; n < count; n++) raw_job($urandom_range(40, 100), $urandom_range(16, 48));
