@@ -608,11 +608,11 @@ the dropped flag, and discards it when pass k does not run. A job with Z = 0
 knows at dispatch that every pass runs. No core reads a slice of a pass that
 it does not start, so no poisoned word of such a slice can fail the run.
 
-A job with Z above 0 commits only when the DMA shows no read open for its
-slot and no core of its group is busy, so the shared-buffer writes of all
-its cores, the unread spill writes included, have been acknowledged. A late
-read beat or spill write can then never reach the next job of the slot,
-whatever its epoch.
+A job of any Z commits only when the DMA shows no read open for its slot and
+no core of its group is busy, so the shared-buffer writes of all its cores,
+the unread spill writes included, have been acknowledged. A late read beat or
+spill write can then never reach the next job of the slot, whatever its
+epoch.
 
 The end of the job follows the reduction over the clockwise ring as for
 Z = 0, but the last core takes the end cell from its drop unit: B for a
@@ -1046,13 +1046,15 @@ wait for the slot's failure or dispatch, whose paths are long, so a message
 picked in such a cycle is dropped at the output a cycle later. This takes 37
 register bits per slot and 20 for the message.
 
-A job with Z above 0 does not go from its result, or from its flushed CIGAR,
-straight to its completion entry. Its slot waits in a state of its own, in
-which the watchdog still runs and a failure or an abort still stops the job,
-until the DMA has no transfer open for the slot and no core of the group is
-busy, both seen a cycle late. Neither can start again while the slot waits,
-so the late view is safe. The completion then takes ``dropped`` and
-``drop_row`` from the result event, and both stay 0 for a job with Z = 0.
+A job does not go from its result, or from its flushed CIGAR, straight to its
+commit. Its slot waits in a state of its own, in which the watchdog still
+runs and a failure or an abort still stops the job, until the DMA has no
+transfer open for the slot and no core of the group is busy, both seen a cycle
+late. Neither can start again while the slot waits, so the late view is safe.
+The job then commits, which stops its watchdog and ends the effect of aborts,
+and keeps its cores until its completion entry is queued. The completion takes
+``dropped`` and ``drop_row`` from the result event, and both stay 0 for a job
+with Z = 0.
 
 Synthesized alone, the scheduler with the summary relay and the run messages
 has 74,652 cells and 18,985 register bits at the default size and meets the

@@ -297,9 +297,10 @@ Completion ring
 The completion ring holds 2\ :sup:`n` entries of 32 bytes, where n is
 ``CQ_SIZE_LOG2`` and lies in [1, 15]. A ring of 2\ :sup:`16` entries is not
 supported because its full and empty states cannot be told apart with 16-bit
-indices. Completions are numbered in the order in which jobs commit, counting
-from 0 after reset. Completion e has the ring position e mod 2\ :sup:`n` and
-is written to ``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
+indices. Completions are numbered in the order in which their entries are
+queued to the completion writer, counting from 0 after reset. Completion e has
+the ring position e mod 2\ :sup:`n` and is written to
+``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
 ``e - CQ_HEAD`` (modulo 2\ :sup:`16`) is less than 2\ :sup:`n`. Otherwise
 the completion writer waits for the host to advance ``CQ_HEAD``.
 
@@ -309,9 +310,9 @@ only entries below ``CQ_TAIL``. The phase bit of an entry is 1 in the first
 pass through the ring after reset and toggles at each wrap. A host can
 therefore also poll the ring memory.
 
-A job that cannot queue its completion keeps its cores and its watchdog keeps
-counting. The host must therefore consume completions and should size the
-completion ring no smaller than the descriptor ring.
+A job that cannot queue its completion keeps its cores. The host must
+therefore consume completions and should size the completion ring no smaller
+than the descriptor ring.
 
 Descriptor
 ----------
@@ -770,9 +771,7 @@ and their data is discarded. A SLVERR or DECERR on the read of a slice fails
 the run only once the slice's pass is known to run, and never for a pass that
 does not run, so the status never depends on when the drop became known. No core
 reads such a slice from the shared buffer. The RAS manager logs these
-responses as any other. The job commits only once every read of its run has
-returned and every shared-buffer write of its cores has been acknowledged, so
-no data of the job reaches the next job of its slot.
+responses as any other.
 
 The watchdog limit is computed from all P passes, whether or not the job
 drops. A retry runs the job again from pass 0 with no running best and gives
@@ -1049,12 +1048,14 @@ Commit
 ~~~~~~
 
 A job commits when its result is final, all B responses of its CIGAR writes
-have arrived and its completion entry has been queued to the completion writer.
-A job with Z above 0 also waits until every read of its run has returned and
-every shared-buffer write of its cores has been acknowledged (Z-drop).
-From then on its watchdog is stopped and aborts have no effect on it. The
-completion write follows, and the entry is published as described under
-Completion ring.
+have arrived, every read of its run has returned and every shared-buffer write
+of its cores has been acknowledged, so no data of the job reaches the next job
+of its slot. Once the result is final, the DMA requests no further part of the
+job's sequences and discards the late beats of its reads. At commit the
+watchdog stops, and aborts have no effect on the job from then on. The job
+keeps its cores until its completion entry has been queued to the completion
+writer. The completion write follows, and the entry is published as described
+under Completion ring.
 
 Retry
 ~~~~~
@@ -1116,9 +1117,9 @@ whose request for a core is raised when that core's traceback memories
 reported uncorrectable errors in two job runs, or when its count of corrected
 locations (see `RAS log and counters`_) passes ``RAS_CORR_THRESH``. A
 request takes effect only when the core is idle, that is after its current
-job has committed or its group has been stopped. The core then shows in
-``RAS_ISOLATED``, is not allocated, and its ring stop forwards traffic in both
-directions and delivers nothing locally.
+job has queued its completion entry or its group has been stopped. The core
+then shows in ``RAS_ISOLATED``, is not allocated, and its ring stop forwards
+traffic in both directions and delivers nothing locally.
 
 Uncorrectable errors count once per job run of a core, because a walk reads a
 damaged word many times and the retry rewrites the store. A single upset
