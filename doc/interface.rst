@@ -681,7 +681,8 @@ run. Word w counts from the end of the alignment (w = 0 is the last run) and
 is written to ``cigar_addr + 4 * (cap - 1 - w)``, where cap is the
 descriptor's ``cigar_cap``. A CIGAR of n words therefore lies in forward order
 in the n words that end at the end of the buffer, starting at
-``cigar_first = cigar_addr + 4 * (cap - n)``.
+``cigar_first = cigar_addr + 4 * (cap - n)``. A job that completes OK writes
+no word of its buffer below ``cigar_first``.
 
 When n is larger than cap, the words with w ≥ cap are discarded, the buffer
 holds the last cap runs in forward order, and the job completes with status
@@ -959,7 +960,7 @@ Completion entry
      - all four
      - n
      - ``cigar_addr + 4*(cap-n)``
-   * - OK, empty local result
+   * - OK, empty local result, with or without ``score_only``
      - 0
      - all 0
      - 0
@@ -1079,8 +1080,9 @@ and then frees the cores. The host buffer of a failed or aborted job may hold
 CIGAR words of the failed run, but never outside the buffer.
 
 The wait for the outstanding transfers lasts at most
-``2 * WDOG_LATENCY + 64`` cycles, so a memory that never answers cannot keep
-a job from completing. If transfers are still open then, the job goes on to
+``2 * WDOG_LATENCY + 64`` cycles, with the value that ``WDOG_LATENCY`` holds
+during the wait, so a memory that never answers cannot keep a job from
+completing. If transfers are still open then, the job goes on to
 its retry or completion as usual, the RAS log records an event of kind
 WATCHDOG from the DMA with the slot in its info field, and the group's cores
 are not allocated again until the last of those transfers has returned. A
@@ -1106,8 +1108,10 @@ While ``CTRL.drain`` is 1 no first-time descriptor is dispatched or completed.
 Retries still dispatch, and running jobs go on to commit. The drain is done
 when no job is running, waiting for its retry or waiting for its completion
 write to be published. ``STATUS.draining`` is 1 while the drain is not done,
-and the ``drain_done`` interrupt bit is set when it becomes done. Clearing
-``CTRL.drain`` resumes dispatch.
+and the ``drain_done`` interrupt bit is set when it becomes done. A drain set
+while no job is running, waiting for its retry or waiting for its completion
+write is done at once and sets ``drain_done``. Clearing ``CTRL.drain``
+resumes dispatch.
 
 Isolation
 ~~~~~~~~~
@@ -1154,7 +1158,8 @@ DMA transfers
 -------------
 
 Bursts use INCR, 32-byte beats and a start address that is a multiple
-of 32 bytes, and never crosses a 4 KiB boundary. At most 16 reads are
+of 32 bytes, and never crosses a 4 KiB boundary. A sequence fetch reads only
+the 32-byte beats that hold bases of its sequence. At most 16 reads are
 outstanding. A sequence fetch that a 4 KiB boundary splits issues its next
 burst on the ARID of its open burst, so that the two return in order, and
 every other read takes an ARID with no read outstanding. Read data may return
@@ -1311,7 +1316,9 @@ data.
      - ``DQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed
+       entry. Writing 1 to bit 0 clears bit 0 only. The response and
+       position keep their values until the next error.
    * - 0x040
      - ``CQ_BASE_LO``
      - RW
@@ -1341,7 +1348,9 @@ data.
      - ``CQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed
+       entry. Writing 1 to bit 0 clears bit 0 only. The response and
+       position keep their values until the next error.
    * - 0x060
      - ``IRQ_ENABLE``
      - RW
@@ -1461,7 +1470,7 @@ data.
      - ``PERF_JOBS``
      - RO
      - 0
-     - Jobs committed
+     - Completions queued, of any status
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1583,6 +1592,7 @@ the event enters the log.
      - SCHED
      - Job scheduler
 
+The core field of DMA and scheduler entries is free.
 The info field carries detail of the source, such as a RAM address or a ring
 index, and is not checked, apart from the FLIT_DROP entry described in the
 ring link protocol (section "Errors and events") and the LINK_FAIL entry
