@@ -697,7 +697,8 @@ predicts (diagonal, up or left) and across the jump to the previous pass, and
 a move that waits for a row may take the oldest slot that is neither the
 walker's nor being written. The walk reads one row a cycle and sustains one
 move a cycle, diagonal moves and pass jumps included, with the default store.
-Gap runs stay below one move a cycle. When the path leaves a core's top row,
+Gap runs stay below one move a cycle, the more so the closer they lie and the
+fewer PEs a core has. When the path leaves a core's top row,
 the walker sends a handoff to the previous core of the group, or from the
 first core to the last core for the previous pass (see Routing within a
 group). The handoff carries the position, the state, the open CIGAR run, the
@@ -1459,7 +1460,7 @@ make target that measured it.
      - 1.000 at 64, 32 and 16 PEs (``walk_rate``, ``walk_rate_32``, ``walk_rate_16``)
    * - Walker rate on gap runs
      - 1 move per cycle
-     - 0.81 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
+     - 0.79 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +13 ps (``make synth-unit UNIT=msw_pe``)

@@ -18,12 +18,13 @@ Failing tests
      - Reason
    * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
      - The walker stays below one move a cycle on long insertion and deletion
-       runs with the 128 KiB store: 0.962 and 0.989 at 64 PEs, 0.917 and
-       0.973 at 32 PEs, 0.806 and 0.878 at 16 PEs (two jobs each). A change
-       of run needs segments that the previous run did not fetch ahead, the
+       runs with the 128 KiB store: 0.906 to 0.989 at 64 PEs, 0.868 to 0.973
+       at 32 PEs and 0.788 to 0.878 at 16 PEs (six jobs each). A change of
+       run needs segments that the previous run did not fetch ahead, the
        three decoders are then busy with later landings, and a segment can be
        used only once it is complete, because the walk enters it at its last
-       row.
+       row. The rate falls with closer gap runs and with fewer PEs (Traceback
+       code).
    * - ``tbcode_band_16_1024``, ``tbcode_band_32_1024``,
        ``tbcode_band_16_128_four``, ``tbcode_band_16_256_two``
      - The store holds more than half the raw pointer bits of adaptive bands
@@ -43,7 +44,7 @@ Missed targets
      - Best figure
      - Measured by
    * - Walker at one move a cycle on gap runs
-     - 0.81 to 0.88 at 16 PEs, 0.92 to 0.97 at 32 PEs and 0.96 to 0.99 at
+     - 0.79 to 0.88 at 16 PEs, 0.87 to 0.97 at 32 PEs and 0.91 to 0.99 at
        64 PEs. Diagonal runs and pass jumps reach 1.000 at every PE count.
      - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
    * - Walker with a narrow store word
@@ -82,10 +83,11 @@ Limitations and weaknesses
 
 * A walk start spends 38 cycles and a handoff 39 before the first move, at 16
   and at 64 PEs, most of it decoding the first segments (about 14 cycles from
-  taking a segment to its first row). The rate tests count only the cycles
-  after that load, so a walk with many core crossings runs well below one
-  move a cycle overall. At 16 PEs the decoders are about 88% busy on gap runs
-  and about half of the segments they decode are never read.
+  taking a segment to its first row). The rate tests count each walk from its
+  first move to its last, after that load, so a walk with many core crossings
+  runs well below one move a cycle overall. At 16 PEs the decoders are about
+  88% busy on gap runs and about half of the segments they decode are never
+  read.
 * The walker's fetch ahead sees the walk's state five cycles late.
 * Every layout run times its ports from the clock's arrival at one flop of
   the unit at each corner, which stands for the registers of the
