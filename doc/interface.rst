@@ -297,9 +297,10 @@ Completion ring
 The completion ring holds 2\ :sup:`n` entries of 32 bytes, where n is
 ``CQ_SIZE_LOG2`` and lies in [1, 15]. A ring of 2\ :sup:`16` entries is not
 supported because its full and empty states cannot be told apart with 16-bit
-indices. Completions are numbered in the order in which jobs commit, counting
-from 0 after reset. Completion e has the ring position e mod 2\ :sup:`n` and
-is written to ``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
+indices. Completions are numbered in the order in which their entries are
+queued to the completion writer, counting from 0 after reset. Completion e has
+the ring position e mod 2\ :sup:`n` and is written to
+``CQ_BASE + 32 * (e mod 2^n)``. Completion e is written only when
 ``e - CQ_HEAD`` (modulo 2\ :sup:`16`) is less than 2\ :sup:`n`. Otherwise
 the completion writer waits for the host to advance ``CQ_HEAD``.
 
@@ -309,9 +310,9 @@ only entries below ``CQ_TAIL``. The phase bit of an entry is 1 in the first
 pass through the ring after reset and toggles at each wrap. A host can
 therefore also poll the ring memory.
 
-A job that cannot queue its completion keeps its cores and its watchdog keeps
-counting. The host must therefore consume completions and should size the
-completion ring no smaller than the descriptor ring.
+A job that cannot queue its completion keeps its cores. The host must
+therefore consume completions and should size the completion ring no smaller
+than the descriptor ring.
 
 Descriptor
 ----------
@@ -680,7 +681,8 @@ run. Word w counts from the end of the alignment (w = 0 is the last run) and
 is written to ``cigar_addr + 4 * (cap - 1 - w)``, where cap is the
 descriptor's ``cigar_cap``. A CIGAR of n words therefore lies in forward order
 in the n words that end at the end of the buffer, starting at
-``cigar_first = cigar_addr + 4 * (cap - n)``.
+``cigar_first = cigar_addr + 4 * (cap - n)``. A job that completes OK writes
+no word of its buffer below ``cigar_first``.
 
 When n is larger than cap, the words with w ≥ cap are discarded, the buffer
 holds the last cap runs in forward order, and the job completes with status
@@ -770,9 +772,7 @@ and their data is discarded. A SLVERR or DECERR on the read of a slice fails
 the run only once the slice's pass is known to run, and never for a pass that
 does not run, so the status never depends on when the drop became known. No core
 reads such a slice from the shared buffer. The RAS manager logs these
-responses as any other. The job commits only once every read of its run has
-returned and every shared-buffer write of its cores has been acknowledged, so
-no data of the job reaches the next job of its slot.
+responses as any other.
 
 The watchdog limit is computed from all P passes, whether or not the job
 drops. A retry runs the job again from pass 0 with no running best and gives
@@ -960,7 +960,7 @@ Completion entry
      - all four
      - n
      - ``cigar_addr + 4*(cap-n)``
-   * - OK, empty local result
+   * - OK, empty local result, with or without ``score_only``
      - 0
      - all 0
      - 0
@@ -1049,12 +1049,14 @@ Commit
 ~~~~~~
 
 A job commits when its result is final, all B responses of its CIGAR writes
-have arrived and its completion entry has been queued to the completion writer.
-A job with Z above 0 also waits until every read of its run has returned and
-every shared-buffer write of its cores has been acknowledged (Z-drop).
-From then on its watchdog is stopped and aborts have no effect on it. The
-completion write follows, and the entry is published as described under
-Completion ring.
+have arrived, every read of its run has returned and every shared-buffer write
+of its cores has been acknowledged, so no data of the job reaches the next job
+of its slot. Once the result is final, the DMA requests no further part of the
+job's sequences and discards the late beats of its reads. At commit the
+watchdog stops, and aborts have no effect on the job from then on. The job
+keeps its cores until its completion entry has been queued to the completion
+writer. The completion write follows, and the entry is published as described
+under Completion ring.
 
 Retry
 ~~~~~
@@ -1078,8 +1080,9 @@ and then frees the cores. The host buffer of a failed or aborted job may hold
 CIGAR words of the failed run, but never outside the buffer.
 
 The wait for the outstanding transfers lasts at most
-``2 * WDOG_LATENCY + 64`` cycles, so a memory that never answers cannot keep
-a job from completing. If transfers are still open then, the job goes on to
+``2 * WDOG_LATENCY + 64`` cycles, with the value that ``WDOG_LATENCY`` holds
+during the wait, so a memory that never answers cannot keep a job from
+completing. If transfers are still open then, the job goes on to
 its retry or completion as usual, the RAS log records an event of kind
 WATCHDOG from the DMA with the slot in its info field, and the group's cores
 are not allocated again until the last of those transfers has returned. A
@@ -1105,8 +1108,10 @@ While ``CTRL.drain`` is 1 no first-time descriptor is dispatched or completed.
 Retries still dispatch, and running jobs go on to commit. The drain is done
 when no job is running, waiting for its retry or waiting for its completion
 write to be published. ``STATUS.draining`` is 1 while the drain is not done,
-and the ``drain_done`` interrupt bit is set when it becomes done. Clearing
-``CTRL.drain`` resumes dispatch.
+and the ``drain_done`` interrupt bit is set when it becomes done. A drain set
+while no job is running, waiting for its retry or waiting for its completion
+write is done at once and sets ``drain_done``. Clearing ``CTRL.drain``
+resumes dispatch.
 
 Isolation
 ~~~~~~~~~
@@ -1116,9 +1121,9 @@ whose request for a core is raised when that core's traceback memories
 reported uncorrectable errors in two job runs, or when its count of corrected
 locations (see `RAS log and counters`_) passes ``RAS_CORR_THRESH``. A
 request takes effect only when the core is idle, that is after its current
-job has committed or its group has been stopped. The core then shows in
-``RAS_ISOLATED``, is not allocated, and its ring stop forwards traffic in both
-directions and delivers nothing locally.
+job has queued its completion entry or its group has been stopped. The core
+then shows in ``RAS_ISOLATED``, is not allocated, and its ring stop forwards
+traffic in both directions and delivers nothing locally.
 
 Uncorrectable errors count once per job run of a core, because a walk reads a
 damaged word many times and the retry rewrites the store. A single upset
@@ -1153,7 +1158,8 @@ DMA transfers
 -------------
 
 Bursts use INCR, 32-byte beats and a start address that is a multiple
-of 32 bytes, and never crosses a 4 KiB boundary. At most 16 reads are
+of 32 bytes, and never crosses a 4 KiB boundary. A sequence fetch reads only
+the 32-byte beats that hold bases of its sequence. At most 16 reads are
 outstanding. A sequence fetch that a 4 KiB boundary splits issues its next
 burst on the ARID of its open burst, so that the two return in order, and
 every other read takes an ARID with no read outstanding. Read data may return
@@ -1310,7 +1316,9 @@ data.
      - ``DQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed
+       entry. Writing 1 to bit 0 clears bit 0 only. The response and
+       position keep their values until the next error.
    * - 0x040
      - ``CQ_BASE_LO``
      - RW
@@ -1340,7 +1348,9 @@ data.
      - ``CQ_ERROR``
      - RW
      - 0
-     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed entry
+     - 0 error (W1C), 2:1 response, 31:16 ring position of the failed
+       entry. Writing 1 to bit 0 clears bit 0 only. The response and
+       position keep their values until the next error.
    * - 0x060
      - ``IRQ_ENABLE``
      - RW
@@ -1460,7 +1470,7 @@ data.
      - ``PERF_JOBS``
      - RO
      - 0
-     - Jobs committed
+     - Completions queued, of any status
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1582,6 +1592,7 @@ the event enters the log.
      - SCHED
      - Job scheduler
 
+The core field of DMA and scheduler entries is free.
 The info field carries detail of the source, such as a RAM address or a ring
 index, and is not checked, apart from the FLIT_DROP entry described in the
 ring link protocol (section "Errors and events") and the LINK_FAIL entry
