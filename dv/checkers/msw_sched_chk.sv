@@ -272,13 +272,13 @@ module msw_sched_chk
       else if (watched && slot_error[slot] && !slot_poisoned[slot]) link_failed <= 1'b1;
     end
 
-    // no late beat or spill write of a job with Z above 0 reaches the next job of its slot
-    zdrop_commit_settled :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_grant[slot] && slot_zdrop[slot]
+    // no late beat or spill write of a job reaches the next job of its slot
+    every_commit_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_grant[slot]
         && (slot_state[slot] == SLOT_COMPLETE) && (slot_cpl[slot].status inside {
         STATUS_OK, STATUS_TB_OVERFLOW, STATUS_CIGAR_OVERFLOW, STATUS_UNREACHED})
         |-> cores_idle[slot] && !open_slots[slot])
-    else $error("%m: slot %0d commits a job with Z above 0 before its transfers are in", slot);
+    else $error("%m: slot %0d commits a job before its transfers are in", slot);
 
     link_failure_never_good :
     assert property (@(posedge clk) disable iff (!rst_n) cpl_request[slot] && link_failed

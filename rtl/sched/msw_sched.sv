@@ -113,9 +113,11 @@ module msw_sched
   logic        [NUM_CORES-1:0]       host_abort;
   logic        [NUM_CORES-1:0]       cores_idle;
   logic        [NUM_CORES-1:0]       slot_free;
+  logic        [NUM_CORES-1:0]       slot_settle;
 
   for (genvar slot = 0; slot < NUM_CORES; slot++) begin : gen_slot_flags
     assign slot_free[slot] = (slot_state[slot] == SLOT_FREE);
+    assign slot_settle[slot] = (slot_state[slot] == SLOT_SETTLE);
   end
 
   // head of dispatch, with retries, host aborts and the cores' ownership
@@ -503,7 +505,9 @@ module msw_sched
     end
   end
 
-  // a job with Z above 0 waits at commit for its reads and its cores, seen a cycle late
+  // The wait at commit sees the slot's reads and cores a cycle late. The DMA halts the fetch a
+  // cycle after settle_slots rises, and until then its open flag covers any burst still to
+  // be requested, so settled never rises while a read of the slot can still be issued.
   always_ff @(posedge clk) begin
     if (!rst_n) settled <= '0;
     else settled <= cores_idle & ~slot_open[NUM_CORES-1:0];
@@ -606,7 +610,7 @@ module msw_sched
 
   assign dma.stop_valid = stop_valid_q;
   assign dma.stop_slot  = stop_slot_q;
-  assign dma.settle_slots = '0;
+  assign dma.settle_slots = core_mask_t'(slot_settle);
 
   // completion entries
   logic                   cpl_valid_q;

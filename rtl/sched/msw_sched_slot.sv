@@ -66,9 +66,6 @@ module msw_sched_slot
   logic           dropped;
   qlen_t          drop_row;
 
-  // the DMA reports a poisoned CIGAR staging word with the EXOKAY code
-  localparam logic [1:0] FAIL_POISONED = 2'b01;
-
   function automatic status_e dma_status(input logic [1:0] resp);
     case (resp)
       AXI_RESP_DECERR: return STATUS_DMA_DECERR;
@@ -125,12 +122,6 @@ module msw_sched_slot
   assign traceback_lost = result_evt.tb_overflow && !score_only && !result_empty;
   assign cigar_overflow = cigar_words > 28'(info.cigar_cap);
 
-  // a job with Z above 0 commits only once its reads and its cores' writes are in, because a
-  // late beat of a discarded slice could otherwise reach the next job of the slot
-  slot_state_e final_state;
-
-  assign final_state = zdrop ? SLOT_SETTLE : SLOT_COMPLETE;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SLOT_FREE;
@@ -159,7 +150,7 @@ module msw_sched_slot
                   if (result_final) begin
                     if (result_unreached) status <= STATUS_UNREACHED;
                     else status <= traceback_lost ? STATUS_TB_OVERFLOW : STATUS_OK;
-                    state <= final_state;
+                    state <= SLOT_SETTLE;
                   end else if (walk_seen || walk_valid) begin
                     state <= SLOT_FLUSH;
                   end else begin
@@ -172,9 +163,12 @@ module msw_sched_slot
               SLOT_FLUSHED: begin
                 if (flushed_valid) begin
                   status <= cigar_overflow ? STATUS_CIGAR_OVERFLOW : STATUS_OK;
-                  state  <= final_state;
+                  state  <= SLOT_SETTLE;
                 end
               end
+              // The next job of the slot keeps the epoch, so a beat that lands after the commit
+              // would be taken as its own. The job commits only once its slot's reads and its
+              // cores' writes are in.
               default: if (settled) state <= SLOT_COMPLETE;
             endcase
           end
