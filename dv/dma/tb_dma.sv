@@ -543,7 +543,7 @@ module tb_dma;
 
   // a full ring written before the queue is set up, then base, size, tail and enable in one
   // cycle, with the ring starting one entry below a page end
-  task automatic test_desc_preloaded();
+  task automatic test_desc_preloaded(logic [1:0] resp = AXI_RESP_OKAY);
     logic [511:0] entries[$];
     longint base;
     int size_log2;
@@ -560,6 +560,7 @@ module tb_dma;
       entries.push_back(entry);
       for (int b = 0; b < 64; b++) u_mem.poke(base + 64 * n + b, entry[b*8+:8]);
     end
+    if (resp != AXI_RESP_OKAY) u_mem.add_error(base, base + 64 * total - 1, 0, resp, -1);
 
     @(negedge clk);
     cfg.dq_base = base;
@@ -588,7 +589,8 @@ module tb_dma;
 
   // staged CIGAR drained into the host buffer
   task automatic run_cigar(int slot, int group_log2, longint cigar_addr, int cap, int words,
-                           int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0);
+                           int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0,
+                           bit check_words = 1'b1);
     int unsigned cigar[$];
     int ring_words;
     sbuf_addr_t region;
@@ -659,7 +661,7 @@ module tb_dma;
     end
     if (cigar_drained[slot] != 16'(words)) fail("drained count");
 
-    for (int w = 0; w < words && w < cap && expect_resp == AXI_RESP_OKAY; w++) begin
+    for (int w = 0; w < words && w < cap && expect_resp == AXI_RESP_OKAY && check_words; w++) begin
       longint address;
       int unsigned value;
       address = cigar_addr + 4 * (cap - 1 - w);
@@ -688,9 +690,7 @@ module tb_dma;
     join
   endtask
 
-  // a failed CIGAR write and a poisoned staging word, which is reported with the EXOKAY code
-  localparam logic [1:0] FAIL_POISONED = 2'b01;
-
+  // a failed CIGAR write and a poisoned staging word
   task automatic test_cigar_error();
     u_mem.add_error(64'hA_0000_2100, 64'hA_0000_211F, 1, AXI_RESP_SLVERR, -1);
     fork
@@ -1007,6 +1007,80 @@ module tb_dma;
     if (u_mem.beat_writes[base+32*4] != 2) fail("a good entry was written again");
   endtask
 
+
+  // EXOKAY on sequence beats, CIGAR writes and completion writes is taken as OKAY
+  task automatic test_fetch_exokay();
+    u_mem.add_error(64'h1_0000_0000, 64'h1_0000_0FFF, 0, AXI_RESP_EXOKAY, -1);
+    u_mem.add_error(64'h2_0000_0000, 64'h2_0000_1FFF, 0, AXI_RESP_EXOKAY, -1);
+    run_fetch(3, 0, 64'h1_0000_0013, 300, 64'h2_0000_0FE7, 2000);
+    if (fail_count != 0 || ras_count != 0) fail("EXOKAY beat reported as an error");
+  endtask
+
+  // the memory model keeps only OKAY write data, so the words are not compared
+  task automatic test_cigar_exokay();
+    u_mem.add_error(64'hA_0000_0000, 64'hA_0000_1FFF, 1, AXI_RESP_EXOKAY, -1);
+    run_cigar(2, 0, 64'hA_0000_0FF8, 300, 200, 1, AXI_RESP_OKAY, 1'b0, 1'b0);
+    if (fail_count != 0 || ras_count != 0) fail("EXOKAY write response reported as an error");
+  endtask
+
+  // completion ring at a fixed base
+  localparam longint CPL_BASE = 64'hE_0000_0000;
+
+  function automatic cpl_t cpl_entry(int n);
+    cpl_t entry;
+    for (int k = 0; k < 8; k++) entry[k*32+:32] = 32'(n * 8 + k) * 32'h9E37_79B9;
+    entry.phase = 1'b0;
+    return entry;
+  endfunction
+
+  task automatic send_cpl(int n);
+    int waited;
+    @(negedge clk);
+    job.cpl_valid = 1'b1;
+    job.cpl = cpl_entry(n);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!job.cpl_ready && waited < 2000);
+    @(negedge clk);
+    job.cpl_valid = 1'b0;
+    if (waited >= 2000) fail($sformatf("completion %0d never taken", n));
+  endtask
+
+  task automatic set_cpl_ring(int size_log2);
+    cfg.cq_base = CPL_BASE;
+    cfg.cq_size_log2 = 5'(size_log2);
+    cfg.cq_head = '0;
+  endtask
+
+  task automatic wait_cq_tail(int tail);
+    int waited;
+    waited = 0;
+    while (int'(sts.cq_tail) < tail && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (int'(sts.cq_tail) != tail) fail($sformatf("cq tail %0d, expected %0d", sts.cq_tail, tail));
+  endtask
+
+  function automatic int cpl_writes(int n);
+    longint address;
+    address = CPL_BASE + 32 * n;
+    return u_mem.beat_writes.exists(address) ? u_mem.beat_writes[address] : 0;
+  endfunction
+
+  task automatic test_cpl_exokay();
+    set_cpl_ring(3);
+    u_mem.add_error(CPL_BASE, CPL_BASE + 32 * 8 - 1, 1, AXI_RESP_EXOKAY, -1);
+    for (int n = 0; n < 6; n++) send_cpl(n);
+    wait_cq_tail(6);
+    for (int n = 0; n < 6; n++) begin
+      if (cpl_writes(n) != 1) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+    end
+    if (sts.cq_error || ras_count != 0) fail("EXOKAY completion response reported as an error");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "fetch";
     repeat (4) @(negedge clk);
@@ -1027,6 +1101,10 @@ module tb_dma;
       "fetch_crowded": test_fetch_crowded();
       "zdrop_last": test_zdrop_last();
       "zdrop_error": test_zdrop_error();
+      "desc_exokay": test_desc_preloaded(AXI_RESP_EXOKAY);
+      "fetch_exokay": test_fetch_exokay();
+      "cigar_exokay": test_cigar_exokay();
+      "cpl_exokay": test_cpl_exokay();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -169,6 +169,7 @@ module msw_dma
   logic                               cpl_busy;
 
   // read return stage
+  logic   [                      1:0] read_resp;
   logic                               beat_valid;
   logic                               beat_pop;
   logic   [             AXI_ID_W-1:0] beat_id;
@@ -181,6 +182,9 @@ module msw_dma
   logic   [                      1:0] beat_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // EXOKAY counts as OKAY, so no engine sees it
+  assign read_resp = (axi.rresp == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : axi.rresp;
+
   msw_fifo #(
       .WIDTH(AXI_ID_W + AXI_DATA_W + 3),
       .DEPTH(2)
@@ -189,7 +193,7 @@ module msw_dma
       .rst_n    (rst_n),
       .in_valid (axi.rvalid),
       .in_ready (axi.rready),
-      .in_data  ({axi.rid, axi.rdata, axi.rresp, axi.rlast}),
+      .in_data  ({axi.rid, axi.rdata, read_resp, axi.rlast}),
       .out_valid(beat_valid),
       .out_ready(beat_pop),
       .out_data ({beat_id, beat_data, beat_resp, beat_last}),
@@ -288,7 +292,8 @@ module msw_dma
       .fail_resp        (fetch_fail_resp)
   );
 
-  // write responses
+  // write responses, with EXOKAY taken as OKAY
+  logic   [             1:0] b_resp;
   logic                      b_cpl;
   logic   [SLOT_INDEX_W-1:0] b_slot;
   epoch_t                    b_epoch;
@@ -333,7 +338,7 @@ module msw_dma
       .write_epoch     (cigar_write_epoch),
       .resp_valid      (cigar_resp_valid),
       .resp_slot       (b_slot),
-      .resp_code       (axi.bresp),
+      .resp_code       (b_resp),
       .busy            (cigar_busy),
       .fail_valid      (cigar_fail_valid),
       .fail_slot       (cigar_fail_slot),
@@ -360,7 +365,7 @@ module msw_dma
       .write_entry   (cpl_write_entry),
       .resp_valid    (cpl_resp_valid),
       .resp_entry    (b_entry),
-      .resp_code     (axi.bresp),
+      .resp_code     (b_resp),
       .cq_tail       (sts.cq_tail),
       .cq_error      (sts.cq_error),
       .cq_error_resp (sts.cq_error_resp),
@@ -532,6 +537,7 @@ module msw_dma
   assign axi.awprot = '0;
   assign axi.bready = rst_n;
 
+  assign b_resp = (axi.bresp == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : axi.bresp;
   assign cigar_resp_valid = axi.bvalid && axi.bready && !b_cpl;
   assign cpl_resp_valid = axi.bvalid && axi.bready && b_cpl;
 
@@ -599,8 +605,8 @@ module msw_dma
   assign event_new[1] = beat_valid && beat_pop && (beat_resp != AXI_RESP_OKAY) && beat_tag[TAG_W-1];
   assign event_new_kind[1] = response_kind(beat_resp);
   assign event_new_info[1] = 16'(beat_tag[EPOCH_W+:SLOT_INDEX_W]);
-  assign event_new[2] = axi.bvalid && axi.bready && (axi.bresp != AXI_RESP_OKAY);
-  assign event_new_kind[2] = response_kind(axi.bresp);
+  assign event_new[2] = axi.bvalid && axi.bready && (b_resp != AXI_RESP_OKAY);
+  assign event_new_kind[2] = response_kind(b_resp);
   assign event_new_info[2] = b_cpl ? {2'b10, 14'(b_entry)} : 16'({2'b00, b_slot, b_epoch});
 
   assign event_new[3] = job.stop_done && job.stop_open;

@@ -69,8 +69,6 @@ module msw_dma_cigar
   localparam int INFLIGHT_LIMIT = 24;
   localparam int TAG_DEPTH = 8;
   localparam int RING_W = SBUF_ADDR_W;
-  // a plain write is never answered EXOKAY, so that code reports a poisoned staging word
-  localparam logic [1:0] FAIL_POISONED = 2'b01;
 
   // slot state
   logic   [       SLOTS-1:0] active;
