@@ -1064,11 +1064,39 @@ module tb_dma;
     if (int'(sts.cq_tail) != tail) fail($sformatf("cq tail %0d, expected %0d", sts.cq_tail, tail));
   endtask
 
+  task automatic wait_cq_error(int index);
+    int waited;
+    waited = 0;
+    while (!sts.cq_error && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sts.cq_error || int'(sts.cq_error_index) != index || sts.cq_error_resp != AXI_RESP_SLVERR)
+      fail($sformatf("cq error %0d index %0d, expected index %0d", sts.cq_error,
+                     sts.cq_error_index, index));
+  endtask
+
+  task automatic clear_cq_error();
+    @(negedge clk);
+    cfg.cq_error_clear = 1'b1;
+    @(negedge clk);
+    cfg.cq_error_clear = 1'b0;
+  endtask
+
   function automatic int cpl_writes(int n);
     longint address;
     address = CPL_BASE + 32 * n;
     return u_mem.beat_writes.exists(address) ? u_mem.beat_writes[address] : 0;
   endfunction
+
+  task automatic check_cpl(int n);
+    cpl_t seen;
+    cpl_t expected;
+    for (int b = 0; b < 32; b++) seen[b*8+:8] = u_mem.peek(CPL_BASE + 32 * n + b);
+    expected = cpl_entry(n);
+    expected.phase = 1'b1;
+    if (seen != expected) fail($sformatf("completion %0d differs", n));
+  endtask
 
   task automatic test_cpl_exokay();
     set_cpl_ring(3);
@@ -1079,6 +1107,73 @@ module tb_dma;
       if (cpl_writes(n) != 1) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
     end
     if (sts.cq_error || ras_count != 0) fail("EXOKAY completion response reported as an error");
+  endtask
+
+  // The first entries of a ring of four fail once. The entries after them are written at once,
+  // the tail waits for the clear, and the clear rewrites only the failed ones.
+  task automatic test_cpl_past_failed(int failed);
+    set_cpl_ring(2);
+    for (int n = 0; n < failed; n++) begin
+      u_mem.add_error(CPL_BASE + 32 * n, CPL_BASE + 32 * n + 31, 1, AXI_RESP_SLVERR, 1);
+    end
+    for (int n = 0; n < failed; n++) send_cpl(n);
+    wait_cq_error(0);
+    for (int n = failed; n < 3; n++) send_cpl(n);
+    repeat (300) @(negedge clk);
+    for (int n = 0; n < 3; n++) begin
+      if (cpl_writes(n) != 1) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+    end
+    if (sts.cq_tail != 0) fail($sformatf("cq tail %0d before the clear", sts.cq_tail));
+    wait_cq_error(0);
+
+    clear_cq_error();
+    wait_cq_tail(3);
+    for (int n = 0; n < 3; n++) begin
+      if (cpl_writes(n) != ((n < failed) ? 2 : 1)) begin
+        fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+      end
+      check_cpl(n);
+    end
+    if (sts.cq_error) fail("cq error after the rewrite");
+    if (ras_count != failed) fail($sformatf("%0d write error events", ras_count));
+  endtask
+
+  // the second entry's failing response arrives in the cycle of the clear of the first one's
+  task automatic test_cpl_clear_race();
+    bit raced;
+    int waited;
+    set_cpl_ring(2);
+    u_mem.add_error(CPL_BASE, CPL_BASE + 31, 1, AXI_RESP_SLVERR, 1);
+    u_mem.add_error(CPL_BASE + 32, CPL_BASE + 63, 1, AXI_RESP_SLVERR, 1);
+    u_mem.add_hold(CPL_BASE + 32, CPL_BASE + 63, 1);
+    send_cpl(0);
+    send_cpl(1);
+    wait_cq_error(0);
+    repeat (20) @(negedge clk);
+    u_mem.release_holds();
+
+    raced = 1'b0;
+    waited = 0;
+    while (!raced && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+      if (axi.bvalid && axi.bresp == AXI_RESP_SLVERR) begin
+        cfg.cq_error_clear = 1'b1;
+        raced = sts.cq_error;
+        @(negedge clk);
+        cfg.cq_error_clear = 1'b0;
+      end
+    end
+    if (!raced) fail("clear did not meet the failing response");
+
+    wait_cq_error(1);
+    if (sts.cq_tail != 1) fail($sformatf("cq tail %0d, expected 1", sts.cq_tail));
+    clear_cq_error();
+    wait_cq_tail(2);
+    for (int n = 0; n < 2; n++) begin
+      if (cpl_writes(n) != 2) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+      check_cpl(n);
+    end
   endtask
 
   initial begin
@@ -1105,6 +1200,9 @@ module tb_dma;
       "fetch_exokay": test_fetch_exokay();
       "cigar_exokay": test_cigar_exokay();
       "cpl_exokay": test_cpl_exokay();
+      "cpl_past_one": test_cpl_past_failed(1);
+      "cpl_past_two": test_cpl_past_failed(2);
+      "cpl_clear_race": test_cpl_clear_race();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -43,7 +43,6 @@ module msw_dma_cpl
   logic [       15:0] used;
   logic [       16:0] ring_size;
   logic [ENTRY_W-1:0] tail_entry;
-  logic               any_failed;
 
   cpl_t               entry_data   [ENTRIES];
   logic [       15:0] entry_index  [ENTRIES];
@@ -62,11 +61,9 @@ module msw_dma_cpl
 
   assign used = producer[15:0] - head;
   assign tail_entry = tail[ENTRY_W-1:0];
-  assign any_failed = |entry_failed;
 
-  // a failed entry holds back every new write until the host clears the error
-  assign cpl_ready = rst_n && (producer - tail < 17'(ENTRIES)) && (17'(used) < ring_size)
-      && !any_failed && !cq_error;
+  // writes go on past a failed entry while the ring has room
+  assign cpl_ready = rst_n && (producer - tail < 17'(ENTRIES)) && (17'(used) < ring_size);
 
   // issue
   logic               pick;
@@ -81,7 +78,7 @@ module msw_dma_cpl
     end
   end
 
-  assign pick = (|need_issue) && !any_failed && !cq_error && (!write_valid || write_ready);
+  assign pick = (|need_issue) && (!write_valid || write_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +104,29 @@ module msw_dma_cpl
   assign write_addr = ring_base + {43'd0, write_index, 5'd0};
 
   // ring order publication
+  logic [ENTRIES-1:0] accepted;
+  logic [ENTRIES-1:0] picked;
+  logic [ENTRIES-1:0] answered_ok;
+  logic [ENTRIES-1:0] answered_failed;
+  logic [ENTRIES-1:0] rewrite;
+
+  always_comb begin
+    accepted = '0;
+    picked = '0;
+    answered_ok = '0;
+    answered_failed = '0;
+    if (cpl_valid && cpl_ready) accepted[producer[ENTRY_W-1:0]] = 1'b1;
+    if (pick) picked[pick_entry] = 1'b1;
+    if (resp_valid) begin
+      if (resp_code == AXI_RESP_OKAY) answered_ok[resp_entry] = 1'b1;
+      else answered_failed[resp_entry] = 1'b1;
+    end
+  end
+
+  // The clear rewrites only the entries that had failed before its cycle. An entry that fails
+  // in the same cycle keeps its flag, raises the error again and waits for the next clear.
+  assign rewrite = (cq_error_clear && cq_error) ? entry_failed : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       producer <= '0;
@@ -121,33 +141,25 @@ module msw_dma_cpl
     end else begin
       cpl_published <= 1'b0;
 
-      if (cpl_valid && cpl_ready) begin
-        need_issue[producer[ENTRY_W-1:0]] <= 1'b1;
-        producer <= producer + 1'b1;
-      end
-      if (pick) need_issue[pick_entry] <= 1'b0;
+      if (cpl_valid && cpl_ready) producer <= producer + 1'b1;
+      need_issue <= (need_issue & ~picked) | accepted | rewrite;
+      entry_failed <= (entry_failed & ~rewrite) | answered_failed;
 
-      if (resp_valid) begin
-        if (resp_code == AXI_RESP_OKAY) entry_ok[resp_entry] <= 1'b1;
-        else entry_failed[resp_entry] <= 1'b1;
-      end
-
+      // the tail stops at the earliest failed entry, so the error always names that one
       if (tail != producer && entry_ok[tail_entry]) begin
-        entry_ok[tail_entry] <= 1'b0;
+        entry_ok <= (entry_ok | answered_ok) & ~(ENTRIES'(1) << tail_entry);
         tail <= tail + 1'b1;
         cpl_published <= 1'b1;
-      end else if (tail != producer && entry_failed[tail_entry] && !cq_error) begin
-        cq_error <= 1'b1;
-        cq_error_resp <= entry_resp[tail_entry];
-        cq_error_index <= entry_index[tail_entry];
+      end else begin
+        entry_ok <= entry_ok | answered_ok;
+        if (tail != producer && entry_failed[tail_entry] && !cq_error) begin
+          cq_error <= 1'b1;
+          cq_error_resp <= entry_resp[tail_entry];
+          cq_error_index <= entry_index[tail_entry];
+        end
       end
 
-      // only the failed entries are written again
-      if (cq_error_clear && cq_error) begin
-        cq_error <= 1'b0;
-        entry_failed <= '0;
-        need_issue <= need_issue | entry_failed;
-      end
+      if (cq_error_clear && cq_error) cq_error <= 1'b0;
     end
   end
 
