@@ -57,6 +57,7 @@ module msw_dma_chk
     input logic [NUM_CORES-1:0] fetch_next_over,
     input logic [NUM_CORES-1:0] fetch_active,
     input logic [NUM_CORES-1:0] fetch_zdrop_job,
+    input logic [NUM_CORES-1:0] fetch_settle,
     input logic [         15:0] fetch_next_slice [NUM_CORES],
     input logic [         16:0] fetch_run_known  [NUM_CORES],
 
@@ -191,6 +192,19 @@ module msw_dma_chk
     else $error("%m: slice count comparison of slot %0d out of step", s);
   end
 
+  // a slot that waits to commit requests no burst from the cycle after its settle on
+  logic [NUM_CORES-1:0] settle_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settle_before <= '0;
+    else settle_before <= fetch_settle;
+  end
+
+  settle_unissued :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issue
+      |-> !(settle_before[fetch_issue_index[4:1]] && fetch_settle[fetch_issue_index[4:1]]))
+  else $error("%m: burst requested for a slot that waits to commit");
+
   cov_error_dropped :
   cover property (@(posedge clk) rst_n && |(fetch_error_held & fetch_run_final & fetch_slice_over));
 
@@ -267,6 +281,7 @@ bind msw_dma msw_dma_chk #(
     .fetch_next_over  (u_fetch.next_over),
     .fetch_active     (u_fetch.active),
     .fetch_zdrop_job  (u_fetch.zdrop_job),
+    .fetch_settle     (settle),
     .fetch_next_slice (u_fetch.next_slice),
     .fetch_run_known  (u_fetch.run_known),
 

@@ -200,6 +200,7 @@ module tb_dma;
     job.run_valid = 1'b0;
     job.flush_valid = 1'b0;
     job.stop_valid = 1'b0;
+    job.settle_slots = '0;
     job.cpl_valid = 1'b0;
     desc.ready = 1'b0;
     cfg = '0;
@@ -1176,6 +1177,107 @@ module tb_dma;
     end
   endtask
 
+  // settle of a slot: no burst goes out after it, late beats are dropped, and the slot reads
+  // open until its last beat is in
+  bit [NUM_CORES-1:0] settle_issued;
+  bit [NUM_CORES-1:0] settle_before;
+
+  // a burst may still be issued in the cycle in which the settle rises, and none after it
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_fetch.issue && settle_before[int'(u_dut.u_fetch.issue_index)/2]) begin
+      settle_issued[int'(u_dut.u_fetch.issue_index)/2] = 1'b1;
+    end
+    settle_before <= job.settle_slots;
+  end
+
+  task automatic settle_slot(int slot, bit on);
+    @(negedge clk);
+    job.settle_slots[slot] = on;
+  endtask
+
+  function automatic int reads_between(longint lo, longint hi);
+    int count;
+    count = 0;
+    foreach (read_addrs[k]) if (read_addrs[k] >= lo && read_addrs[k] <= hi) count++;
+    return count;
+  endfunction
+
+  task automatic check_target_empty(int slot, int bases);
+    byte unsigned zeros[$];
+    repeat (bases) zeros.push_back(8'd0);
+    if (target_words[slot] != '0 || target_ready[slot]) fail("target counted after the settle");
+    check_region(slot, sbuf_addr_t'(slot * SLOT_WORDS + REGION_TARGET), zeros, 0, bases,
+                 "target after the settle");
+  endtask
+
+  // the slot's window waits for its first burst behind another slot's burst that the address
+  // channel does not take
+  task automatic test_settle_unrequested();
+    byte unsigned bases[$];
+    place_sequence(64'h2_0000_0000, 16384, bases);
+    place_sequence(64'h5_0000_0000, 3000, bases);
+    u_mem.ready_permille = 1000;
+    dispatch(2, 1, 0, 64'h0, 0, 64'h2_0000_0000, 16384, 64'h0, 0, 1'b1);
+    repeat (30) @(negedge clk);
+    dispatch(5, 1, 0, 64'h0, 0, 64'h5_0000_0000, 3000, 64'h0, 0, 1'b1);
+    repeat (5) @(negedge clk);
+    for (int k = 0; k < 30; k++) begin
+      @(negedge clk);
+      if (!job.open_slots[5]) begin
+        fail("slot with a burst to request reads closed");
+        break;
+      end
+    end
+
+    settle_slot(5, 1'b1);
+    repeat (3) @(negedge clk);
+    if (job.open_slots[5]) fail("settled slot with no burst open reads open");
+    u_mem.ready_permille = 300;
+    wait_target(2);
+    repeat (200) @(negedge clk);
+    if (reads_between(64'h5_0000_0000, 64'h5_0000_0FFF) != 0) fail("window read after the settle");
+    if (settle_issued[5]) fail("burst issued after the settle");
+    check_target_empty(5, 3000);
+    settle_slot(5, 1'b0);
+    run_fetch(5, 0, 64'h6_0000_0011, 200, 64'h5_0000_0003, 3000);
+  endtask
+
+  // the first two bursts of a 16 KiB window are held open over the settle
+  task automatic test_settle_open();
+    byte unsigned bases[$];
+    int waited;
+    place_sequence(64'h6_0000_0000, 32768, bases);
+    u_mem.add_hold(64'h6_0000_0000, 64'h6_0000_1FFF, 0);
+    dispatch(6, 1, 0, 64'h0, 0, 64'h6_0000_0000, 32768, 64'h0, 0, 1'b1);
+    waited = 0;
+    while (reads_between(64'h6_0000_0000, 64'h6_0000_1FFF) < 2 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reads_between(64'h6_0000_0000, 64'h6_0000_1FFF) != 2) fail("first bursts not requested");
+
+    settle_slot(6, 1'b1);
+    repeat (100) @(negedge clk);
+    u_mem.release_holds();
+    waited = 0;
+    while (u_mem.reads.size() != 0 && waited < 5000) begin
+      if (!job.open_slots[6]) begin
+        fail("settled slot reads closed with a read open");
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    wait_closed(6);
+    repeat (50) @(negedge clk);
+    if (reads_between(64'h6_0000_2000, 64'h6_0000_3FFF) != 0) fail("window read after the settle");
+    if (settle_issued[6]) fail("burst issued after the settle");
+    if (fail_count != 0 || ras_count != 0) fail("failure reported");
+    check_target_empty(6, 16384);
+    settle_slot(6, 1'b0);
+    run_fetch(6, 0, 64'h7_0000_0011, 200, 64'h6_0000_0003, 3000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "fetch";
     repeat (4) @(negedge clk);
@@ -1203,6 +1305,8 @@ module tb_dma;
       "cpl_past_one": test_cpl_past_failed(1);
       "cpl_past_two": test_cpl_past_failed(2);
       "cpl_clear_race": test_cpl_clear_race();
+      "settle_unrequested": test_settle_unrequested();
+      "settle_open": test_settle_open();
       default: fail({"unknown test ", test_name});
     endcase
 

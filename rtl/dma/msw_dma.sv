@@ -80,6 +80,8 @@ module msw_dma
 
   // job stop
   logic [SLOTS-1:0] halt;
+  logic [SLOTS-1:0] settle;
+  logic [SLOTS-1:0] fetch_halt;
   logic [SLOTS-1:0] fetch_busy;
   logic [SLOTS-1:0] cigar_busy;
   logic             stop_seen;
@@ -87,6 +89,16 @@ module msw_dma
   always_comb begin
     for (int s = 0; s < SLOTS; s++) halt[s] = job.stop_valid && (job.stop_slot == SLOT_W'(s));
   end
+
+  // a slot waiting to commit stops its sequence fetch like a stop does, and its CIGAR writes,
+  // all answered by then, go on
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_mask_t settle_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign settle_all = job.settle_slots;
+  assign settle = settle_all[SLOTS-1:0];
+  assign fetch_halt = halt | settle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stop_seen <= 1'b0;
@@ -257,7 +269,7 @@ module msw_dma
       .run_epoch        (job.run_epoch),
       .run_pass         (job.run_pass),
       .run_last         (job.run_last),
-      .halt             (halt),
+      .halt             (fetch_halt),
       .core_member      (core_member),
       .core_slot        (core_slot),
       .query_taken      (query_taken),

@@ -636,10 +636,24 @@ module msw_dma_fetch
     end
   end
 
+  // A stream that can still request a burst keeps its slot busy. The scheduler sees the flags a
+  // cycle late, and without this term it could take the slot as settled in the cycle in which
+  // the slot's last burst is issued.
+  logic [STREAMS-1:0] stream_left;
+
+  always_comb begin
+    for (int t = 0; t < STREAMS; t++) begin
+      stream_left[t] = active[t/2] && !halted[t/2] && !(t % 2 == 1 && query_cut[t/2])
+          && (stream_valid[t] ? (stream_beats[t] != '0)
+              : ((next_bases[t] != '0)
+                 && (t % 2 == 0 || (slice_allowed[t/2] && !query_stop[t/2]))));
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       busy[s] = (bursts_open[2*s] != '0) || (bursts_open[2*s+1] != '0) || (pending[s] != '0)
-          || (starting[2*s+:2] != '0)
+          || (starting[2*s+:2] != '0) || (stream_left[2*s+:2] != '0)
           || (flush_pending && flush_index[STREAM_W-1:1] == SLOT_INDEX_W'(s));
     end
   end
