@@ -200,6 +200,7 @@ module tb_dma;
     job.run_valid = 1'b0;
     job.flush_valid = 1'b0;
     job.stop_valid = 1'b0;
+    job.settle_slots = '0;
     job.cpl_valid = 1'b0;
     desc.ready = 1'b0;
     cfg = '0;
@@ -543,7 +544,7 @@ module tb_dma;
 
   // a full ring written before the queue is set up, then base, size, tail and enable in one
   // cycle, with the ring starting one entry below a page end
-  task automatic test_desc_preloaded();
+  task automatic test_desc_preloaded(logic [1:0] resp = AXI_RESP_OKAY);
     logic [511:0] entries[$];
     longint base;
     int size_log2;
@@ -560,6 +561,7 @@ module tb_dma;
       entries.push_back(entry);
       for (int b = 0; b < 64; b++) u_mem.poke(base + 64 * n + b, entry[b*8+:8]);
     end
+    if (resp != AXI_RESP_OKAY) u_mem.add_error(base, base + 64 * total - 1, 0, resp, -1);
 
     @(negedge clk);
     cfg.dq_base = base;
@@ -588,7 +590,8 @@ module tb_dma;
 
   // staged CIGAR drained into the host buffer
   task automatic run_cigar(int slot, int group_log2, longint cigar_addr, int cap, int words,
-                           int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0);
+                           int epoch, logic [1:0] expect_resp = AXI_RESP_OKAY, bit poison = 1'b0,
+                           bit check_words = 1'b1);
     int unsigned cigar[$];
     int ring_words;
     sbuf_addr_t region;
@@ -659,7 +662,7 @@ module tb_dma;
     end
     if (cigar_drained[slot] != 16'(words)) fail("drained count");
 
-    for (int w = 0; w < words && w < cap && expect_resp == AXI_RESP_OKAY; w++) begin
+    for (int w = 0; w < words && w < cap && expect_resp == AXI_RESP_OKAY && check_words; w++) begin
       longint address;
       int unsigned value;
       address = cigar_addr + 4 * (cap - 1 - w);
@@ -688,9 +691,7 @@ module tb_dma;
     join
   endtask
 
-  // a failed CIGAR write and a poisoned staging word, which is reported with the EXOKAY code
-  localparam logic [1:0] FAIL_POISONED = 2'b01;
-
+  // a failed CIGAR write and a poisoned staging word
   task automatic test_cigar_error();
     u_mem.add_error(64'hA_0000_2100, 64'hA_0000_211F, 1, AXI_RESP_SLVERR, -1);
     fork
@@ -1007,6 +1008,276 @@ module tb_dma;
     if (u_mem.beat_writes[base+32*4] != 2) fail("a good entry was written again");
   endtask
 
+
+  // EXOKAY on sequence beats, CIGAR writes and completion writes is taken as OKAY
+  task automatic test_fetch_exokay();
+    u_mem.add_error(64'h1_0000_0000, 64'h1_0000_0FFF, 0, AXI_RESP_EXOKAY, -1);
+    u_mem.add_error(64'h2_0000_0000, 64'h2_0000_1FFF, 0, AXI_RESP_EXOKAY, -1);
+    run_fetch(3, 0, 64'h1_0000_0013, 300, 64'h2_0000_0FE7, 2000);
+    if (fail_count != 0 || ras_count != 0) fail("EXOKAY beat reported as an error");
+  endtask
+
+  // the memory model keeps only OKAY write data, so the words are not compared
+  task automatic test_cigar_exokay();
+    u_mem.add_error(64'hA_0000_0000, 64'hA_0000_1FFF, 1, AXI_RESP_EXOKAY, -1);
+    run_cigar(2, 0, 64'hA_0000_0FF8, 300, 200, 1, AXI_RESP_OKAY, 1'b0, 1'b0);
+    if (fail_count != 0 || ras_count != 0) fail("EXOKAY write response reported as an error");
+  endtask
+
+  // completion ring at a fixed base
+  localparam longint CPL_BASE = 64'hE_0000_0000;
+
+  function automatic cpl_t cpl_entry(int n);
+    cpl_t entry;
+    for (int k = 0; k < 8; k++) entry[k*32+:32] = 32'(n * 8 + k) * 32'h9E37_79B9;
+    entry.phase = 1'b0;
+    return entry;
+  endfunction
+
+  task automatic send_cpl(int n);
+    int waited;
+    @(negedge clk);
+    job.cpl_valid = 1'b1;
+    job.cpl = cpl_entry(n);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!job.cpl_ready && waited < 2000);
+    @(negedge clk);
+    job.cpl_valid = 1'b0;
+    if (waited >= 2000) fail($sformatf("completion %0d never taken", n));
+  endtask
+
+  task automatic set_cpl_ring(int size_log2);
+    cfg.cq_base = CPL_BASE;
+    cfg.cq_size_log2 = 5'(size_log2);
+    cfg.cq_head = '0;
+  endtask
+
+  task automatic wait_cq_tail(int tail);
+    int waited;
+    waited = 0;
+    while (int'(sts.cq_tail) < tail && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (int'(sts.cq_tail) != tail) fail($sformatf("cq tail %0d, expected %0d", sts.cq_tail, tail));
+  endtask
+
+  task automatic wait_cq_error(int index);
+    int waited;
+    waited = 0;
+    while (!sts.cq_error && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sts.cq_error || int'(sts.cq_error_index) != index || sts.cq_error_resp != AXI_RESP_SLVERR)
+      fail($sformatf("cq error %0d index %0d, expected index %0d", sts.cq_error,
+                     sts.cq_error_index, index));
+  endtask
+
+  task automatic clear_cq_error();
+    @(negedge clk);
+    cfg.cq_error_clear = 1'b1;
+    @(negedge clk);
+    cfg.cq_error_clear = 1'b0;
+  endtask
+
+  function automatic int cpl_writes(int n);
+    longint address;
+    address = CPL_BASE + 32 * n;
+    return u_mem.beat_writes.exists(address) ? u_mem.beat_writes[address] : 0;
+  endfunction
+
+  task automatic check_cpl(int n);
+    cpl_t seen;
+    cpl_t expected;
+    for (int b = 0; b < 32; b++) seen[b*8+:8] = u_mem.peek(CPL_BASE + 32 * n + b);
+    expected = cpl_entry(n);
+    expected.phase = 1'b1;
+    if (seen != expected) fail($sformatf("completion %0d differs", n));
+  endtask
+
+  task automatic test_cpl_exokay();
+    set_cpl_ring(3);
+    u_mem.add_error(CPL_BASE, CPL_BASE + 32 * 8 - 1, 1, AXI_RESP_EXOKAY, -1);
+    for (int n = 0; n < 6; n++) send_cpl(n);
+    wait_cq_tail(6);
+    for (int n = 0; n < 6; n++) begin
+      if (cpl_writes(n) != 1) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+    end
+    if (sts.cq_error || ras_count != 0) fail("EXOKAY completion response reported as an error");
+  endtask
+
+  // The first entries of a ring of four fail once. The entries after them are written at once,
+  // the tail waits for the clear, and the clear rewrites only the failed ones.
+  task automatic test_cpl_past_failed(int failed);
+    set_cpl_ring(2);
+    for (int n = 0; n < failed; n++) begin
+      u_mem.add_error(CPL_BASE + 32 * n, CPL_BASE + 32 * n + 31, 1, AXI_RESP_SLVERR, 1);
+    end
+    for (int n = 0; n < failed; n++) send_cpl(n);
+    wait_cq_error(0);
+    for (int n = failed; n < 3; n++) send_cpl(n);
+    repeat (300) @(negedge clk);
+    for (int n = 0; n < 3; n++) begin
+      if (cpl_writes(n) != 1) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+    end
+    if (sts.cq_tail != 0) fail($sformatf("cq tail %0d before the clear", sts.cq_tail));
+    wait_cq_error(0);
+
+    clear_cq_error();
+    wait_cq_tail(3);
+    for (int n = 0; n < 3; n++) begin
+      if (cpl_writes(n) != ((n < failed) ? 2 : 1)) begin
+        fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+      end
+      check_cpl(n);
+    end
+    if (sts.cq_error) fail("cq error after the rewrite");
+    if (ras_count != failed) fail($sformatf("%0d write error events", ras_count));
+  endtask
+
+  // the second entry's failing response arrives in the cycle of the clear of the first one's
+  task automatic test_cpl_clear_race();
+    bit raced;
+    int waited;
+    set_cpl_ring(2);
+    u_mem.add_error(CPL_BASE, CPL_BASE + 31, 1, AXI_RESP_SLVERR, 1);
+    u_mem.add_error(CPL_BASE + 32, CPL_BASE + 63, 1, AXI_RESP_SLVERR, 1);
+    u_mem.add_hold(CPL_BASE + 32, CPL_BASE + 63, 1);
+    send_cpl(0);
+    send_cpl(1);
+    wait_cq_error(0);
+    repeat (20) @(negedge clk);
+    u_mem.release_holds();
+
+    raced = 1'b0;
+    waited = 0;
+    while (!raced && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+      if (axi.bvalid && axi.bresp == AXI_RESP_SLVERR) begin
+        cfg.cq_error_clear = 1'b1;
+        raced = sts.cq_error;
+        @(negedge clk);
+        cfg.cq_error_clear = 1'b0;
+      end
+    end
+    if (!raced) fail("clear did not meet the failing response");
+
+    wait_cq_error(1);
+    if (sts.cq_tail != 1) fail($sformatf("cq tail %0d, expected 1", sts.cq_tail));
+    clear_cq_error();
+    wait_cq_tail(2);
+    for (int n = 0; n < 2; n++) begin
+      if (cpl_writes(n) != 2) fail($sformatf("completion %0d written %0d times", n, cpl_writes(n)));
+      check_cpl(n);
+    end
+  endtask
+
+  // settle of a slot: no burst goes out after it, late beats are dropped, and the slot reads
+  // open until its last beat is in
+  bit [NUM_CORES-1:0] settle_issued;
+  bit [NUM_CORES-1:0] settle_before;
+
+  // a burst may still be issued in the cycle in which the settle rises, and none after it
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_fetch.issue && settle_before[int'(u_dut.u_fetch.issue_index)/2]) begin
+      settle_issued[int'(u_dut.u_fetch.issue_index)/2] = 1'b1;
+    end
+    settle_before <= job.settle_slots;
+  end
+
+  task automatic settle_slot(int slot, bit on);
+    @(negedge clk);
+    job.settle_slots[slot] = on;
+  endtask
+
+  function automatic int reads_between(longint lo, longint hi);
+    int count;
+    count = 0;
+    foreach (read_addrs[k]) if (read_addrs[k] >= lo && read_addrs[k] <= hi) count++;
+    return count;
+  endfunction
+
+  task automatic check_target_empty(int slot, int bases);
+    byte unsigned zeros[$];
+    repeat (bases) zeros.push_back(8'd0);
+    if (target_words[slot] != '0 || target_ready[slot]) fail("target counted after the settle");
+    check_region(slot, sbuf_addr_t'(slot * SLOT_WORDS + REGION_TARGET), zeros, 0, bases,
+                 "target after the settle");
+  endtask
+
+  // the slot's window waits for its first burst behind another slot's burst that the address
+  // channel does not take
+  task automatic test_settle_unrequested();
+    byte unsigned bases[$];
+    place_sequence(64'h2_0000_0000, 16384, bases);
+    place_sequence(64'h5_0000_0000, 3000, bases);
+    u_mem.ready_permille = 1000;
+    dispatch(2, 1, 0, 64'h0, 0, 64'h2_0000_0000, 16384, 64'h0, 0, 1'b1);
+    repeat (30) @(negedge clk);
+    dispatch(5, 1, 0, 64'h0, 0, 64'h5_0000_0000, 3000, 64'h0, 0, 1'b1);
+    repeat (5) @(negedge clk);
+    for (int k = 0; k < 30; k++) begin
+      @(negedge clk);
+      if (!job.open_slots[5]) begin
+        fail("slot with a burst to request reads closed");
+        break;
+      end
+    end
+
+    settle_slot(5, 1'b1);
+    repeat (3) @(negedge clk);
+    if (job.open_slots[5]) fail("settled slot with no burst open reads open");
+    u_mem.ready_permille = 300;
+    wait_target(2);
+    repeat (200) @(negedge clk);
+    if (reads_between(64'h5_0000_0000, 64'h5_0000_0FFF) != 0) fail("window read after the settle");
+    if (settle_issued[5]) fail("burst issued after the settle");
+    check_target_empty(5, 3000);
+    settle_slot(5, 1'b0);
+    run_fetch(5, 0, 64'h6_0000_0011, 200, 64'h5_0000_0003, 3000);
+  endtask
+
+  // the first two bursts of a 16 KiB window are held open over the settle
+  task automatic test_settle_open();
+    byte unsigned bases[$];
+    int waited;
+    place_sequence(64'h6_0000_0000, 32768, bases);
+    u_mem.add_hold(64'h6_0000_0000, 64'h6_0000_1FFF, 0);
+    dispatch(6, 1, 0, 64'h0, 0, 64'h6_0000_0000, 32768, 64'h0, 0, 1'b1);
+    waited = 0;
+    while (reads_between(64'h6_0000_0000, 64'h6_0000_1FFF) < 2 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reads_between(64'h6_0000_0000, 64'h6_0000_1FFF) != 2) fail("first bursts not requested");
+
+    settle_slot(6, 1'b1);
+    repeat (100) @(negedge clk);
+    u_mem.release_holds();
+    waited = 0;
+    while (u_mem.reads.size() != 0 && waited < 5000) begin
+      if (!job.open_slots[6]) begin
+        fail("settled slot reads closed with a read open");
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    wait_closed(6);
+    repeat (50) @(negedge clk);
+    if (reads_between(64'h6_0000_2000, 64'h6_0000_3FFF) != 0) fail("window read after the settle");
+    if (settle_issued[6]) fail("burst issued after the settle");
+    if (fail_count != 0 || ras_count != 0) fail("failure reported");
+    check_target_empty(6, 16384);
+    settle_slot(6, 1'b0);
+    run_fetch(6, 0, 64'h7_0000_0011, 200, 64'h6_0000_0003, 3000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "fetch";
     repeat (4) @(negedge clk);
@@ -1027,6 +1298,15 @@ module tb_dma;
       "fetch_crowded": test_fetch_crowded();
       "zdrop_last": test_zdrop_last();
       "zdrop_error": test_zdrop_error();
+      "desc_exokay": test_desc_preloaded(AXI_RESP_EXOKAY);
+      "fetch_exokay": test_fetch_exokay();
+      "cigar_exokay": test_cigar_exokay();
+      "cpl_exokay": test_cpl_exokay();
+      "cpl_past_one": test_cpl_past_failed(1);
+      "cpl_past_two": test_cpl_past_failed(2);
+      "cpl_clear_race": test_cpl_clear_race();
+      "settle_unrequested": test_settle_unrequested();
+      "settle_open": test_settle_open();
       default: fail({"unknown test ", test_name});
     endcase
 
