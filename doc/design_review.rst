@@ -493,3 +493,98 @@ the RTL and pass on this release.
        at or before i\ :sub:`B`.
      - ``top_zdrop_store``, ``top_c4p16s32_zdrop_store``,
        ``walk_zdrop_lost``, ``walk_band_lost``, ``lane_pass_result``
+
+Review of the commit wait revision
+----------------------------------
+
+The commit wait, which Z-drop had given to jobs with Z above 0, was extended
+to every job, and with it completion writes were let past a failed entry.
+This review was made of the revised specification after the RTL had been
+changed, by working the cases below through the documents. Findings 32 to 34
+changed the documents, and 35 to 40 hold as written or are listed in Known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - A job with Z = 0 committed with reads of its target window open. Two
+       jobs on slot 0 alone, the first with its band at the start of a
+       16 KiB window under a memory of 50 to 100 cycles: the first commits
+       with two reads of its window open, and the second job, at the same
+       epoch, takes their beats into its own window and completes OK with a
+       wrong score.
+     - high
+     - Every job waits at commit. Once its result is final and its CIGAR
+       writes are answered, the DMA requests no further burst of its
+       sequences and discards its late beats, and the job commits when the
+       slot's reads have returned and its cores are idle.
+     - ``top_late_beats``, ``top_c2p16s32_late_beats``,
+       ``dma_settle_open``, ``dma_settle_unrequested``
+   * - 33
+     - The completion entries held for a rewrite after a failed write had no
+       bound. A ring of 2\ :sup:`15` entries on memory that fails every
+       completion write would have to keep 32,768 entries.
+     - medium
+     - At most 16 entries are held between ``CQ_TAIL`` and the newest entry,
+       and the completion writer waits while 16 are held, as a full ring
+       makes it wait.
+     - ``dma_cpl_past_two``, ``top_c2p16s32_cpl_continue2``
+   * - 34
+     - A host that polls the ring memory and advances ``CQ_HEAD`` past
+       ``CQ_TAIL`` lets a newer entry take the position of a failed one,
+       whose rewrite then overwrites it. Ring of two entries, entry 0 fails
+       with its data stored, entry 1 is OK, the host sets ``CQ_HEAD`` to 2,
+       and entry 2 goes to position 0 before the clear.
+     - low
+     - The host must not advance ``CQ_HEAD`` past ``CQ_TAIL`` (Completion
+       ring).
+     - none, a host rule
+   * - 35
+     - A read that the memory never answers, issued for a part of the window
+       that the job no longer needs, keeps the job in its commit wait until
+       the watchdog stops the group, and the group's cores then stay held.
+       A later job that needs those cores waits at the head of dispatch.
+     - high
+     - None in this release. The cores of a stopped group were already held
+       while its reads were open, and the wait now also covers reads that
+       the job no longer needs. Listed in Known issues.
+     - ``top_watchdog_hold`` holds the cores of a stopped group
+   * - 36
+     - An error response on a read that returns during the commit wait
+       could fail the job or not depending on its timing.
+     - low
+     - It is logged and does not fail the job (Jobs, Commit). A read error
+       before the result is final fails the run, as before.
+     - none, no test answers an error during the wait
+   * - 37
+     - The drain rule read as if a first-time job could not complete while
+       the drain is set, which would keep the drain from ever being done.
+     - low
+     - The rule now names descriptors that complete at the head of dispatch.
+     - ``top_drain``
+   * - 38
+     - A loader that starts once per job would leave a retry on the same
+       core without a load.
+     - low
+     - The load starts once per run: its flag is cleared at the start of each
+       run as well as by a clear.
+     - ``top_err_seq``, ``lane_core_load_once``
+   * - 39
+     - ``CQ_ERROR`` with two failed entries could name either.
+     - low
+     - None needed. It is raised when ``CQ_TAIL`` reaches a failed entry, so
+       it names the earliest failed entry in ring order, as specified.
+     - ``top_c2p16s32_cpl_continue2``, ``dma_cpl_past_two``
+   * - 40
+     - The 16 one-core jobs' lane utilization had about 27 cycles of margin
+       when only jobs with Z above 0 waited at commit.
+     - low
+     - Measured again with the wait for every job (Measured results).
+     - ``top_perf_onecore16``, ``top_perf_onecore16_zdrop``

@@ -308,7 +308,10 @@ the completion writer waits for the host to advance ``CQ_HEAD``.
 B response was OKAY and all earlier entries are published. The host must read
 only entries below ``CQ_TAIL``. The phase bit of an entry is 1 in the first
 pass through the ring after reset and toggles at each wrap. A host can
-therefore also poll the ring memory.
+therefore also poll the ring memory, but must not advance ``CQ_HEAD`` past
+``CQ_TAIL``, because an entry whose write failed is written again at its own
+position. At most 16 entries are held between ``CQ_TAIL`` and the newest
+entry, and the completion writer waits while 16 are held.
 
 A job that cannot queue its completion keeps its cores. The host must
 therefore consume completions and should size the completion ring no smaller
@@ -1051,8 +1054,10 @@ Commit
 A job commits when its result is final, all B responses of its CIGAR writes
 have arrived, every read of its run has returned and every shared-buffer write
 of its cores has been acknowledged, so no data of the job reaches the next job
-of its slot. Once the result is final, the DMA requests no further part of the
-job's sequences and discards the late beats of its reads. At commit the
+of its slot. Once the result is final and the CIGAR writes are answered, the
+DMA requests no further part of the job's sequences and discards the late
+beats of its reads. A SLVERR or DECERR on such a beat is logged by the RAS
+manager and does not fail the job. At commit the
 watchdog stops, and aborts have no effect on the job from then on. The job
 keeps its cores until its completion entry has been queued to the completion
 writer. The completion write follows, and the entry is published as described
@@ -1104,7 +1109,8 @@ that matches no job is ignored.
 Drain
 ~~~~~
 
-While ``CTRL.drain`` is 1 no first-time descriptor is dispatched or completed.
+While ``CTRL.drain`` is 1 no first-time descriptor is dispatched or
+completes at the head of dispatch.
 Retries still dispatch, and running jobs go on to commit. The drain is done
 when no job is running, waiting for its retry or waiting for its completion
 write to be published. ``STATUS.draining`` is 1 while the drain is not done,

@@ -242,13 +242,23 @@ Limitations and weaknesses
 * A dropped walk takes its first move from B as diagonal when B lies below
   row 0 and right of column 0, from the Z-drop rule rather than from the
   stored pointer (Traceback code).
-* The commit wait of a job with Z above 0 is seen only at 4 cores of 16 PEs:
-  with the wait removed, ``top_c4p16s32_zdrop_wait``,
+* The commit wait of a dropped job's slices is seen only at 4 cores of 16
+  PEs: with the wait removed, ``top_c4p16s32_zdrop_wait``,
   ``top_c4p16s32_zdrop_wait2`` and ``top_c4p16s32_zdrop_latency`` fail on
   the commit order, the idle status and the scheduler checker's
-  ``zdrop_commit_settled``, while both jobs' results still match the model.
-  No case was seen in which a late slice beat changes the next job's result.
-  The two wait tests run at the small build only, to keep CI's time.
+  ``every_commit_settled``, while both jobs' results still match the model.
+  The two wait tests run at the small build only, to keep CI's time. The
+  wait for a job's target window, which changes the next job's result when
+  it is missing, is seen at both builds (``top_late_beats``).
+* No test answers a read with an error while its job waits at commit. The
+  DMA drops the beats of a slot that waits and the RAS manager logs their
+  errors (Jobs, Commit), which follows from the DMA's design and is not
+  checked. A clear of ``CQ_ERROR`` in the cycle of a failing completion B
+  response is timed exactly only in the DMA bench (``dma_cpl_clear_race``).
+* ``top_load_once`` fails on the loader before its mend only for the cases
+  whose load ends while the core still waits for its spill row, which
+  depends on the traffic: its first case is submitted while the shared
+  buffer initializes, and at the default build only that case failed.
 * Mutant m142 of the scheduler (the relayed pass narrowed to 10 bits) is
   waived with its argument: it differs only for a pass of 1,024 or more,
   which no build reaches. m114 of the pass result is proved equivalent by an
@@ -295,7 +305,11 @@ Limitations and weaknesses
   by the timing engine.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those
-  cores waits and holds the jobs behind it.
+  cores waits and holds the jobs behind it. Because every job waits at
+  commit for its slot's reads, a read that the memory never answers now
+  leads there even when the job no longer needs its data: the job waits
+  until its watchdog stops the group (Design review, Review of the commit
+  wait revision).
 * The reference model of the traceback code numbers blocks from the first
   step with a cell, while the store numbers them from its first written
   step, so the model gives a core's store layout only in the compression
@@ -311,7 +325,10 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
-* The full ``make coverage`` of the Z-drop RTL fails. It reaches 97.9% of
+* The full ``make coverage`` was not run after the last RTL changes (the
+  loader, the commit wait for every job, EXOKAY and the completion writer);
+  CI's ``make coverage-ci`` was. The full ``make coverage`` of the Z-drop
+  RTL fails. It reaches 97.9% of
   lines and 97.5% of branches and hits 101 of 103 cover points, but
   ``cov_abort_settle`` (a job stopped while its commit waits for the slot's
   reads and cores) is hit by no test, and three tests fail in the coverage

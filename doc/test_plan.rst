@@ -272,6 +272,38 @@ memories held at reset.
      - The completion write's B response is held after the commit, past the
        watchdog limit and across an abort of the job's tag: the job completes
        OK exactly once and ``CQ_TAIL`` waits for the B response
+   * - ``top_late_beats``, ``top_c2p16s32_late_beats``
+     - Four pairs of jobs on slot 0 alone (every other core isolated) under a
+       memory of 50 to 100 cycles that gives about one read beat in four
+       cycles. The first job of a pair has its band at the start of a
+       16 KiB window (semi-global, score-only semi-global, local with a
+       traceback), the second aligns at the end of its own window, once as a
+       two-pass job. Both match the model, the first job's completion is
+       written only after every read of its run has returned, no read of its
+       window follows that write, and ``STATUS.idle`` returns afterwards
+   * - ``top_load_once``, ``top_c2p16s32_load_once``
+     - One-core jobs of two and three passes with W = 1,024, Nt = 100 and the
+       band 300 to 1,000 diagonals left of the window, in the three modes,
+       the first submitted while the shared buffer initializes. Each
+       completes with the model's result within 2 * (P * 1,024 + Nq + Nt) +
+       2,000 cycles, under a watchdog that cannot expire
+   * - ``top_c2p16s32_exokay_desc``, ``top_c2p16s32_exokay_seq``,
+       ``top_c2p16s32_exokay_cigar``, ``top_c2p16s32_exokay_cpl``
+     - EXOKAY on every beat of the descriptor read, on every beat of the
+       sequence reads, on the B responses of the CIGAR writes or on the B
+       response of the completion write. The job completes OK with the
+       model's result and ``retried`` clear, ``DQ_ERROR``, ``CQ_ERROR`` and
+       the error bits of ``STATUS`` and ``IRQ_STATUS`` stay 0, ``CQ_TAIL``
+       passes the entry, and the RAS counters and log stay empty
+   * - ``top_c2p16s32_cpl_continue``
+     - A ring of four entries whose entry 0 is answered SLVERR once. Entries
+       1 and 2 are written at once with their contents and phase, while
+       ``CQ_TAIL`` stays 0 and ``CQ_ERROR`` reads 0x5. After the clear only
+       entry 0 is written again and ``CQ_TAIL`` moves to 3
+   * - ``top_c2p16s32_cpl_continue2``
+     - The same with entries 0 and 1 failed and entries 2 and 3 written
+       behind them, then a fifth completion held while the ring is full and
+       written once ``CQ_HEAD`` advances
    * - ``top_abort``
      - Abort by tag of a running job, an abort that matches no job, and
        ``ABORT_ALL`` of three jobs
