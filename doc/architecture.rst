@@ -1616,32 +1616,33 @@ fit against the engine's timing of the core's netlist.
      - Cells
      - Macros
    * - Core
-     - +227 ps
-     - -36 ps
-     - 518,604
+     - +240 ps
+     - +16 ps
+     - 518,417
      - 31
    * - Top with the 16 core models
-     - +262 ps
-     - +2 ps
-     - 339,951
+     - +255 ps
+     - +18 ps
+     - 343,343
      - 81
    * - Default build
-     - +227 ps
-     - -36 ps
-     - 8,637,615
+     - +240 ps
+     - +16 ps
+     - 8,638,015
      - 577
 
-The core's synthesis estimate misses the clock by 36 ps in the parse loop of
-walker segment decoder 2 (``cells_at[8]`` back to itself), which the timing
-engine also names as the core's worst path, at +227 ps with ideal wires. The
-walker synthesized alone at 64 PEs misses by 66 ps on that loop with Z-drop
-and met with +59 ps in the last release; Z-drop did not change the loop. The
-worst path of the top by the timing engine runs from the DMA's CIGAR writer
-to ``axi.awaddr``, and the worst path through a core pin meets with
-+454 ps. The walker's path from its walk start and flit
-inputs to the address of the band table's RAM has no register. It is not
-among the 20 worst path ends of the core, so it meets with at least +343 ps
-by the timing engine.
+The core's synthesis estimate meets the clock with 16 ps in the parse loop of
+walker segment decoder 2 (``cells_at[7]`` to ``mask_at[9]``), the same loop
+that missed by 36 ps in the Z-drop round without a change of the walker
+since. The timing engine's worst path of the core lies in the ring stop's
+transmitter, at +240 ps with ideal wires. The walker synthesized alone at 64
+PEs missed by 66 ps on that loop in the Z-drop round and met with +59 ps in
+the release before. The worst path of the top by the timing engine runs
+inside the DMA's CIGAR writer, and the worst path through a core pin meets
+with +489 ps. The walker's path from its walk start and flit inputs to the
+address of the band table's RAM has no register. It is not among the 20
+worst path ends of the core, so it meets with at least +297 ps by the timing
+engine.
 
 Until the core's ``job.busy`` output took a register, the core's latest path
 by its synthesis estimate was the combinational path from ``job.start`` to

@@ -68,15 +68,6 @@ Missed targets
        meets with +61 ps
      - ``make synth-unit UNIT=msw_tb_walk UNIT_PARAMS="PES=64
        TB_STORE_KIB=128 NUM_CORES=16"``
-   * - Full default build at 360 MHz
-     - -36 ps by the core's synthesis estimate with Z-drop, on the record
-       parse loop of the walker's segment decoder 2 (``cells_at[8]`` back to
-       itself), which Z-drop did not change; the last release gave -17 ps on
-       the same loop (``mask_at[9]``). The timing engine times the build at
-       +227 ps with ideal wires. Two forms of the active set's division were
-       tried for the walker's decoders in the last release, and the loop
-       itself was not changed
-     - ``make synth-split``
 
 Limitations and weaknesses
 --------------------------
@@ -100,15 +91,16 @@ Limitations and weaknesses
   core 0, which stands for all 16 cores.
 * The timing engine of ``make synth-split`` times every path of the default
   build with ideal wires and an ideal clock, so its slack of the build
-  (+227 ps) is well above the synthesis estimates of the core (-36 ps) and
-  the top (+2 ps), which include wires. No path of the full
+  (+240 ps) is well above the synthesis estimates of the core (+16 ps) and
+  the top (+18 ps), which include wires. No path of the full
   build is timed with wires by one engine. The target also fails if either
   synthesis estimate is negative.
 * The core's timing model is optimistic by 4.30 ps at one port bit
   (``fill.query_ready[10]``) and by 0.35 ps at another
   (``sbuf_rd.req_addr[12]``), against the timing engine's own timing of the
   core's netlist, and pessimistic by 0.1 ps or more at 302 of the 1,905 port
-  bits timed (Synthesis, Model fit).
+  bits timed (Synthesis, Model fit), as compared in the Z-drop round. The
+  model of the last run was not compared again.
 * Synthesis results move between runs whose RTL differs elsewhere: the
   core's estimate on its path from ``job.start`` to ``job.busy``, which no
   change touched, went from +7 ps to -36 ps with the walker's parse loop
@@ -288,8 +280,9 @@ Limitations and weaknesses
   went from +53 ps to +29 ps with the single offset table, to -48 ps with a
   reset added to one register of the offset ring, and between -141 ps and
   +59 ps with the form of the active set's division (``make synth-unit
-  UNIT=msw_tb_walk``). Inside the full-size core the same loop misses by 17
-  ps (Missed targets).
+  UNIT=msw_tb_walk``). Inside the full-size core the same loop met with
+  +16 ps in the last ``make synth-split``, after missing by 36 ps in the
+  Z-drop round, though no change touched the walker.
 * The pass controller was split into its job plan, read arbiter, result unit
   and row source with its segment planner. The row source is proved equal to
   the one before by an unbounded equivalence run. The same run of the pass
@@ -301,7 +294,7 @@ Limitations and weaknesses
 * The walker reads the pass controller's band table on a path from its walk
   start and flit inputs to the table's RAM address that no register cuts.
   It is timed only through the whole core: ``make synth-split`` does not
-  list it among the core's 20 worst path ends, so it has at least +343 ps
+  list it among the core's 20 worst path ends, so it has at least +297 ps
   by the timing engine.
 * A stop that leaves reads open keeps their read ID and the group's cores
   until the memory answers. A job at the head of dispatch that needs those

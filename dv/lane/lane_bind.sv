@@ -69,7 +69,9 @@ bind msw_pass_ctrl msw_pass_ctrl_chk #(
     .step_issue    (advance_next && u_step.pop_next),
     .step_pass     (u_step.pass2),
     .load_request  (u_load.rd_req_valid),
-    .load_idle     (u_load.state == u_load.LOAD_IDLE),
+    // LOAD_IDLE is the loader's first state, named by value because Verilator stops with an
+    // internal fault on the enum constant through the hierarchy
+    .load_idle     (u_load.state == 2'd0),
     .loading_pass  (u_load.pass),
     .step_limit    (step_limit),
     .sum_valid     (zd_sum_valid),
