@@ -318,16 +318,24 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
-* The full ``make coverage`` was not run after the last RTL changes (the
-  loader, the commit wait for every job, EXOKAY and the completion writer);
-  CI's ``make coverage-ci`` was. The full ``make coverage`` of the Z-drop
-  RTL fails. It reaches 97.9% of
-  lines and 97.5% of branches and hits 101 of 103 cover points, but
-  ``cov_abort_settle`` (a job stopped while its commit waits for the slot's
-  reads and cores) is hit by no test, and three tests fail in the coverage
-  build only, while they pass in ``make test``: ``top_zdrop_store`` finds
+* The full ``make coverage`` of the last RTL failed. It reached 97.9% of
+  lines and 97.6% of branches and hit 101 of 103 cover points, with
+  ``cov_abort_settle`` (a job stopped while its commit waits) hit by no test
+  and one point unreachable and listed. ``zdrop_random`` and
+  ``zdrop_random_init`` failed in the coverage build as in the Z-drop round
+  (below), the builds of two walker benches at 64 PEs were killed out of
+  memory while a two-core CI run shared the machine, so their 13 tests did
+  not run, and ``top_link_queued`` failed in the coverage build only, with
+  ``stop 0 took no old flit``, while it passes in ``make test``. That test
+  forces ring signals from the testbench, and whether the last RTL changes
+  or Verilator's scheduling cause its failure was not found.
+  ``top_zdrop_store`` passed. The full ``make coverage`` of the Z-drop
+  RTL failed too. It reached 97.9% of lines and 97.5% of branches and hit
+  101 of 103 cover points, ``cov_abort_settle`` was hit by no test, and
+  three tests failed in the coverage
+  build only, while they pass in ``make test``: ``top_zdrop_store`` found
   no store case of one kind in global mode at 16 rows on Verilator's draw,
-  and ``zdrop_random`` and ``zdrop_random_init`` report a drop unit result
+  and ``zdrop_random`` and ``zdrop_random_init`` reported a drop unit result
   that differs from the model on one job each (``random 50`` and
   ``random 72``). The last two were not investigated, so a difference of
   the drop unit that only Verilator's scheduling shows is not ruled out.
@@ -352,12 +360,11 @@ Limitations and weaknesses
   each simulator's own generator, so their figures in Verilator differ from
   the simulator's (0.960, 0.906 and 0.815 on their first jobs).
 * CI's time on two processors is close to its 60-minute goal. The last
-  two-core run, of a commit before the final one, took 58 min 29 s while
-  the machine's other processors were busy, and its coverage step lacked
-  the host bench, whose build then failed. The final tree was not run whole
-  on two processors; its coverage and mutant steps were (Continuous
-  integration). Z-drop added about 1,600 processor seconds to CI, most of
-  it the top-level Z-drop tests at the default build (about 40 s each).
+  two-core clean-clone run took 59 min 23 s while a full ``make coverage``
+  held the machine's other six processors and ran out of memory. A run on a
+  less loaded machine took about 52 minutes by its steps, with the lane core
+  bench's coverage estimated, because its coverage step failed on that
+  bench's build (Continuous integration).
 * ``scripts/one_cpu.sh`` keeps its processor locks in the checkout's build
   folder (``CPU_LOCKS``), so makes in two checkouts on one machine may hold
   the same processor and each runs slower. A make started with ``CPU_LOCKS``
