@@ -326,9 +326,12 @@ Limitations and weaknesses
   (below), the builds of two walker benches at 64 PEs were killed out of
   memory while a two-core CI run shared the machine, so their 13 tests did
   not run, and ``top_link_queued`` failed in the coverage build only, with
-  ``stop 0 took no old flit``, while it passes in ``make test``. That test
-  forces ring signals from the testbench, and whether the last RTL changes
-  or Verilator's scheduling cause its failure was not found.
+  ``stop 0 took no old flit`` at cycle 790, while it passes in ``make
+  test``. Built for coverage from the RTL before these changes, the same test
+  passes (3,225 cycles), so the changes alter what Verilator's build does in
+  it. The test forces ring signals from the testbench and injects old flits
+  at times it derives from the run, and the cause was not found, so an RTL
+  difference that only Verilator shows is not ruled out.
   ``top_zdrop_store`` passed. The full ``make coverage`` of the Z-drop
   RTL failed too. It reached 97.9% of lines and 97.5% of branches and hit
   101 of 103 cover points, ``cov_abort_settle`` was hit by no test, and
