@@ -104,15 +104,16 @@ int load_aw_beats[$];
 logic [255:0] load_w_data[$];
 int load_w_beat = 0;
 
+// the writes are paired only while a round watches, so other tests carry no queue of their beats
 always @(posedge clk) begin
   bit found;
-  if (!rst_n) begin
+  if (!rst_n || !load_watch) begin
     load_aw_addr.delete();
     load_aw_beats.delete();
     load_w_data.delete();
     load_w_beat = 0;
   end else begin
-    if (m_axi_arvalid && m_axi_arready && load_watch)
+    if (m_axi_arvalid && m_axi_arready)
       load_reads.push_back('{m_axi_araddr, int'(m_axi_arlen) + 1, int'(m_axi_arid), cycle, -1});
 
     // the beats of one ID return in order
@@ -133,7 +134,7 @@ always @(posedge clk) begin
     end
     if (m_axi_wvalid && m_axi_wready) load_w_data.push_back(m_axi_wdata);
     while (load_aw_addr.size() > 0 && load_w_data.size() > 0) begin
-      if (load_watch && load_aw_addr[0] >= CQ_BASE && load_aw_addr[0] < CQ_BASE + (32 << cq_log2))
+      if (load_aw_addr[0] >= CQ_BASE && load_aw_addr[0] < CQ_BASE + (32 << cq_log2))
         load_cpl_writes.push_back('{load_w_data[0][31:0], cycle});
       void'(load_w_data.pop_front());
       load_w_beat++;
