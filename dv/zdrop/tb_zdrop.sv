@@ -382,8 +382,10 @@ module tb_zdrop
     start <= 1'b0;
     repeat (2) @(negedge clk);
 
-    s = job.first_step;
+    // The pass controller counts to the last step whatever it skips, so a one-pass job whose
+    // drawn skip passes its last step still offers that step, and the unit sees the pass end.
     last_step = (run_passes - 1) * job.period + 2 * (PES - 1) + job.width - 1;
+    s = (job.first_step > last_step) ? last_step : job.first_step;
     next_in = (job.position == 0) ? 1 : 0;
     wait_in = 0;
     idle = 0;
@@ -647,6 +649,14 @@ module tb_zdrop
       clear_leading_rows();
       run_checked();
     end
+
+    // a one-pass job whose skip covers every row still gives its summary
+    directed_job("one pass skipped by the first step", REF_MODE_SEMI, PES, 1, 5);
+    for (int i = 0; i < job.rows; i++) make_row(i, 0, 3 * i, 2, 0);
+    job.first_step = 2 * (PES - 1) + job.width;
+    clear_leading_rows();
+    run_checked();
+    if (!expect_out[0].end_found || expect_out[0].best_found) fail("model: one-pass skip case");
 
     // rows after the drop row would replace B and drop again, and change nothing
     directed_job("after the drop", REF_MODE_SEMI, 3 * PES - 3, 1, 4);
