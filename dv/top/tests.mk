@@ -111,3 +111,13 @@ TOP_LOAD_TESTS := load_once late_beats
 $(foreach t,$(TOP_LOAD_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c2p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c2p16s32_$(t) $(TOP_BUILD_c2p16s32),1,msw_top))
+
+# the walker's moves a cycle on a walk over long gap runs with 128 KiB stores, at the default
+# build and at 4 cores of 32 and of 16 PEs; it misses one move a cycle, as the walker bench's
+# gap walks do
+TOP_BUILD_c4p32s128 := -G NUM_CORES=4 -G PES_PER_CORE=32 -G TB_STORE_KIB=128
+TOP_BUILD_c4p16s128 := -G NUM_CORES=4 -G PES_PER_CORE=16 -G TB_STORE_KIB=128
+$(call msw_test,top_walk_rate_gap,dv/top/top_tb.f,tb_top,+test=walk_rate_gap,1,msw_top)
+$(foreach b,c4p32s128 c4p16s128, \
+  $(call msw_test,top_$(b)_walk_rate_gap,dv/top/top_tb.f,tb_top,+test=walk_rate_gap +name=$(b)_walk_rate_gap $(TOP_BUILD_$(b)),1,msw_top))
+KNOWN_ISSUES += top_walk_rate_gap top_c4p32s128_walk_rate_gap top_c4p16s128_walk_rate_gap
