@@ -1460,7 +1460,8 @@ make target that measured it.
      - 1.000 at 64, 32 and 16 PEs (``walk_rate``, ``walk_rate_32``, ``walk_rate_16``)
    * - Walker rate on gap runs
      - 1 move per cycle
-     - 0.79 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``)
+     - 0.77 to 0.99, missed (``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``,
+       ``top_walk_rate_gap``, ``top_c4p32s128_walk_rate_gap``, ``top_c4p16s128_walk_rate_gap``)
    * - ``msw_pe`` worst setup slack, slow corner, 360 MHz
      - 0 ns or more
      - +13 ps (``make synth-unit UNIT=msw_pe``)

@@ -16,15 +16,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
+   * - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``,
+       ``top_walk_rate_gap``, ``top_c4p32s128_walk_rate_gap``,
+       ``top_c4p16s128_walk_rate_gap``
      - The walker stays below one move a cycle on long insertion and deletion
-       runs with the 128 KiB store: 0.906 to 0.989 at 64 PEs, 0.868 to 0.973
-       at 32 PEs and 0.788 to 0.878 at 16 PEs (six jobs each). A change of
-       run needs segments that the previous run did not fetch ahead, the
-       three decoders are then busy with later landings, and a segment can be
-       used only once it is complete, because the walk enters it at its last
-       row. The rate falls with closer gap runs and with fewer PEs (Traceback
-       code).
+       runs with the 128 KiB store: 0.857 to 0.989 at 64 PEs, 0.844 to 0.973
+       at 32 PEs and 0.773 to 0.878 at 16 PEs (seven walks in the walker
+       bench, one of them also in the whole design). A change of run needs
+       segments that the previous run did not fetch ahead, the three
+       decoders are then busy with later landings, and a segment can be used
+       only once it is complete, because the walk enters it at its last row.
+       The loss depends on where each change of run falls against the
+       store's blocks and grows with fewer PEs, so other walks can go lower
+       (Traceback code, Walker decode).
    * - ``tbcode_band_16_1024``, ``tbcode_band_32_1024``,
        ``tbcode_band_16_128_four``, ``tbcode_band_16_256_two``
      - The store holds more than half the raw pointer bits of adaptive bands
@@ -44,9 +48,13 @@ Missed targets
      - Best figure
      - Measured by
    * - Walker at one move a cycle on gap runs
-     - 0.79 to 0.88 at 16 PEs, 0.87 to 0.97 at 32 PEs and 0.91 to 0.99 at
-       64 PEs. Diagonal runs and pass jumps reach 1.000 at every PE count.
-     - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``
+     - 0.77 to 0.88 at 16 PEs, 0.84 to 0.97 at 32 PEs and 0.86 to 0.99 at
+       64 PEs, the lowest at 64 PEs on a local walk with gap runs of 25 to
+       45 bases in the whole design. Diagonal runs and pass jumps reach
+       1.000 at every PE count.
+     - ``walk_rate_gap``, ``walk_rate_gap_32``, ``walk_rate_gap_16``,
+       ``top_walk_rate_gap``, ``top_c4p32s128_walk_rate_gap``,
+       ``top_c4p16s128_walk_rate_gap``
    * - Walker with a narrow store word
      - 0.987 moves a cycle at 64 PEs with a 32 KiB store on a 200-column
        band, 1.000 on a 32-column band
@@ -356,12 +364,18 @@ Limitations and weaknesses
   counts as never run.
 * The coverage build runs every top-level test at 4 cores of 16 PEs, so it
   leaves out the tests whose only change is another build (the twins at 2, 4
-  and 8 cores), the five that measure a target of the default build and the
+  and 8 cores), the eight that measure a target of the default build and the
   16-core drifting pairs; ``coverage/benches.txt`` lists each with its
-  reason. Every other test runs in both simulators, except the five named
-  above. The gap rate tests draw their sequences from
-  each simulator's own generator, so their figures in Verilator differ from
-  the simulator's (0.960, 0.906 and 0.815 on their first jobs).
+  reason, and the other tests that it leaves out. The walker bench's gap
+  rate tests draw their random pairs from each simulator's own generator,
+  so their figures in Verilator differ from the simulator's (0.960, 0.906
+  and 0.815 on their first jobs).
+* The walker bench's pointer stream starts at the first step with a cell,
+  while the lane array starts earlier with steps of empty words, so the
+  bench's store blocks begin at other steps than the whole design's on the
+  same job. The walk's stalls then fall differently, so a walk rate of the
+  bench is not the design's on the same walk (0.900 against 0.857 at 64
+  PEs on the fixed gap walk).
 * CI's time on two processors is close to its 60-minute goal. The last
   two-core clean-clone run took 59 min 23 s while a full ``make coverage``
   held the machine's other six processors and ran out of memory. A run on a

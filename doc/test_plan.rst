@@ -165,7 +165,8 @@ report the address of a read burst that it answered with an error. The
 testbench records the cycles in which a walker handoff flit is on a
 counter-clockwise link, and can wait for the bank write of one shared-buffer
 word at its macro. None of these reach into the RTL beyond the ring nets and
-the macro models. Under the ``MSW_GATE_LEVEL`` define the testbench leaves
+the macro models, except the walker's move and stall signals that the walk
+rate test counts. Under the ``MSW_GATE_LEVEL`` define the testbench leaves
 them out, so that it also runs on a synthesized netlist, and the tests that
 flip bits then fail.
 
@@ -482,6 +483,16 @@ memories held at reset.
        error per 10,000 flits on every link, after a small first job that
        takes the start-up delay after reset. The extra cycles must stay
        within 3%, with the result bit-exact.
+   * - ``top_walk_rate_gap``, ``top_c4p32s128_walk_rate_gap``,
+       ``top_c4p16s128_walk_rate_gap``
+     - Target: one local job of 768 query bases in a 240-column band whose
+       match runs of 60 to 100 bases alternate with gap runs of 25 to 45
+       (the fixed walk of ``walk_rate_gap``), alone on the cores after the
+       shared buffer's fill, at the default build and at 4 cores of 32 and
+       of 16 PEs, all with 128 KiB stores. The result must match the model
+       and the walk must make its 860 moves at one a cycle, counted from its
+       first move to its last on the core that runs it. The stalls are
+       printed by cause. A known issue at every build.
 
 Adaptive band tests
 ~~~~~~~~~~~~~~~~~~~

@@ -852,51 +852,73 @@ one move a cycle, and the walk falls just short of it. The 32-column band at
 32 KiB reaches one move a cycle, because most of its PEs are idle in each step
 and its records are short.
 
-Gap runs are measured on six one-core jobs in which random bases are put into
-the target and the query in turn, so the path holds long E and F runs between
-its diagonal runs. Two are global jobs of 600 query bases, with 24 bases every
-60 rows in a 64-column band and 80 bases every 150 rows in a 200-column band.
-Four are local jobs of 768 query bases in a 240-column band (lo = -120) with
-o = e = 1, whose match runs of 60 to 100 bases alternate with gap runs of 25
-to 45 bases, and whose walks take 857 to 917 moves. A walk's rate is counted
-from its first move to its last. The rate of one move a cycle is missed at
-every PE count. A gap run consumes one step a move, but a change of run needs
-segments that the previous run did not fetch ahead, and the three decoders
-are then often busy with the landings of later passes. A segment becomes
-usable only once it is complete, because the walk enters it at its last row.
+Gap runs are measured on seven one-core jobs in which random bases are put
+into the target and the query in turn, so the path holds long E and F runs
+between its diagonal runs. Two are global jobs of 600 query bases, with 24
+bases every 60 rows in a 64-column band and 80 bases every 150 rows in a
+200-column band. Five are local jobs of 768 query bases in a 240-column band
+(lo = -120) with o = e = 1, whose match runs of 60 to 100 bases alternate
+with gap runs of 25 to 45 bases: four random draws, whose walks take 857 to
+917 moves, and one fixed pair (Nt = 832), whose walk takes 860 moves from
+query 11 and target 5 to query 767 and target 719. A walk's rate is counted
+from its first move to its last. The fixed pair also runs alone in the whole
+design (``top_walk_rate_gap`` at the default build, ``top_c4p32s128_*`` and
+``top_c4p16s128_*`` at 4 cores of 32 and 16 PEs, all with 128 KiB stores).
+The rate of one move a cycle is missed at every PE count. A gap run consumes
+one step a move, but a change of run needs segments that the previous run did
+not fetch ahead, and the three decoders are then often busy with the landings
+of later passes. A segment becomes usable only once it is complete, because
+the walk enters it at its last row.
 
-The walk loses cycles at each change of run. The loss varies with where the
-change falls, grows at fewer PEs and is smaller for short gap runs, so the
-rate depends mainly on the PE count and on the spacing of the gap runs, and
-little on the band width. This was found with variants of the bench run
-outside the suite (gap runs of 5 to 10 bases, match runs of 200 to 300 bases,
-bands of 120 and 480 columns, each at 16 and 64 PEs), whose figures are not
-given here.
+The walk loses cycles at each change of run, almost all of them waiting for a
+row of a segment still being decoded. The loss depends on where each change
+falls against the store's blocks of 32 steps and grows at fewer PEs, so two
+walks of the same shape can differ by several hundredths. The same fixed walk
+shows it: the whole design's pointer stream starts with five steps of empty
+words before the first cell, which the walker bench leaves out, so the
+design's blocks begin five steps earlier, and the walk makes 0.857 moves a
+cycle there against 0.900 in the bench at 64 PEs (0.846 against 0.844 at 32
+PEs, 0.800 against 0.773 at 16 PEs). The bench's figures are therefore
+samples of such walks, not bounds on them. Variants of the bench run outside
+the suite (gap runs of 5 to 10 bases, match runs of 200 to 300 bases, bands
+of 120 and 480 columns, each at 16 and 64 PEs), whose figures are not given
+here, lost less on short gap runs and about as much on other band widths.
 
 .. list-table:: Walk rate on gap runs, moves a cycle (known issue)
    :header-rows: 1
-   :widths: 28 12 16 16 28
+   :widths: 24 10 12 12 22 10 10
 
    * - Build (make target)
      - Store
      - Band 64, gaps of 24
      - Band 200, gaps of 80
-     - Local, band 240, gaps of 25 to 45
-   * - 64 PEs (``make build/test/walk_rate_gap/result``)
+     - Local, band 240, gaps of 25 to 45, random draws
+     - Fixed pair, bench
+     - Fixed pair, whole design
+   * - 64 PEs (``make build/test/walk_rate_gap/result``,
+       ``top_walk_rate_gap``)
      - 128 KiB
      - 0.962
      - 0.989
      - 0.936, 0.964, 0.906, 0.941
-   * - 32 PEs (``make build/test/walk_rate_gap_32/result``)
+     - 0.900
+     - 0.857
+   * - 32 PEs (``make build/test/walk_rate_gap_32/result``,
+       ``top_c4p32s128_walk_rate_gap``)
      - 128 KiB
      - 0.917
      - 0.973
      - 0.868, 0.928, 0.890, 0.895
-   * - 16 PEs (``make build/test/walk_rate_gap_16/result``)
+     - 0.844
+     - 0.846
+   * - 16 PEs (``make build/test/walk_rate_gap_16/result``,
+       ``top_c4p16s128_walk_rate_gap``)
      - 128 KiB
      - 0.806
      - 0.878
      - 0.788, 0.856, 0.799, 0.789
+     - 0.773
+     - 0.800
 
 Synthesis of the walker alone at the slow corner (``make synth-unit
 UNIT=msw_tb_walk UNIT_PARAMS="PES=64 TB_STORE_KIB=128 NUM_CORES=16"``, and the
