@@ -334,12 +334,17 @@ Limitations and weaknesses
   (below), the builds of two walker benches at 64 PEs were killed out of
   memory while a two-core CI run shared the machine, so their 13 tests did
   not run, and ``top_link_queued`` failed in the coverage build only, with
-  ``stop 0 took no old flit`` at cycle 790, while it passes in ``make
-  test``. Built for coverage from the RTL before these changes, the same test
-  passes (3,225 cycles), so the changes alter what Verilator's build does in
-  it. The test forces ring signals from the testbench and injects old flits
-  at times it derives from the run, and the cause was not found, so an RTL
-  difference that only Verilator shows is not ruled out.
+  ``stop 0 took no old flit`` (cycle 395, printed as time 790). The cause
+  was in the testbench. It held stop 1's clockwise deliveries while four
+  row flits that core 0 had sent in the failed run were still in stop 1's
+  receiver or on their way to it, so four old flits filled the receiver
+  and stop 0 never had a credit for the fifth. Whether such flits are left
+  depends on the job's sequences, which Verilator draws differently from
+  the simulator and differently again after a change of the testbench. Built with the
+  current testbench, the RTL before these changes leaves the same flits,
+  and it passed (3,225 cycles) only with the testbench of its own commit.
+  The test now holds the deliveries once stop 1 has handed core 1 what the
+  failed run left, and it passes in both simulators.
   ``top_zdrop_store`` passed. The full ``make coverage`` of the Z-drop
   RTL failed too. It reached 97.9% of lines and 97.5% of branches and hit
   101 of 103 cover points, ``cov_abort_settle`` was hit by no test, and

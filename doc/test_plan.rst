@@ -363,14 +363,16 @@ memories held at reset.
        result is bit-exact, no pair goes down and no LINK_FAIL is logged.
    * - ``top_link_queued``
      - The clockwise wire of pair 1 inside a whole-ring run is held until
-       stop 1 reports the run, then released at once. Stop 1's clockwise
-       deliveries are held, and once the run's cores have stopped, stop 0
-       injects five flits of the failed run in place of its idle core, two
-       for core 1 and three for core 2. The retry starts on the same slot
-       under another epoch and runs for 300 cycles with the old flits queued
-       in stop 1 before the deliveries resume. The retry completes bit-exact,
-       no flit of the failed run is written into stop 1's clockwise end or
-       handed to core 2, and the RAS log holds one LINK_FAIL entry.
+       stop 1 reports the run, then released at once. Once the run's cores
+       have stopped and stop 1 has handed core 1 every flit that the run
+       left on its clockwise receiver, stop 1's clockwise deliveries are
+       held and stop 0 injects five flits of the failed run in place of its
+       idle core, two for core 1 and three for core 2. The retry starts on
+       the same slot under another epoch and runs for 300 cycles with the
+       old flits queued in stop 1 before the deliveries resume. The retry
+       completes bit-exact, no flit of the failed run is written into
+       stop 1's clockwise end or handed to core 2, and the RAS log holds one
+       LINK_FAIL entry.
    * - ``top_c4p16s32_link_*``
      - The six tests above at 4 cores of 16 PEs with 32 KiB stores, where
        the four-core run and the whole ring are one group and half the ring

@@ -491,6 +491,7 @@ endtask
 // queued, and after the hold none of them may be written into stop 1's clockwise end.
 bit stale_watch = 0;
 bit stale_known = 0;
+bit stale_stopped = 0;
 slot_t stale_slot;
 epoch_t stale_epoch;
 int stale_entered = 0;
@@ -511,6 +512,9 @@ always @(posedge clk) begin
       stale_slot  = u_top.gen_core[1].u_core.link_fail.slot;
       stale_epoch = u_top.gen_core[1].u_core.link_fail.epoch;
     end
+    // the retry can start a few cycles after the cores stop, so their idle cycle is kept
+    if (stale_known && !u_top.job[0].busy && !u_top.job[1].busy && !u_top.job[2 % NUM_CORES].busy)
+      stale_stopped = 1;
     if (stale_known && !retry_started && u_top.gen_core[1].u_core.u_ring_stop.run_start) begin
       retry_started = 1;
       retry_slot = u_top.gen_core[1].u_core.u_ring_stop.run_slot;
@@ -555,6 +559,16 @@ task automatic inject_stale_flit(input int dest, input int serial, output bit se
 `endif
 endtask
 
+// nothing in flight from stop 0 to stop 1 and nothing waiting at stop 1 for its core
+`ifndef MSW_GATE_LEVEL
+function automatic bit stop_one_drained();
+  return u_top.gen_core[0].u_core.u_ring_stop.gen_dir[0].u_tx.outstanding == 0 &&
+      u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_rx.fifo_level[0] == 0 &&
+      u_top.gen_core[1].u_core.u_ring_stop.gen_dir[0].u_rx.fifo_level[1] == 0 &&
+      !u_top.gen_core[1].u_core.cw_rx.valid;
+endfunction
+`endif
+
 task automatic test_link_queued();
   tb_job_t t;
   bit seen;
@@ -584,13 +598,16 @@ task automatic test_link_queued();
   while (u_top.pair_down[1] && cycle - start_cycle < 2000) @(posedge clk);
   if (u_top.pair_down[1]) fail("pair 1 did not come up");
 
-  // the failed run's cores stop, then stop 0 sends the old flits
+  // The deliveries are held only once the failed run's cores have stopped and core 1 has taken
+  // what the run left at stop 1. Row flits that core 0 sent while pair 1 was held or down can
+  // still wait there, and with the deliveries held they take the room of the old flits, so stop 0
+  // never gets the credit for the last of them.
+  start_cycle = cycle;
+  while (!(stale_stopped && stop_one_drained()) && cycle - start_cycle < 20000) @(posedge clk);
+  if (!stale_stopped) fail("the failed run's cores did not stop");
+  else if (!stop_one_drained()) fail("stop 1 kept flits of the failed run for core 1");
   @(negedge clk);
   force u_top.gen_core[1].u_core.cw_rx.ready = 1'b0;
-  start_cycle = cycle;
-  while ((u_top.job[0].busy || u_top.job[1].busy || u_top.job[2 % NUM_CORES].busy) &&
-         cycle - start_cycle < 20000)
-    @(posedge clk);
   for (int n = 0; n < 5; n++) begin
     if (u_top.gen_core[0].u_core.cw_tx.valid) fail("core 0 sent before the old flits were in");
     inject_stale_flit((n < 2) ? 1 : 2, n, sent);
