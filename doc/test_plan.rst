@@ -282,6 +282,21 @@ memories held at reset.
        two-pass job. Both match the model, the first job's completion is
        written only after every read of its run has returned, no read of its
        window follows that write, and ``STATUS.idle`` returns afterwards
+   * - ``top_abort_settle``, ``top_c2p16s32_abort_settle``
+     - Dropped jobs on one core and on a two-core group, with and without a
+       traceback, whose query reads from slice p\ :sub:`Z` + 2 on are held
+       by the memory, each with the next job of its slot queued behind it.
+       A job is aborted by tag once ``PERF_CELLS`` holds its cells and its
+       CIGAR is written and answered, or two periods later for a score-only
+       job, while the held read is open and no completion of the job has been
+       written. It completes once, ABORTED with ``retried`` clear and every
+       result field 0. When the reads are released inside the stop's wait of
+       2 * ``WDOG_LATENCY`` + 64 cycles, the completion follows the release
+       and the RAS log stays empty. When they are held past it, the
+       completion is written after the wait with the read still open, the
+       RAS log holds one WATCHDOG entry of the DMA and the next job waits. In
+       both, the next job reads nothing before the release and completes with
+       the model's result, and ``STATUS.idle`` returns
    * - ``top_load_once``, ``top_c2p16s32_load_once``
      - One-core jobs of two and three passes with W = 1,024, Nt = 100 and the
        band 300 to 1,000 diagonals left of the window, in the three modes,
@@ -979,7 +994,7 @@ reason. Each point names the test meant to hit it.
    * - Z-drop: a commit waiting for the slot's reads and cores, and an abort
        during that wait
      - ``cov_settle_wait``, ``cov_abort_settle`` (scheduler slot)
-     - ``top_c4p16s32_zdrop_wait``, ``top_zdrop_retry``
+     - ``top_c4p16s32_zdrop_wait``, ``top_zdrop_retry``, ``top_abort_settle``
    * - Best cell on the band's left and right edge
      - ``cov_best_left_edge``, ``cov_best_right_edge`` (pass controller)
      - ``top_corner``

@@ -1072,6 +1072,7 @@ module tb_top;
   `include "msw_top_response_tests.svh"
   `include "msw_top_load_tests.svh"
   `include "msw_top_walk_tests.svh"
+  `include "msw_top_settle_tests.svh"
 
   initial begin
     int seed;

@@ -112,6 +112,12 @@ $(foreach t,$(TOP_LOAD_TESTS), \
   $(call msw_test,top_$(t),dv/top/top_tb.f,tb_top,+test=$(t),1,msw_top) \
   $(call msw_test,top_c2p16s32_$(t),dv/top/top_tb.f,tb_top,+test=$(t) +name=c2p16s32_$(t) $(TOP_BUILD_c2p16s32),1,msw_top))
 
+# a host abort of a dropped job while its commit waits for a held query read, on one and two
+# cores, at the default build and at 2 cores of 16 PEs with 32 KiB stores
+$(call msw_test,top_abort_settle,dv/top/top_tb.f,tb_top,+test=abort_settle,1,msw_top)
+$(call msw_test,top_c2p16s32_abort_settle,dv/top/top_tb.f,tb_top, \
+  +test=abort_settle +name=c2p16s32_abort_settle $(TOP_BUILD_c2p16s32),1,msw_top)
+
 # the walker's moves a cycle on a walk over long gap runs with 128 KiB stores, at the default
 # build and at 4 cores of 32 and of 16 PEs; it misses one move a cycle, as the walker bench's
 # gap walks do
