@@ -326,36 +326,11 @@ Limitations and weaknesses
   with an internal error on a queue indexed by a cast. The segment decoder,
   band controller, active-set and DMA benches avoid all three, as
   ``coverage/README.rst`` says.
-* The full ``make coverage`` of the last RTL failed. It reached 97.9% of
-  lines and 97.6% of branches and hit 101 of 103 cover points, with
-  ``cov_abort_settle`` (a job stopped while its commit waits) hit by no test
-  and one point unreachable and listed. ``zdrop_random`` and
-  ``zdrop_random_init`` failed in the coverage build as in the Z-drop round
-  (below), the builds of two walker benches at 64 PEs were killed out of
-  memory while a two-core CI run shared the machine, so their 13 tests did
-  not run, and ``top_link_queued`` failed in the coverage build only, with
-  ``stop 0 took no old flit`` (cycle 395, printed as time 790). The cause
-  was in the testbench. It held stop 1's clockwise deliveries while four
-  row flits that core 0 had sent in the failed run were still in stop 1's
-  receiver or on their way to it, so four old flits filled the receiver
-  and stop 0 never had a credit for the fifth. Whether such flits are left
-  depends on the job's sequences, which Verilator draws differently from
-  the simulator and differently again after a change of the testbench. Built with the
-  current testbench, the RTL before these changes leaves the same flits,
-  and it passed (3,225 cycles) only with the testbench of its own commit.
-  The test now holds the deliveries once stop 1 has handed core 1 what the
-  failed run left, and it passes in both simulators.
-  ``top_zdrop_store`` passed. The full ``make coverage`` of the Z-drop
-  RTL failed too. It reached 97.9% of lines and 97.5% of branches and hit
-  101 of 103 cover points, ``cov_abort_settle`` was hit by no test, and
-  three tests failed in the coverage
-  build only, while they pass in ``make test``: ``top_zdrop_store`` found
-  no store case of one kind in global mode at 16 rows on Verilator's draw,
-  and ``zdrop_random`` and ``zdrop_random_init`` reported a drop unit result
-  that differs from the model on one job each (``random 50`` and
-  ``random 72``). The last two were not investigated, so a difference of
-  the drop unit that only Verilator's scheduling shows is not ruled out.
-* One of the 79 cover points is missed in ``make coverage`` and
+* The coverage build of the 64-PE walker bench needs about 12 GB for one
+  compiler process, so it ran out of memory while a CI run shared the
+  machine, and it was built and run again alone for the last full ``make
+  coverage``.
+* One of the 103 cover points is missed in ``make coverage`` and
   listed with its reason in ``coverage/cover_points.txt``: a handoff in state
   E across a pass wrap, which cannot occur.
 * Two tests are left out of ``make coverage`` for failures there that the
@@ -381,12 +356,11 @@ Limitations and weaknesses
   same job. The walk's stalls then fall differently, so a walk rate of the
   bench is not the design's on the same walk (0.900 against 0.857 at 64
   PEs on the fixed gap walk).
-* CI's time on two processors is close to its 60-minute goal. The last
-  two-core clean-clone run took 59 min 23 s while a full ``make coverage``
-  held the machine's other six processors and ran out of memory. A run on a
-  less loaded machine took about 52 minutes by its steps, with the lane core
-  bench's coverage estimated, because its coverage step failed on that
-  bench's build (Continuous integration).
+* CI's time on two processors is within 6 minutes of its 60-minute goal
+  (53 min 58 s in the last two-core clean-clone run, with a full ``make
+  coverage`` on four other processors). About two thirds of the test step
+  is spent in the default-build top-level tests, mostly in their first
+  3,000 cycles (Continuous integration).
 * ``scripts/one_cpu.sh`` keeps its processor locks in the checkout's build
   folder (``CPU_LOCKS``), so makes in two checkouts on one machine may hold
   the same processor and each runs slower. A make started with ``CPU_LOCKS``
